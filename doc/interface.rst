@@ -1,0 +1,880 @@
+Vetch-TGA port engine interface
+===============================
+
+The engine sits between a host on a 32-bit AXI4-Lite port and the two 256-bit
+MII directions of a 100GBASE-R PCS. It generates frames for up to 256 transmit
+streams, launches each at a programmed time on the 0.64 ns column grid, and
+analyzes received frames of up to 1,024 streams for sequence, latency and delay
+variation. Everything runs on one clock, ``i_clk``, at 390.625 MHz (2.56 ns).
+
+This page specifies what is seen at the ports and registers. A testbench and a
+reference model can be built from it alone.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 390.625 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Whole-block reset, synchronous, active low
+   * - ``i_axil_awvalid``, ``o_axil_awready``, ``i_axil_awaddr``, ``i_axil_awprot``
+     - 
+     - 1, 1, 20, 3
+     - Write address channel. ``awprot`` is ignored.
+   * - ``i_axil_wvalid``, ``o_axil_wready``, ``i_axil_wdata``, ``i_axil_wstrb``
+     - 
+     - 1, 1, 32, 4
+     - Write data channel
+   * - ``o_axil_bvalid``, ``i_axil_bready``, ``o_axil_bresp``
+     - 
+     - 1, 1, 2
+     - Write response, OKAY (0) or SLVERR (2)
+   * - ``i_axil_arvalid``, ``o_axil_arready``, ``i_axil_araddr``, ``i_axil_arprot``
+     - 
+     - 1, 1, 20, 3
+     - Read address channel. ``arprot`` is ignored.
+   * - ``o_axil_rvalid``, ``i_axil_rready``, ``o_axil_rdata``, ``o_axil_rresp``
+     - 
+     - 1, 1, 32, 2
+     - Read data channel, OKAY or SLVERR
+   * - ``i_pps``
+     - in
+     - 1
+     - Pulse per second, asynchronous, rising edge significant
+   * - ``o_tx_mii_data``, ``o_tx_mii_ctrl``
+     - out
+     - 256, 32
+     - Transmit MII, registered, one word every cycle
+   * - ``i_rx_mii_data``, ``i_rx_mii_ctrl``
+     - in
+     - 256, 32
+     - Receive MII, one word every cycle, no flow control
+
+MII words and frames
+--------------------
+
+Byte ``i`` of a word is ``data[8i+7:8i]`` and its control flag is ``ctrl[i]``.
+Byte 0 is first on the wire. Column ``k`` (0 to 3) holds bytes ``8k`` to
+``8k+7``. Control characters are idle (0x07), start (0xFB), terminate (0xFD)
+and error (0xFE).
+
+A frame on the wire is a start character in byte 0 of a column, six preamble
+bytes 0x55 and the SFD 0xD5 (eight bytes in all), then the frame of ``L`` bytes
+(``L`` counts the FCS), then a terminate character. Every other byte is idle.
+One word can carry the end of one frame, the gap and the start of the next.
+
+The FCS is the Ethernet CRC-32 (the value returned by zlib's ``crc32()`` over
+the first ``L-4`` bytes), sent least significant byte first.
+
+Time
+----
+
+Cycle numbering
+~~~~~~~~~~~~~~~
+
+Cycle 0 is the last cycle in which ``i_rst_n`` is sampled low. Cycle ``n``
+follows ``n`` rising edges later. "The word at the transmit port in cycle
+``n``" is the value of ``o_tx_mii_*`` during cycle ``n``. "The word at the
+receive port in cycle ``n``" is the value of ``i_rx_mii_*`` sampled at the end
+of cycle ``n``.
+
+Schedule time
+~~~~~~~~~~~~~
+
+Schedule time counts bytes on the transmit wire. It is 48 bits wide, wraps,
+and equals ``32n`` for the word at the transmit port in cycle ``n``, so byte
+``i`` of that word sits at schedule time ``32n + i``. Only the whole-block
+reset clears it. Time-of-day set, step, slew and increment changes never affect
+it. Comparisons of schedule times are modular (the sign of the 48-bit
+difference).
+
+Time of day
+~~~~~~~~~~~
+
+The time of day (ToD) is 32-bit seconds, 32-bit nanoseconds (0 to
+999,999,999) and a 32-bit binary fraction of a nanosecond. Every cycle it
+advances by the increment ``INC = TOD_INC_NS + TOD_INC_FRAC / 2^32`` ns, with
+the nanoseconds carrying into the seconds at 10^9. The reset value of the
+increment is 2 ns + 0x8F5C28F6 (2.56 ns to within 2^-32 ns).
+
+``T(n)`` is the ToD of the word at the transmit port in cycle ``n``. After
+reset ``T(0) = 0`` and ``T(n+1) = T(n) + INC(n)``, changed only by the host
+commands below. The host view (``TOD_*`` registers), the transmit stamps and the
+receive stamps all use the same ``T``.
+
+Column ``k`` of a word is ``k * Q`` later than the word, where ``Q`` is the
+increment in fraction units shifted right by two (``Q = floor(INC * 2^32 / 4)``
+fraction units).
+
+.. list-table:: ToD commands (``TOD_CMD``)
+   :header-rows: 1
+
+   * - Command
+     - Effect
+   * - SET
+     - ``T`` becomes ``TOD_SET_SEC``, ``TOD_SET_NS``, fraction 0
+   * - STEP
+     - ``T`` advances by ``TOD_STEP_SEC`` seconds (signed) plus ``TOD_STEP_NS``
+       nanoseconds (0 to 999,999,999), once
+   * - SLEW
+     - For the next ``TOD_SLEW_CYCLES`` cycles, the fraction increment is
+       ``TOD_INC_FRAC`` plus ``TOD_SLEW_FRAC`` (signed, carrying into the
+       nanoseconds), so the total correction is exactly
+       ``TOD_SLEW_CYCLES * TOD_SLEW_FRAC`` fraction units. A new SLEW restarts
+       the count.
+
+A command takes effect in one cycle, no later than 16 cycles after its write
+response, at the same cycle for the host view and both stamps. A change of
+``TOD_INC_*`` takes effect in the same way.
+
+PPS capture
+~~~~~~~~~~~
+
+If ``i_pps`` is low at one rising clock edge and high at the next, and the
+second of these edges starts cycle ``n``, then ``PPS_SEC``, ``PPS_NS`` and
+``PPS_FRAC`` take ``T(n)``. The synchronizer latency is compensated.
+``TOD_STATUS.PPS_SEEN`` sets at the first capture.
+
+Second tick
+~~~~~~~~~~~
+
+A second tick occurs in every cycle whose ToD seconds differ from those of the
+previous cycle. It latches the last-second port counters.
+
+Transmit
+--------
+
+Streams and launch keys
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the 256 streams is idle or running. A stream runs from a start command
+until it is stopped or its repeat count is reached. Each running stream
+produces frames ``j = 0, 1, 2, ...`` with sequence number ``first_seq + j``
+(32 bits, wrapping), a length ``len_j`` and a launch key ``key_j`` in schedule
+time.
+
+A start command on a stream whose ``ENABLE`` bit is set in the active bank
+(re)starts it: pending frames are removed, ``j`` restarts at 0 and the first
+key is the host's ``START_KEY``, or the schedule time at which the command
+takes effect plus ``START_LEAD_BYTES`` (20,480), whichever is later. A start of
+a stream without ``ENABLE``, or in mode 2 or 3, is ignored. A stop command makes
+the stream idle and removes its frames that are not yet released. Released
+frames are always sent.
+
+Keys follow the mode:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Next key
+   * - 0, fixed gap
+     - ``key_{j+1} = key_j + 8 + len_j + GAP``
+   * - 1, rate
+     - ``key_{j+1} = key_j + PERIOD + c_j``, where the remainder accumulator
+       ``acc`` (0 at start) becomes ``acc + PERIOD_REM``, and if that is at
+       least ``PERIOD_DEN`` it is reduced by ``PERIOD_DEN`` and ``c_j = 1``,
+       otherwise ``c_j = 0``. ``PERIOD_DEN = 0`` means no fraction.
+   * - 2, burst
+     - Reserved in this release
+   * - 3, absolute time
+     - Reserved in this release
+
+A rate of ``F`` frames per second is programmed as ``PERIOD = floor(12.5e9 /
+F)``, ``PERIOD_REM = 12.5e9 mod F`` and ``PERIOD_DEN = F``, since the wire
+carries 12.5e9 bytes per second.
+
+Lengths follow the length mode: fixed (``len_j = LEN_A``) or stepped
+(``len_0 = LEN_A``, then ``len_j + LEN_STEP``, back to ``LEN_A`` once it would
+exceed ``LEN_B``). Random and weighted lengths are reserved and act as fixed.
+Lengths below 64 act as 64 and lengths above 9,216 act as 9,216.
+
+A key is never earlier than the schedule time at which its frame is generated.
+This clamp only acts on a stream that has fallen behind (the port was
+overbooked), so that it does not burst to catch up.
+
+With ``REPEAT`` nonzero, the stream becomes idle once ``REPEAT`` frames have
+been released. ``STREAM_RUNNING`` shows the stream as running from the start
+command until it becomes idle.
+
+Order and launch
+~~~~~~~~~~~~~~~~
+
+Frames of all streams are sent in increasing key order, ties going to the lower
+stream number. Each frame is placed on the wire by the port rule below and is
+never launched before its key.
+
+The port keeps ``E``, the schedule time of the previous frame's terminate
+character (``E = C + 8 + L`` for a frame started at ``C``), and the deficit
+idle count ``D`` (0 at reset). ``IPG`` is ``PORT_IPG``, with values below 8
+acting as 8. For the next frame:
+
+1. ``P = E + IPG`` and ``r = P mod 8``. For the first frame after a reset of the
+   transmit path there is no ``P`` and the frame may start at any column.
+2. If ``r = 0``, the candidate is ``P``. If ``D + r <= 7``, the candidate is
+   ``P - r`` and ``D`` becomes ``D + r``. Otherwise the candidate is
+   ``P + 8 - r`` and ``D`` becomes ``max(0, D - (8 - r))``.
+3. The frame starts at ``C``, the first multiple of 8 that is at least both the
+   candidate and the key. If ``C`` is later than the candidate, ``D`` becomes 0.
+
+``D`` therefore stays between 0 and 7 (the 100G reconciliation sublayer's
+bound; a bound of 3 would force 16-byte gaps on 64-byte frames), and the
+long-run gap equals ``IPG`` exactly when frames are back to back. For example a
+fixed-gap stream of 64-byte frames with ``GAP = 12`` has keys 0, 84, 168, 252,
+... and starts at 0, 88, 168, 256, 336, 424, ...
+
+When the port is free, a frame starts at its key rounded up to a column, so the
+launch error is below 8 bytes (0.64 ns) and never negative. A write to
+``PORT_IPG`` applies to frames placed after its response.
+
+Frame contents
+~~~~~~~~~~~~~~
+
+Frame bytes 0 to ``L-5`` are built as follows, in this order:
+
+1. Template bytes ``0`` to ``TPL_LEN-1`` are template memory bytes
+   ``64*TPL_BASE`` onwards (cut at ``L-4``).
+2. Payload bytes from ``TPL_LEN`` to ``L-5``: with PAYLOAD 0, frame byte ``i``
+   is ``i mod 256``. With PAYLOAD 1 they are a PRBS31 sequence, restarted for
+   every frame: the state ``s[30:0]`` starts at ``PRBS_SEED`` (all ones if
+   zero), each step emits ``b = s[30] ^ s[27]`` and shifts ``s = {s[29:0],
+   b}``, and payload byte ``m`` (``m = 0`` at frame byte ``TPL_LEN``) carries
+   bits ``b_{8m}`` to ``b_{8m+7}``, the first in bit 0.
+3. The signature overwrites 20 bytes at position ``pos`` when ``SIG_EN`` is
+   set.
+
+Bytes ``L-4`` to ``L-1`` are the FCS, complemented bit by bit when ``FCS_ERR``
+is set.
+
+Signature
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0-3
+     - Transmit seconds, big-endian
+   * - 4-7
+     - Transmit nanoseconds, big-endian
+   * - 8-9
+     - Stream number, big-endian
+   * - 10-13
+     - Sequence number, big-endian
+   * - 14-15
+     - Constant 0x56 0x54
+   * - 16-19
+     - CRC-32 (zlib value) of bytes 0 to 15, least significant byte first
+
+``pos`` is ``SIG_OFFSET`` when ``SIG_FROM_END`` is clear, and ``L - 24 -
+SIG_OFFSET`` when it is set. The signature is written only if ``pos >= 0`` and
+``pos + 20 <= L - 4``. A frame with ``SIG_EN`` set whose signature does not fit
+is sent without it and counted in ``TX_SIG_NOFIT``.
+
+The transmit time is ``T`` of the column that carries the frame's start
+character, rounded to the nearest nanosecond (a fraction of 0x80000000 or more
+rounds up, carrying into the seconds at 10^9).
+
+Receive
+-------
+
+Delineation
+~~~~~~~~~~~
+
+The decoder hunts for a start character in byte 0 of a column. Outside a frame,
+every other byte is ignored. After a start, the next seven bytes are preamble
+and SFD and their values are not checked, but a control character among them
+is a code error. Frame bytes follow until a control character:
+
+* A terminate ends the frame normally.
+* A start in byte 0 of a column ends the open frame with a code error and
+  starts a new frame.
+* Any other control character ends the frame with a code error. The decoder
+  then hunts for the next start.
+* A frame that reaches 16,383 bytes is ended there with a code error.
+
+``L`` is the number of frame bytes received. Each delineated frame gives one
+record with these flags:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - Condition
+   * - code error
+     - Ended as above by anything but a terminate
+   * - FCS error
+     - No code error, and ``L < 4`` or the CRC over the ``L`` bytes does not
+       give the residue (the FCS is wrong)
+   * - runt
+     - ``L < 64``
+   * - oversize
+     - ``L > AN_MAX_LEN``
+   * - signature good
+     - No code error, no FCS error, not a runt, ``L >= 24 + AN_SIG_OFFSET``,
+       and the 20 bytes ending ``AN_SIG_OFFSET`` bytes before the FCS hold
+       the constant 0x5654 and a correct signature CRC
+
+The gap of a frame is the number of bytes from the previous frame's terminate
+character (included) to its own start character (excluded), saturating at
+65,535. The first frame after a reset has gap 65,535.
+
+The receive stamp is ``T(n) + k * Q`` truncated to 8 fraction bits, where the
+start character is in column ``k`` of the word at the receive port in cycle
+``n``.
+
+Only frames of 64 bytes or more reach the sequence and latency analyzers. Of
+those, frames with a good signature and a stream number below 1,024 are
+tracked. A good signature with a larger stream number is counted in
+``RX_UNTRACKED``.
+
+Sequence analysis
+~~~~~~~~~~~~~~~~~
+
+Each tracked stream keeps the expected sequence ``X``, a 64-bit window ``W``
+(bit ``i`` set when sequence ``X-1-i`` has been received), a count ``A`` of
+window positions filled since the last counter clear (0 to 64), and 48-bit
+wrapping counters. For a frame with sequence ``s``, ``d = s - X`` taken as a
+signed 32-bit number:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Class
+     - Update
+   * - ``d = 0``
+     - in order
+     - ``X = s + 1``, ``W = (W << 1) | 1``, ``A = min(64, A + 1)``
+   * - ``d > 0``
+     - in order
+     - ``LOST += d``, ``X = s + 1``, ``W = (W << (d+1)) | 1`` (bits shifted past
+       63 are dropped), ``A = min(64, A + d + 1)``
+   * - ``d < 0``, ``i = -d-1 < 64``, ``W[i]`` set
+     - duplicate
+     - none
+   * - ``d < 0``, ``i < A``, ``W[i]`` clear
+     - reordered
+     - ``W[i] = 1``, ``LOST -= 1``
+   * - ``d < 0``, ``A <= i < 64``, ``W[i]`` clear
+     - late
+     - ``W[i] = 1``
+   * - ``d < 0``, ``i >= 64``
+     - late
+     - none
+
+Each class has its counter (``IN_ORDER``, ``REORDERED``, ``DUPLICATE``,
+``LATE``). A missing frame that was counted lost before a counter clear is thus
+counted late when it arrives after the clear, and ``LOST`` never goes below
+zero. Every transmitted frame of a stream is counted exactly once as in order,
+reordered or lost, as long as it arrives within 64 sequence numbers of the
+newest.
+
+An RX_STATE_CLEAR (and a reset of the receive path) puts every stream in its
+initial state: ``X = AN_FIRST_SEQ``, ``W`` all ones, ``A = 64``, counters zero.
+An RX_COUNT_CLEAR zeroes the counters and sets ``A = 0``, keeping ``X`` and
+``W``. Both act on all streams in one cycle. A record accepted in a later cycle
+sees the cleared state.
+
+Latency and delay variation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each tracked frame the latency is the receive stamp minus the transmit
+time, in nanoseconds with 8 fraction bits. With ``ds`` the difference of the
+seconds and ``dn`` of the nanoseconds, a negative ``dn`` borrows: ``dn +=
+10^9``, ``ds -= 1``. The latency is ``ds * 10^9 + dn`` plus the receive
+fraction. It is valid if ``0 <= latency < 2^32`` ns and the transmit
+nanoseconds are below 10^9. Invalid latencies are counted in ``RANGE_ERR``
+(16 bits, saturating) and change nothing else.
+
+Per stream the analyzer keeps, over valid latencies, ``COUNT`` (48 bits),
+``LAT_MIN`` and ``LAT_MAX`` (40 bits, 32.8 fixed point), ``LAT_SUM`` (64 bits,
+56.8, wrapping) and ``LAT_LAST``. For every valid latency after the first one
+since the last state clear, the delay variation ``v = |latency - LAT_LAST|``
+updates ``PDV_MIN``, ``PDV_MAX`` and ``PDV_SUM`` (same formats). With no
+sample, a minimum reads all ones and a maximum and sum read zero.
+
+RX_STATE_CLEAR clears everything. RX_COUNT_CLEAR clears everything except
+``LAT_LAST`` and whether there is one.
+
+Port counters
+-------------
+
+Port counters are 64 bits and wrap. The host reads them from a snapshot taken
+by the SNAPSHOT command, which copies every counter as of one cycle. PORT_CLEAR
+zeroes the live counters. A SNAPSHOT and a PORT_CLEAR in one write snapshot
+the values before the clear. Only the whole-block reset and PORT_CLEAR clear
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - TX_FRAMES
+     - Frames started at the transmit port
+   * - 1
+     - TX_BYTES
+     - Their ``L``
+   * - 2
+     - TX_FCS_ERR
+     - Frames sent with a complemented FCS
+   * - 3
+     - TX_SIG_NOFIT
+     - Frames whose signature did not fit
+   * - 4
+     - RX_FRAMES
+     - Delineated frames, every record
+   * - 5
+     - RX_BYTES
+     - Their ``L``
+   * - 6
+     - RX_FCS_ERR
+     - Records with the FCS error flag
+   * - 7
+     - RX_RUNT
+     - Records with the runt flag
+   * - 8
+     - RX_OVERSIZE
+     - Records with the oversize flag
+   * - 9
+     - RX_CODE_ERR
+     - Records with the code error flag
+   * - 10
+     - RX_SIG_ERR
+     - Records of 64 bytes or more, without code or FCS error, without a good
+       signature
+   * - 11
+     - RX_UNTRACKED
+     - Records with a good signature and a stream number of 1,024 or more
+   * - 12
+     - TX_FRAMES_LAST_SEC
+     - TX_FRAMES counted between the last two second ticks
+   * - 13
+     - TX_BYTES_LAST_SEC
+     - Likewise for TX_BYTES
+   * - 14
+     - RX_FRAMES_LAST_SEC
+     - Likewise for RX_FRAMES
+   * - 15
+     - RX_BYTES_LAST_SEC
+     - Likewise for RX_BYTES
+
+Registers
+---------
+
+Access rules
+~~~~~~~~~~~~
+
+Addresses are byte addresses. Every access is one aligned 32-bit word with all
+four write strobes set. A misaligned address, a partial strobe, an unmapped
+address or a write to a read-only location gets SLVERR and changes nothing; a
+read with SLVERR returns 0. A read of a write-only location returns 0 with
+OKAY.
+
+The port handles one write and one read at a time. ``o_axil_awready`` and
+``o_axil_wready`` are low from the acceptance of a write's address or data
+until the write's response is accepted, and ``o_axil_arready`` likewise for a
+read. Address and data of a write may come in either order or together. All
+accesses are performed in the order of acceptance. A read accepted in the same
+cycle as the last half of a write is performed after the write.
+
+Accesses to a memory window wait for the unit behind it, for at most the
+bound given with the window. While the transmit path is held in reset, the
+template window and ``STREAM_CMD`` answer SLVERR. While the receive path is
+held in reset, the result window answers SLVERR.
+
+Map
+~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Region
+   * - 0x00000-0x00FFF
+     - Control and status registers
+   * - 0x01000-0x01FFF
+     - Analyzer configuration (shadowed)
+   * - 0x08000-0x0FFFF
+     - Stream table, 256 streams of 128 bytes (shadowed)
+   * - 0x20000-0x3FFFF
+     - Template memory, 128 KiB
+   * - 0x40000-0x5FFFF
+     - Per-stream results, 1,024 streams of 128 bytes
+   * - others
+     - Unmapped (capture and histogram windows are not built in this release)
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x56544741
+     -
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     -
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] TX_RESET holds the transmit path in reset, [1] RX_RESET the
+       receive path
+   * - 0x00C
+     - CMD
+     - WO
+     -
+     - Write 1 to act: [0] STREAM_COMMIT, [1] AN_COMMIT, [2] SNAPSHOT,
+       [3] PORT_CLEAR, [4] RX_STATE_CLEAR, [5] RX_COUNT_CLEAR
+   * - 0x010
+     - STATUS
+     - RO
+     - 0
+     - [0] COMMIT_BUSY, [1] TX_IN_RESET, [2] RX_IN_RESET, [3] ACTIVE_BANK
+   * - 0x014
+     - STREAM_CMD
+     - WO
+     -
+     - [7:0] STREAM, [9:8] OP (1 start, 2 stop), [16] ALL (every stream)
+   * - 0x018
+     - START_KEY_LO
+     - RW
+     - 0
+     - Schedule time of the first frame, bits 31:0
+   * - 0x01C
+     - START_KEY_HI
+     - RW
+     - 0
+     - [15:0] bits 47:32
+   * - 0x020
+     - STIME_LO
+     - RO
+     -
+     - Schedule time bits 31:0. Reading it latches STIME_HI.
+   * - 0x024
+     - STIME_HI
+     - RO
+     -
+     - [15:0] schedule time bits 47:32, as latched
+   * - 0x028
+     - PORT_IPG
+     - RW
+     - 12
+     - [7:0] port gap in bytes
+   * - 0x040
+     - TOD_SEC
+     - RO
+     -
+     - Seconds. Reading it latches TOD_NS and TOD_FRAC of the same cycle.
+   * - 0x044
+     - TOD_NS
+     - RO
+     -
+     - As latched
+   * - 0x048
+     - TOD_FRAC
+     - RO
+     -
+     - As latched
+   * - 0x04C
+     - TOD_INC_NS
+     - RW
+     - 2
+     - [7:0]
+   * - 0x050
+     - TOD_INC_FRAC
+     - RW
+     - 0x8F5C28F6
+     -
+   * - 0x054
+     - TOD_SET_SEC
+     - RW
+     - 0
+     -
+   * - 0x058
+     - TOD_SET_NS
+     - RW
+     - 0
+     -
+   * - 0x05C
+     - TOD_STEP_SEC
+     - RW
+     - 0
+     - Signed
+   * - 0x060
+     - TOD_STEP_NS
+     - RW
+     - 0
+     - 0 to 999,999,999
+   * - 0x064
+     - TOD_SLEW_FRAC
+     - RW
+     - 0
+     - Signed
+   * - 0x068
+     - TOD_SLEW_CYCLES
+     - RW
+     - 0
+     -
+   * - 0x06C
+     - TOD_CMD
+     - WO
+     -
+     - Write 1 to act: [0] SET, [1] STEP, [2] SLEW
+   * - 0x070
+     - TOD_STATUS
+     - RO
+     - 0
+     - [0] SLEW_ACTIVE, [1] PPS_SEEN
+   * - 0x074
+     - PPS_SEC
+     - RO
+     - 0
+     -
+   * - 0x078
+     - PPS_NS
+     - RO
+     - 0
+     -
+   * - 0x07C
+     - PPS_FRAC
+     - RO
+     - 0
+     -
+   * - 0x080-0x09C
+     - STREAM_RUNNING
+     - RO
+     - 0
+     - Bit ``b`` of word ``w`` is stream ``32w + b``
+   * - 0x400-0x47C
+     - Port counters
+     - RO
+     - 0
+     - Counter ``i`` of the last snapshot at ``0x400 + 8i`` (bits 31:0) and
+       ``0x404 + 8i`` (bits 63:32)
+
+Analyzer configuration
+~~~~~~~~~~~~~~~~~~~~~~
+
+Writes go to a shadow copy and reads return it. AN_COMMIT copies the whole
+shadow into the active copy in one cycle. Records accepted by the analyzers
+from the next cycle on use the new values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x1000
+     - AN_FIRST_SEQ
+     - 0
+     - Expected sequence after a state clear
+   * - 0x1004
+     - AN_MAX_LEN
+     - 9216
+     - [13:0] longest frame that is not oversize
+   * - 0x1008
+     - AN_SIG_OFFSET
+     - 0
+     - [5:0] bytes between the signature's end and the FCS (0 to 63)
+
+Stream table
+~~~~~~~~~~~~
+
+Stream ``s`` occupies 0x08000 + 128s. Writes go to the shadow bank and reads
+return it. STREAM_COMMIT makes the shadow bank active for every stream in one
+cycle. Frames released to the builder before the commit keep their old
+configuration whole. Frames not yet released are generated again with the new
+one: sequence numbers, lengths and repeat counts continue from the last
+released frame, the next key is the last released key plus the spacing of the
+new configuration, and the rate remainder restarts at 0. A stream with no
+frame released yet keeps its first key. ``ENABLE`` is looked at only by start
+commands, so a commit never starts or stops a stream.
+
+After a commit, ``STATUS.COMMIT_BUSY`` is set until no released frame holds
+the old configuration and the new active bank has been copied into the new
+shadow. While it is set, accesses to the stream table and a further
+STREAM_COMMIT wait. The wait is bounded by the time for released frames to
+leave the builder plus 1,024 cycles. The table's contents are undefined after
+the whole-block reset until written; they survive the path resets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Fields
+   * - 0
+     - GEN_CTRL
+     - [1:0] MODE, [5:4] LEN_MODE, [8] ENABLE
+   * - 1
+     - LEN_A
+     - [13:0]
+   * - 2
+     - LEN_B
+     - [13:0]
+   * - 3
+     - LEN_STEP
+     - [13:0]
+   * - 4
+     - GAP
+     - [23:0] bytes from the terminate to the next start
+   * - 5
+     - PERIOD_LO
+     - Rate period in bytes, bits 31:0
+   * - 6
+     - PERIOD_HI
+     - [15:0] bits 47:32
+   * - 7
+     - PERIOD_REM
+     -
+   * - 8
+     - PERIOD_DEN
+     -
+   * - 9
+     - REPEAT
+     - 0 runs until stopped
+   * - 10
+     - FIRST_SEQ
+     -
+   * - 11-15
+     - reserved
+     - Read back as written
+   * - 16
+     - BLD_CTRL
+     - [0] SIG_EN, [1] SIG_FROM_END, [3:2] PAYLOAD (0 incrementing, 1 PRBS),
+       [4] FCS_ERR
+   * - 17
+     - TPL_BASE
+     - [10:0] in 64-byte units
+   * - 18
+     - TPL_LEN
+     - [13:0] bytes
+   * - 19
+     - SIG_OFFSET
+     - [13:0]
+   * - 20
+     - PRBS_SEED
+     - [30:0]
+   * - 21-31
+     - reserved
+     - Read back as written
+
+Template memory
+~~~~~~~~~~~~~~~
+
+The word at 0x20000 + 4i holds template bytes ``4i`` to ``4i+3``, byte ``4i``
+in bits 7:0. A host access takes one builder cycle and waits at most 4 cycles.
+A write is seen by builder reads that start after its response. A frame being
+built while its template is written may hold bytes from before and after the
+write.
+
+Per-stream results
+~~~~~~~~~~~~~~~~~~
+
+Stream ``s`` occupies 0x40000 + 128s and is read-only. A 48-bit or longer
+value is read as bits 31:0 then the rest. Each read is taken from the live
+state, so values read while the stream receives traffic can tear between
+words. A read waits for a cycle without a record, at most 4 cycles for traffic
+of frames of 64 bytes or more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Name
+   * - 0
+     - EXPECTED (``X``)
+   * - 1, 2
+     - WINDOW (``W``), bits 31:0 then 63:32
+   * - 3
+     - [6:0] ``A``
+   * - 4, 5
+     - IN_ORDER
+   * - 6, 7
+     - LOST
+   * - 8, 9
+     - REORDERED
+   * - 10, 11
+     - DUPLICATE
+   * - 12, 13
+     - LATE
+   * - 14, 15
+     - reserved, read 0
+   * - 16, 17
+     - COUNT in bits 31:0 and word 17 [15:0]; RANGE_ERR in word 17 [31:16]
+   * - 18, 19
+     - LAT_MIN
+   * - 20, 21
+     - LAT_MAX
+   * - 22, 23
+     - LAT_SUM
+   * - 24, 25
+     - LAT_LAST
+   * - 26, 27
+     - PDV_MIN
+   * - 28, 29
+     - PDV_MAX
+   * - 30, 31
+     - PDV_SUM
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - While held
+     - After it ends
+   * - Whole block (``i_rst_n``)
+     - AXI ready and valid outputs low. Transmit port sends idle words.
+       Receive port ignored.
+     - Every register at its reset value, all streams idle, analyzer state
+       cleared, schedule time and ToD from 0 (cycle numbering above). The AXI
+       port accepts transfers from the first cycle after.
+   * - Transmit path (CTRL.TX_RESET)
+     - Transmit port sends idle words. Template window and STREAM_CMD answer
+       SLVERR. Other registers, the stream table, ToD and the receive path
+       run on.
+     - All streams idle, no frame pending, no previous frame for the port
+       rule, ``D = 0``. Streams restart only on a start command.
+   * - Receive path (CTRL.RX_RESET)
+     - Receive port ignored, result window answers SLVERR. Other registers,
+       the port counters, ToD and the transmit path run on.
+     - Analyzer state as after RX_STATE_CLEAR. The first word decoded is the
+       one at the receive port in the first cycle after the reset ends, and a
+       frame whose start came earlier is discarded and not counted.
+
+If a frame is being sent when any reset of the transmit path is asserted, the
+word in the first cycle of the reset carries the error character in every byte
+(``ctrl`` all ones, every data byte 0xFE), and idle words follow.
+``STATUS.TX_IN_RESET`` and ``RX_IN_RESET`` show the path resets.

@@ -1,0 +1,323 @@
+// Shared widths, codes and record types of the port engine.
+package vt_pkg;
+
+  // MII WORD
+  localparam int MII_DW = 256;
+  localparam int MII_CW = 32;
+  localparam int WORD_BYTES = 32;
+  localparam int COL_N = 4;
+  localparam int COL_BYTES = 8;
+
+  localparam logic [7:0] CC_IDLE = 8'h07;
+  localparam logic [7:0] CC_START = 8'hFB;
+  localparam logic [7:0] CC_TERM = 8'hFD;
+  localparam logic [7:0] CC_ERROR = 8'hFE;
+  localparam logic [7:0] PREAMBLE_BYTE = 8'h55;
+  localparam logic [7:0] SFD_BYTE = 8'hD5;
+
+  // FRAME LIMITS
+  localparam int LEN_W = 14;  // frame length in bytes, FCS included
+  localparam int FRAME_MIN = 64;
+  localparam int FRAME_MAX = 9216;
+  localparam int FCS_BYTES = 4;
+  localparam int PREAMBLE_BYTES = 8;  // start code, six preamble bytes, SFD
+  localparam int PORT_IPG_DEFAULT = 12;
+  localparam int PORT_IPG_MIN = 8;  // smaller settings act as 8
+  localparam int DIC_MAX = 7;
+
+  // STREAMS
+  localparam int TX_STREAMS = 256;
+  localparam int TX_SID_W = 8;
+  localparam int RX_STREAMS = 1024;
+  localparam int RX_SID_W = 10;
+  localparam int SIG_SID_W = 16;
+  localparam int SEQ_W = 32;
+
+  // SIGNATURE
+  localparam int SIG_BYTES = 20;
+  localparam int SIG_CRC_SPAN = 16;  // bytes covered by the signature CRC
+  localparam logic [15:0] SIG_MAGIC = 16'h5654;
+
+  // TIME
+  // Time of day is seconds, nanoseconds (0 to 999,999,999) and a 32-bit binary
+  // fraction of a nanosecond. Receive stamps keep 8 fraction bits.
+  localparam int SEC_W = 32;
+  localparam int NS_W = 32;
+  localparam int FRAC_W = 32;
+  localparam int RX_FRAC_W = 8;
+  localparam int INC_NS_W = 8;
+  localparam logic [31:0] NS_PER_SEC = 32'd1_000_000_000;
+  localparam logic [INC_NS_W-1:0] INC_NS_DEFAULT = 8'd2;
+  localparam logic [FRAC_W-1:0] INC_FRAC_DEFAULT = 32'h8F5C_28F6;  // 0.56 ns
+
+  typedef struct packed {
+    logic [SEC_W-1:0]  sec;
+    logic [NS_W-1:0]   ns;
+    logic [FRAC_W-1:0] frac;
+  } tod_t;
+
+  typedef struct packed {
+    logic [SEC_W-1:0] sec;
+    logic [NS_W-1:0]  ns;
+  } ts_t;
+
+  typedef struct packed {
+    logic [SEC_W-1:0]     sec;
+    logic [NS_W-1:0]      ns;
+    logic [RX_FRAC_W-1:0] frac;
+  } rx_ts_t;
+
+  // Schedule time counts bytes on the transmit wire. It is the byte position of
+  // column 0 of the word at the transmit MII port, 32 more every cycle.
+  localparam int STIME_W = 48;
+  typedef logic [STIME_W-1:0] stime_t;
+
+  // Pipeline offsets compensated by the time-of-day views. TX_STAMP_LEAD is
+  // the number of cycles from the encoder stage that samples the transmit
+  // column times to the transmit MII port. RX_STAMP_LAG is the number of cycles
+  // from the receive MII port to the decoder stage that samples the receive
+  // column times.
+  localparam int TX_STAMP_LEAD = 8;
+  localparam int RX_STAMP_LAG = 3;
+  localparam int PPS_SYNC_LAG = 3;  // two synchronizer flops and the edge detect
+
+  // Scheduler lookahead. A frame is released once its key is at most
+  // LOOKAHEAD_BYTES past the current schedule time. A start command places the
+  // first key no earlier than START_LEAD_BYTES ahead.
+  localparam int LOOKAHEAD_BYTES = 16384;
+  localparam int START_LEAD_BYTES = 20480;
+
+  // STREAM TABLE
+  // One stream row is 32 words. Words 0 to 15 are read by the scheduler,
+  // words 16 to 31 by the frame builder. Each part is one 512-bit table row.
+  localparam int TBL_ROW_W = 512;
+  localparam int TBL_RD_LAT = 2;  // cycles from grant to read data
+
+  typedef enum logic [1:0] {
+    MODE_FIXED_GAP = 2'd0,
+    MODE_RATE      = 2'd1,
+    MODE_BURST     = 2'd2,
+    MODE_ABSOLUTE  = 2'd3
+  } stream_mode_e;
+
+  typedef enum logic [1:0] {
+    LEN_FIXED    = 2'd0,
+    LEN_STEPPED  = 2'd1,
+    LEN_RANDOM   = 2'd2,
+    LEN_WEIGHTED = 2'd3
+  } len_mode_e;
+
+  typedef enum logic [1:0] {
+    PAYLOAD_INCREMENT = 2'd0,
+    PAYLOAD_PRBS      = 2'd1
+  } payload_e;
+
+  typedef struct packed {
+    stream_mode_e      mode;
+    len_mode_e         len_mode;
+    logic [LEN_W-1:0]  len_a;  // fixed length, or stepped minimum
+    logic [LEN_W-1:0]  len_b;  // stepped maximum
+    logic [LEN_W-1:0]  len_step;
+    logic [23:0]       gap;  // fixed-gap bytes after the FCS
+    logic [47:0]       period;  // rate period, integer bytes
+    logic [31:0]       period_rem;
+    logic [31:0]       period_den;
+    logic [31:0]       repeat_count;  // 0 runs until stopped
+    logic [SEQ_W-1:0]  first_seq;
+  } gen_cfg_t;
+
+  typedef struct packed {
+    logic              sig_en;
+    logic              sig_from_end;
+    payload_e          payload;
+    logic              fcs_err;
+    logic [10:0]       tpl_base;  // 64-byte units
+    logic [LEN_W-1:0]  tpl_len;
+    logic [LEN_W-1:0]  sig_offset;
+    logic [30:0]       prbs_seed;
+  } bld_cfg_t;
+
+  function automatic logic [31:0] row_word(input logic [TBL_ROW_W-1:0] row, input int index);
+    return row[32*index+:32];
+  endfunction
+
+  function automatic gen_cfg_t gen_cfg_decode(input logic [TBL_ROW_W-1:0] row);
+    gen_cfg_t cfg;
+    cfg.mode = stream_mode_e'(row_word(row, 0)[1:0]);
+    cfg.len_mode = len_mode_e'(row_word(row, 0)[5:4]);
+    cfg.len_a = row_word(row, 1)[LEN_W-1:0];
+    cfg.len_b = row_word(row, 2)[LEN_W-1:0];
+    cfg.len_step = row_word(row, 3)[LEN_W-1:0];
+    cfg.gap = row_word(row, 4)[23:0];
+    cfg.period = {row_word(row, 6)[15:0], row_word(row, 5)};
+    cfg.period_rem = row_word(row, 7);
+    cfg.period_den = row_word(row, 8);
+    cfg.repeat_count = row_word(row, 9);
+    cfg.first_seq = row_word(row, 10);
+    return cfg;
+  endfunction
+
+  function automatic bld_cfg_t bld_cfg_decode(input logic [TBL_ROW_W-1:0] row);
+    bld_cfg_t cfg;
+    cfg.sig_en = row_word(row, 0)[0];
+    cfg.sig_from_end = row_word(row, 0)[1];
+    cfg.payload = payload_e'(row_word(row, 0)[3:2]);
+    cfg.fcs_err = row_word(row, 0)[4];
+    cfg.tpl_base = row_word(row, 1)[10:0];
+    cfg.tpl_len = row_word(row, 2)[LEN_W-1:0];
+    cfg.sig_offset = row_word(row, 3)[LEN_W-1:0];
+    cfg.prbs_seed = row_word(row, 4)[30:0];
+    return cfg;
+  endfunction
+
+  // Table read port. The requester holds req until gnt. Read data and its bank
+  // follow TBL_RD_LAT cycles after the grant.
+  typedef struct packed {
+    logic                req;
+    logic [TX_SID_W-1:0] row;
+    logic                bank;  // builder port only, ignored by the generator port
+  } tbl_req_t;
+
+  typedef struct packed {
+    logic                 gnt;
+    logic                 rvalid;
+    logic                 bank;
+    logic [TBL_ROW_W-1:0] rdata;
+  } tbl_rsp_t;
+
+  // STREAM COMMANDS
+  typedef enum logic [1:0] {
+    SCMD_NONE  = 2'd0,
+    SCMD_START = 2'd1,
+    SCMD_STOP  = 2'd2
+  } stream_op_e;
+
+  typedef struct packed {
+    logic                valid;
+    stream_op_e          op;
+    logic                all;  // every stream
+    logic [TX_SID_W-1:0] stream;
+    stime_t              start_key;
+  } stream_cmd_t;
+
+  // TRANSMIT DESCRIPTOR
+  typedef struct packed {
+    logic [TX_SID_W-1:0] stream;
+    logic                bank;
+    logic [SEQ_W-1:0]    seq;
+    logic [LEN_W-1:0]    len;
+    stime_t              key;
+    logic                abs_time;  // gate on tod_key instead of key
+    ts_t                 tod_key;
+  } tx_desc_t;
+
+  // FRAME-ALIGNED BEAT
+  // Bytes 0 to 63 of a beat are frame bytes 64*n to 64*n+63. Beats carry the
+  // frame without its FCS, which the encoder appends.
+  localparam int BEAT_BYTES = 64;
+  localparam int BEAT_W = 512;
+
+  typedef struct packed {
+    logic [BEAT_W-1:0] data;
+    logic              sop;
+    logic              eop;
+    logic [6:0]        nbytes;  // 1 to 64, 64 unless eop
+  } beat_t;
+
+  // Frame sideband, valid with the sop beat.
+  typedef struct packed {
+    tx_desc_t         desc;
+    logic             fcs_err;
+    logic             sig_valid;  // signature written into this frame
+    logic [LEN_W-1:0] sig_pos;  // byte offset of the signature in the frame
+    logic [31:0]      sig_crc_part;  // signature CRC with zero timestamp bytes
+  } frame_info_t;
+
+  // TRANSMIT EVENTS
+  typedef struct packed {
+    logic             valid;
+    logic [LEN_W-1:0] len;
+    logic             fcs_err;
+  } tx_evt_t;
+
+  // RECEIVE RECORD
+  typedef struct packed {
+    logic [LEN_W-1:0]     len;  // saturates at 16383
+    logic [15:0]          gap;  // bytes from terminate to start, saturating
+    rx_ts_t               rx_ts;
+    logic                 fcs_err;
+    logic                 runt;
+    logic                 oversize;
+    logic                 code_err;
+    logic                 sig_ok;
+    logic [SIG_SID_W-1:0] stream;
+    logic [SEQ_W-1:0]     seq;
+    ts_t                  tx_ts;
+  } rx_rec_t;
+
+  // Analyzer configuration, active copy.
+  typedef struct packed {
+    logic [SEQ_W-1:0] first_seq;
+    logic [LEN_W-1:0] max_len;
+    logic [5:0]       sig_offset;  // 0 to 63
+  } an_cfg_t;
+
+  // Sequence verdict classes.
+  typedef enum logic [2:0] {
+    SEQ_IN_ORDER  = 3'd0,
+    SEQ_REORDERED = 3'd1,
+    SEQ_DUPLICATE = 3'd2,
+    SEQ_LATE      = 3'd3,
+    SEQ_UNTRACKED = 3'd4,
+    SEQ_NONE      = 3'd7
+  } seq_class_e;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [SIG_SID_W-1:0] stream;
+    seq_class_e           cls;
+    logic [SEQ_W-1:0]     lost_added;
+  } seq_verdict_t;
+
+  // TIME-OF-DAY CONTROL
+  typedef struct packed {
+    logic               set;
+    logic               step;
+    logic               slew;
+    logic [SEC_W-1:0]   set_sec;
+    logic [NS_W-1:0]    set_ns;
+    logic [SEC_W-1:0]   step_sec;  // signed seconds
+    logic [NS_W-1:0]    step_ns;  // 0 to 999,999,999
+    logic [INC_NS_W-1:0] inc_ns;
+    logic [FRAC_W-1:0]  inc_frac;
+    logic [31:0]        slew_frac;  // signed, added to the increment fraction
+    logic [31:0]        slew_cycles;
+  } tod_ctrl_t;
+
+  typedef struct packed {
+    tod_t   now;  // time of the current word at the transmit port
+    tod_t   pps;  // time of the last PPS rising edge
+    logic   pps_seen;
+    logic   slew_active;
+    stime_t stime;
+  } tod_stat_t;
+
+  // REGISTER WINDOWS
+  // The requester holds valid with the same address and data until ack, which
+  // lasts one cycle. The next request starts no earlier than the cycle after.
+  localparam int WIN_AW = 20;
+
+  typedef struct packed {
+    logic              valid;
+    logic              we;
+    logic [WIN_AW-1:0] addr;  // byte offset inside the window, word aligned
+    logic [31:0]       wdata;
+  } win_req_t;
+
+  typedef struct packed {
+    logic        ack;
+    logic        err;
+    logic [31:0] rdata;
+  } win_rsp_t;
+
+endpackage
