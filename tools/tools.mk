@@ -1,0 +1,17 @@
+# Commands of the simulator, the synthesis tool and the equivalence checker.
+
+SIM := poppy sim
+SIM_TOP := --top
+SIM_SEED := --seed
+SIM_CACHE = --cache $(BUILD)/sim_cache
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
+
+# DPI code links against zlib for the CRC checks.
+ZLIB_LIB := $(basename $(shell gcc -print-file-name=libz.so))
+SIM_DPI_LIBS := -sv_lib $(ZLIB_LIB)
+
+# Elaboration with the chip rules: no latch, loop, undriven or multiply driven net.
+ELAB_CHECK = gatesyn lint --top $(TOP) --rules chip --no-latches --clock i_clk --reset i_rst_n -f $(RTL_F)
+
+SIM_VERSION = poppy --version
+ELAB_VERSION = gatesyn --version
