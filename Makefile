@@ -1,0 +1,58 @@
+# Vetch-TGA port engine: lint, elaboration check and tests.
+
+TOP := vt_engine
+RTL_F := rtl/vt_engine.f
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+UNIT_DIRS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/*.f)))))
+TOP_LIST := dv/tests/tests.list
+TOP_TESTS := $(shell test -f $(TOP_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' $(TOP_LIST))
+KNOWN_FAIL := $(shell test -f dv/tests/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/tests/known_failures.list)
+TOP_C := $(wildcard dv/tb/*.c)
+
+RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS))
+
+.PHONY: all lint test elab clean tests_run
+
+all: lint elab test
+
+# LINT
+lint:
+	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F)
+	slang --top $(TOP) -f $(RTL_F)
+
+# ELABORATION CHECK
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_CHECK) > $(BUILD)/elab/elab.log 2>&1; rc=$$?; cat $(BUILD)/elab/elab.log; \
+	  if [ $$rc -ne 0 ] || grep -q '^ERROR' $(BUILD)/elab/elab.log; then echo "elab: FAILED"; exit 1; fi; \
+	  echo "elab: passed"
+
+# TESTS
+test:
+	@rm -rf $(BUILD)/results
+	@$(MAKE) --no-print-directory -k -j$(JOBS) tests_run || true
+	@dv/bin/summarize $(BUILD)/results "$(KNOWN_FAIL)" $(RESULTS)
+
+tests_run: $(RESULTS)
+
+$(BUILD)/results/unit_%:
+	@mkdir -p $(BUILD)/results $(BUILD)/logs $(BUILD)/run/unit_$*
+	@echo "run unit_$*"
+	@dv/bin/run_test $@ $(BUILD)/logs/unit_$*.log \
+	  $(SIM) -f dv/unit/$*/$*.f $(wildcard dv/unit/$*/*.c) $(SIM_DPI_LIBS) \
+	  $(SIM_TOP) tb_$* $(SIM_SEED) 1 +OUTDIR=$(BUILD)/run/unit_$*
+
+$(BUILD)/results/top_%:
+	@mkdir -p $(BUILD)/results $(BUILD)/logs $(BUILD)/run/top_$*
+	@echo "run top_$*"
+	@dv/bin/run_test $@ $(BUILD)/logs/top_$*.log \
+	  $(SIM) -f dv/tb/tb_top.f $(TOP_C) $(SIM_DPI_LIBS) +OUTDIR=$(BUILD)/run/top_$* \
+	  $(SIM_TOP) tb_top $(SIM_SEED) $$(awk '$$1=="$*" {print $$2}' $(TOP_LIST)) \
+	  +TEST=$* $$(awk '$$1=="$*" {for (i = 3; i <= NF; i++) printf "%s ", $$i}' $(TOP_LIST))
+
+clean:
+	rm -rf $(BUILD)
