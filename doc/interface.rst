@@ -878,3 +878,28 @@ If a frame is being sent when any reset of the transmit path is asserted, the
 word in the first cycle of the reset carries the error character in every byte
 (``ctrl`` all ones, every data byte 0xFE), and idle words follow.
 ``STATUS.TX_IN_RESET`` and ``RX_IN_RESET`` show the path resets.
+
+Features not in this release
+----------------------------
+
+The following are specified by the requirements and are not built yet. The
+register map leaves room for them. Where a rule is already settled, it is
+stated here so that the design and the tests follow it when they land.
+
+* Burst and absolute-time modes, timed start and stop in time of day, random
+  and weighted lengths, header modifiers with the IPv4 length and checksum
+  correction.
+* Absolute-time frames and time-of-day steps. An absolute-time frame is gated
+  on the time of day, so a backward step would hold a frame that is already
+  released for the length of the step, and every frame behind it in the
+  transmit FIFO with it. A STEP therefore first stops the release of
+  absolute-time frames and waits until every released one has launched, then
+  applies, and the pending absolute-time frames are generated again from the
+  stepped time. Schedule-time streams are never held by a step.
+* The per-stream snapshot of the sequence and latency state. A snapshot is
+  taken by copy-on-write with a per-stream copied flag. The per-stream valid
+  flags are copied with the snapshot, and snapshot reads and the first save of
+  each row after the snapshot use that copy, so an RX_STATE_CLEAR or
+  RX_COUNT_CLEAR after a SNAPSHOT never changes what the snapshot reads.
+* The 16-bin latency histogram per stream, the frame-size and gap histograms
+  of the port, and capture.
