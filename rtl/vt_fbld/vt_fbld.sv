@@ -1,6 +1,7 @@
 // Frame builder: template read, payload fill and 512-bit frame beats.
 module vt_fbld
   import vt_pkg::*;
+  import vt_fbld_pkg::*;
 (
     input  logic        i_clk,
     input  logic        i_rst_n,
@@ -18,5 +19,38 @@ module vt_fbld
     output frame_info_t o_info,
     input  logic        i_beat_ready
 );
+
+  logic        frame_valid;
+  logic        frame_ready;
+  fbld_frame_t frame;
+
+  vt_fbld_cfg u_cfg (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_desc_valid    (i_desc_valid),
+      .i_desc          (i_desc),
+      .o_desc_ready    (o_desc_ready),
+      .o_tbl_req       (o_tbl_req),
+      .i_tbl_rsp       (i_tbl_rsp),
+      .o_cfg_done_valid(o_cfg_done_valid),
+      .o_cfg_done_bank (o_cfg_done_bank),
+      .o_frame_valid   (frame_valid),
+      .o_frame         (frame),
+      .i_frame_ready   (frame_ready)
+  );
+
+  vt_fbld_beat u_beat (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_frame_valid(frame_valid),
+      .i_frame      (frame),
+      .o_frame_ready(frame_ready),
+      .i_tpl_win_req(i_tpl_win_req),
+      .o_tpl_win_rsp(o_tpl_win_rsp),
+      .o_beat_valid (o_beat_valid),
+      .o_beat       (o_beat),
+      .o_info       (o_info),
+      .i_beat_ready (i_beat_ready)
+  );
 
 endmodule

@@ -1,0 +1,818 @@
+// Testbench of the frame builder and the signature inserter.
+
+module tb_fbld;
+
+  import vt_pkg::*;
+
+  // SETTINGS
+  localparam int TPL_BYTES = 131072;
+  localparam int TPL_USED_ROWS = 300;  // rows that stream templates may use
+  localparam int SCRATCH_ROW = 1500;  // rows the host rewrites under traffic
+  localparam int TPL_ROW_COUNT = 2048;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int WIN_WAIT_MAX = 4;
+
+  // STREAM CONFIGURATION MODEL
+  typedef struct {
+    bit          sig_en;
+    bit          sig_from_end;
+    bit          prbs;
+    bit          fcs_err;
+    int unsigned tpl_base;
+    int unsigned tpl_len;
+    int unsigned sig_offset;
+    bit [30:0]   prbs_seed;
+  } stream_cfg_t;
+
+  // EXPECTED FRAME
+  class frame_exp;
+    tx_desc_t            desc;
+    byte unsigned        data      [];
+    bit                  fcs_err;
+    bit                  sig_valid;
+    bit                  nofit;
+    int                  sig_pos;
+    bit           [31:0] crc_part;
+  endclass
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // DUT SIGNALS
+  logic        desc_valid;
+  tx_desc_t    desc;
+  logic        desc_ready;
+  tbl_req_t    tbl_req;
+  tbl_rsp_t    tbl_rsp;
+  logic        cfg_done_valid;
+  logic        cfg_done_bank;
+  win_req_t    win_req;
+  win_rsp_t    win_rsp;
+  logic        bld_valid;
+  beat_t       bld_beat;
+  frame_info_t bld_info;
+  logic        bld_ready;
+  logic        out_valid;
+  beat_t       out_beat;
+  frame_info_t out_info;
+  logic        out_ready;
+  logic        nofit;
+
+  vt_fbld u_fbld (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_desc_valid    (desc_valid),
+      .i_desc          (desc),
+      .o_desc_ready    (desc_ready),
+      .o_tbl_req       (tbl_req),
+      .i_tbl_rsp       (tbl_rsp),
+      .o_cfg_done_valid(cfg_done_valid),
+      .o_cfg_done_bank (cfg_done_bank),
+      .i_tpl_win_req   (win_req),
+      .o_tpl_win_rsp   (win_rsp),
+      .o_beat_valid    (bld_valid),
+      .o_beat          (bld_beat),
+      .o_info          (bld_info),
+      .i_beat_ready    (bld_ready)
+  );
+
+  vt_sig_ins u_sig_ins (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_beat_valid(bld_valid),
+      .i_beat      (bld_beat),
+      .i_info      (bld_info),
+      .o_beat_ready(bld_ready),
+      .o_beat_valid(out_valid),
+      .o_beat      (out_beat),
+      .o_info      (out_info),
+      .i_beat_ready(out_ready),
+      .o_nofit     (nofit)
+  );
+
+  // TEST CONTROLS
+  int unsigned gnt_pct;
+  int unsigned ready_pct;
+  int unsigned desc_pct;
+  int unsigned win_pct;
+  int unsigned len_kind;  // 0 mixed, 1 only 64 (one beat), 2 only 69 (two beats)
+  bit gen_stop;
+  int unsigned gen_goal;
+  int unsigned gen_count;
+  bit arm_after_reset;
+  int unsigned win_mode;  // 0 off, 1 template load, 2 random
+  int unsigned load_word;
+  bit win_scratch_only;
+  int unsigned win_wait;
+  int unsigned stream_lo;
+  int unsigned stream_hi;
+  int errors;
+
+  // MODELS
+  stream_cfg_t cfg_tbl[2][TX_STREAMS];
+  byte unsigned tpl_mem[TPL_BYTES];
+  bit tpl_known[TPL_BYTES/4];
+  frame_exp exp_q[$];
+  int unsigned accepted[2];
+  int unsigned done_seen[2];
+  int unsigned frames_out;
+  int unsigned nofit_seen;
+  int unsigned nofit_exp;
+  int unsigned sig_written;
+  int unsigned straddled;
+  int unsigned one_byte_tail;
+  int unsigned win_reads;
+  int unsigned win_writes;
+  bit [31:0] next_seq[TX_STREAMS];
+
+  function automatic void fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+    if (errors > 20) begin
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  function automatic int unsigned urange(input int unsigned lo, input int unsigned hi);
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  // REFERENCE CRC-32 (bit serial, reflected, as zlib)
+  function automatic bit [31:0] crc32_bytes(input byte unsigned bytes[]);
+    bit [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    foreach (bytes[index]) begin
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        if (crc[0] ^ bytes[index][bit_index]) begin
+          crc = (crc >> 1) ^ 32'hEDB8_8320;
+        end else begin
+          crc = crc >> 1;
+        end
+      end
+    end
+    return ~crc;
+  endfunction
+
+  // STREAM TABLE ROW
+  function automatic logic [TBL_ROW_W-1:0] encode_row(input stream_cfg_t cfg);
+    logic [TBL_ROW_W-1:0] row;
+    for (int word = 0; word < 16; word++) begin
+      row[32*word+:32] = $urandom;
+    end
+    row[4:0] = {cfg.fcs_err, 1'b0, cfg.prbs, cfg.sig_from_end, cfg.sig_en};
+    row[32+:11] = 11'(cfg.tpl_base);
+    row[64+:14] = 14'(cfg.tpl_len);
+    row[96+:14] = 14'(cfg.sig_offset);
+    row[128+:31] = cfg.prbs_seed;
+    return row;
+  endfunction
+
+  function automatic stream_cfg_t random_cfg();
+    stream_cfg_t cfg;
+    cfg.sig_en = ($urandom % 100) < 75;
+    cfg.sig_from_end = 1'($urandom % 2);
+    cfg.prbs = 1'($urandom % 2);
+    cfg.fcs_err = ($urandom % 100) < 20;
+    case ($urandom % 5)
+      0: cfg.tpl_len = 0;
+      1: cfg.tpl_len = urange(1, 63);
+      2: cfg.tpl_len = urange(64, 200);
+      3: cfg.tpl_len = urange(200, 9300);
+      default: cfg.tpl_len = urange(14, 90);
+    endcase
+    cfg.tpl_base = urange(0, TPL_USED_ROWS - 1 - (cfg.tpl_len + 63) / 64);
+    case ($urandom % 6)
+      0: cfg.sig_offset = urange(0, 3);
+      1: cfg.sig_offset = urange(0, 120);
+      2: cfg.sig_offset = urange(40, 70);
+      3: cfg.sig_offset = urange(100, 9300);
+      4: cfg.sig_offset = 16383 - urange(0, 3);
+      default: cfg.sig_offset = urange(0, 44);
+    endcase
+    cfg.prbs_seed = (($urandom % 8) == 0) ? 31'h0 : 31'($urandom);
+    return cfg;
+  endfunction
+
+  // EXPECTED FRAME MODEL
+  function automatic frame_exp build_expected(input tx_desc_t d);
+    frame_exp item;
+    stream_cfg_t cfg;
+    int length;
+    int body;
+    int tpl_len;
+    int pos;
+    bit [30:0] state;
+    byte unsigned sig[20];
+    byte unsigned crc_in[];
+
+    item = new();
+    cfg = cfg_tbl[d.bank][d.stream];
+    length = int'(d.len);
+    body = length - 4;
+    item.desc = d;
+    item.fcs_err = cfg.fcs_err;
+    item.data = new[body];
+
+    // Template, then payload
+    tpl_len = (int'(cfg.tpl_len) < body) ? int'(cfg.tpl_len) : body;
+    state = (cfg.prbs_seed == 0) ? 31'h7FFF_FFFF : cfg.prbs_seed;
+    for (int index = 0; index < body; index++) begin
+      if (index < tpl_len) begin
+        item.data[index] = tpl_mem[64*cfg.tpl_base+index];
+      end else if (!cfg.prbs) begin
+        item.data[index] = 8'(index);
+      end else begin
+        byte unsigned value;
+        for (int bit_index = 0; bit_index < 8; bit_index++) begin
+          bit out_bit;
+          out_bit = state[30] ^ state[27];
+          state = {state[29:0], out_bit};
+          value[bit_index] = out_bit;
+        end
+        item.data[index] = value;
+      end
+    end
+
+    // Signature
+    pos = cfg.sig_from_end ? (length - 24 - int'(cfg.sig_offset)) : int'(cfg.sig_offset);
+    item.sig_pos = pos;
+    item.sig_valid = cfg.sig_en && (pos >= 0) && (pos + 20 <= length - 4);
+    item.nofit = cfg.sig_en && !item.sig_valid;
+    if (item.sig_valid) begin
+      sig = '{default: 8'h00};
+      sig[8] = 8'h00;
+      sig[9] = d.stream;
+      sig[10] = d.seq[31:24];
+      sig[11] = d.seq[23:16];
+      sig[12] = d.seq[15:8];
+      sig[13] = d.seq[7:0];
+      sig[14] = 8'h56;
+      sig[15] = 8'h54;
+      for (int index = 0; index < 20; index++) begin
+        item.data[pos+index] = sig[index];
+      end
+      crc_in = new[16];
+      for (int index = 0; index < 16; index++) begin
+        crc_in[index] = sig[index];
+      end
+      item.crc_part = crc32_bytes(crc_in);
+    end
+    return item;
+  endfunction
+
+  // CYCLE COUNT AND WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > 64'(WATCHDOG_CYCLES)) begin
+      $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  // TABLE PORT MODEL
+  // The grant is low at random, and the row follows two cycles after it.
+  logic                rd_valid_q[TBL_RD_LAT];
+  logic [TX_SID_W-1:0] rd_row_q  [TBL_RD_LAT];
+  logic                rd_bank_q [TBL_RD_LAT];
+  logic                gnt_allow;
+
+  always @(posedge clk) begin
+    gnt_allow <= ($urandom % 100) < gnt_pct;
+    rd_valid_q[0] <= tbl_req.req && tbl_rsp.gnt;
+    rd_row_q[0] <= tbl_req.row;
+    rd_bank_q[0] <= tbl_req.bank;
+    for (int stage = 1; stage < TBL_RD_LAT; stage++) begin
+      rd_valid_q[stage] <= rd_valid_q[stage-1];
+      rd_row_q[stage]   <= rd_row_q[stage-1];
+      rd_bank_q[stage]  <= rd_bank_q[stage-1];
+    end
+  end
+
+  always_comb begin
+    tbl_rsp.gnt = gnt_allow;
+    tbl_rsp.rvalid = rd_valid_q[TBL_RD_LAT-1];
+    tbl_rsp.bank = rd_bank_q[TBL_RD_LAT-1];
+    tbl_rsp.rdata = '0;
+    if (rd_valid_q[TBL_RD_LAT-1]) begin
+      tbl_rsp.rdata = encode_row(cfg_tbl[rd_bank_q[TBL_RD_LAT-1]][rd_row_q[TBL_RD_LAT-1]]);
+    end
+  end
+
+  // DESCRIPTOR SOURCE
+  function automatic int unsigned random_len();
+    if (len_kind == 1) begin
+      return 64;
+    end else if (len_kind == 2) begin
+      return 69;
+    end
+    case ($urandom % 10)
+      0, 1, 2: return urange(64, 130);
+      3, 4: return urange(130, 700);
+      5: return urange(700, 9216);
+      6: return 9216 - urange(0, 4);
+      default: begin
+        int unsigned picks[10] = '{64, 65, 67, 68, 69, 127, 128, 129, 1518, 132};
+        return picks[$urandom%10];
+      end
+    endcase
+  endfunction
+
+  function automatic tx_desc_t random_desc();
+    tx_desc_t d;
+    d.stream = TX_SID_W'(urange(stream_lo, stream_hi));
+    d.bank = 1'($urandom % 2);
+    d.seq = next_seq[d.stream];
+    next_seq[d.stream] = next_seq[d.stream] + 1;
+    d.len = LEN_W'(random_len());
+    d.key = STIME_W'({$urandom, $urandom});
+    d.abs_time = 1'($urandom % 2);
+    d.tod_key = {$urandom, $urandom};
+    return d;
+  endfunction
+
+  // A descriptor is offered in reset when armed, so that it is there in the
+  // first cycle after the reset ends.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exp_q.delete();
+      accepted = '{0, 0};
+      if (desc_valid && desc_ready) begin
+        fail("descriptor taken in reset");
+      end
+      if (arm_after_reset) begin
+        desc_valid <= 1'b1;
+        desc <= random_desc();
+      end else begin
+        desc_valid <= 1'b0;
+      end
+    end else begin
+      if (desc_valid && desc_ready) begin
+        exp_q.push_back(build_expected(desc));
+        accepted[desc.bank]++;
+      end
+      if (!desc_valid || desc_ready) begin
+        if (!gen_stop && (gen_count < gen_goal) && (($urandom % 100) < desc_pct)) begin
+          desc_valid <= 1'b1;
+          desc <= random_desc();
+          gen_count++;
+        end else begin
+          desc_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // TABLE READ DONE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_seen = '{0, 0};
+    end else if (cfg_done_valid) begin
+      done_seen[cfg_done_bank]++;
+      if (done_seen[cfg_done_bank] > accepted[cfg_done_bank]) begin
+        fail("table read done without a descriptor");
+      end
+    end
+  end
+
+  // FIRST CYCLE AFTER RESET
+  logic rst_q;
+
+  always @(posedge clk) begin
+    rst_q <= rst_n;
+    if (rst_n && !rst_q && arm_after_reset) begin
+      if (!(desc_valid && desc_ready)) begin
+        fail("descriptor not taken in the first cycle after reset");
+      end
+      if (!win_req.valid) begin
+        fail("no window access in the first cycle after reset");
+      end
+    end
+  end
+
+  // HOST WINDOW
+  // Mode 1 writes the template rows in order, mode 2 makes random accesses.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // A write cut off by the reset may or may not have reached the memory.
+      if (win_req.valid && win_req.we) begin
+        tpl_known[int'(win_req.addr)/4] = 1'b0;
+      end
+      win_req.valid <= 1'b0;
+      win_wait <= 0;
+      if (arm_after_reset) begin
+        win_req.valid <= 1'b1;
+        win_req.we <= 1'b0;
+        win_req.addr <= WIN_AW'(4 * urange(0, TPL_USED_ROWS * 16 - 1));
+        win_wait <= 1;
+      end
+    end else if (win_req.valid) begin
+      win_wait <= win_wait + 1;
+      if (win_rsp.ack) begin
+        int unsigned base;
+        base = int'(win_req.addr);
+        if (win_rsp.err) begin
+          fail("template window answered an error");
+        end
+        if (win_req.we) begin
+          for (int index = 0; index < 4; index++) begin
+            tpl_mem[base+index] = win_req.wdata[8*index+:8];
+          end
+          tpl_known[base/4] = 1'b1;
+          win_writes++;
+        end else begin
+          logic [31:0] expect_word;
+          for (int index = 0; index < 4; index++) begin
+            expect_word[8*index+:8] = tpl_mem[base+index];
+          end
+          if (tpl_known[base/4] && (win_rsp.rdata !== expect_word)) begin
+            fail(
+                $sformatf(
+                "template read at 0x%05x: got %08x, expected %08x", base, win_rsp.rdata, expect_word
+                ));
+          end
+          win_reads++;
+        end
+        win_req.valid <= 1'b0;
+        win_wait <= 0;
+      end else if (win_wait >= WIN_WAIT_MAX) begin
+        fail("template window took more than 4 cycles");
+      end
+    end else if (win_mode == 1) begin
+      if (load_word < TPL_USED_ROWS * 16) begin
+        win_req.valid <= 1'b1;
+        win_req.we <= 1'b1;
+        win_req.addr <= WIN_AW'(4 * load_word);
+        win_req.wdata <= $urandom;
+        win_wait <= 1;
+        load_word++;
+      end
+    end else if (win_mode == 2 && (($urandom % 100) < win_pct)) begin
+      bit write;
+      int unsigned row;
+      write = 1'($urandom % 2);
+      row = (write || win_scratch_only) ? urange(SCRATCH_ROW, TPL_ROW_COUNT - 1) :
+          urange(0, TPL_ROW_COUNT - 1);
+      win_req.valid <= 1'b1;
+      win_req.we <= write;
+      win_req.addr <= WIN_AW'(64 * row + 4 * urange(0, 15));
+      win_req.wdata <= $urandom;
+      win_wait <= 1;
+    end
+    if (rst_n && win_rsp.ack && !win_req.valid) begin
+      fail("template window answer without a request");
+    end
+  end
+
+  // OUTPUT MONITOR
+  frame_exp    cur;
+  int unsigned beat_idx;
+  bit          in_frame;
+  bit          nofit_flag;
+
+  always @(posedge clk) begin
+    out_ready <= ($urandom % 100) < ready_pct;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_frame   <= 1'b0;
+      nofit_flag <= 1'b0;
+    end else begin
+      if (nofit) begin
+        if (!(out_valid && out_beat.sop)) begin
+          fail("misfit pulse away from a start of frame");
+        end
+        if (nofit_flag) begin
+          fail("second misfit pulse for one frame");
+        end
+        nofit_flag <= 1'b1;
+        nofit_seen++;
+      end
+      if (out_valid && out_ready) begin
+        check_beat(nofit || nofit_flag);
+        if (out_beat.sop) begin
+          nofit_flag <= 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic check_beat(input bit nofit_now);
+    int unsigned base;
+    int unsigned count;
+    if (out_beat.sop) begin
+      if (in_frame) begin
+        fail("start of frame inside a frame");
+      end
+      if (exp_q.size() == 0) begin
+        fail("frame without a descriptor");
+        return;
+      end
+      cur = exp_q.pop_front();
+      beat_idx = 0;
+      in_frame = 1'b1;
+      if (out_info.desc !== cur.desc) begin
+        fail($sformatf(
+             "frame descriptor mismatch: stream %0d seq %0d, expected stream %0d seq %0d",
+             out_info.desc.stream,
+             out_info.desc.seq,
+             cur.desc.stream,
+             cur.desc.seq
+             ));
+      end
+      if (out_info.fcs_err !== cur.fcs_err) begin
+        fail("FCS error flag mismatch");
+      end
+      if (out_info.sig_valid !== cur.sig_valid) begin
+        fail($sformatf(
+             "signature flag %0d, expected %0d (stream %0d len %0d pos %0d)",
+             out_info.sig_valid,
+             cur.sig_valid,
+             cur.desc.stream,
+             cur.desc.len,
+             cur.sig_pos
+             ));
+      end else if (cur.sig_valid) begin
+        sig_written++;
+        if (cur.sig_pos % 64 > 44) begin
+          straddled++;
+        end
+        if (cur.sig_pos % 64 == 45) begin
+          one_byte_tail++;
+        end
+        if (int'(out_info.sig_pos) != cur.sig_pos) begin
+          fail($sformatf("signature position %0d, expected %0d", out_info.sig_pos, cur.sig_pos));
+        end
+        if (out_info.sig_crc_part !== cur.crc_part) begin
+          fail($sformatf(
+               "signature CRC part %08x, expected %08x", out_info.sig_crc_part, cur.crc_part));
+        end
+      end
+      if (nofit_now != cur.nofit) begin
+        fail($sformatf("misfit pulse %0d, expected %0d", nofit_now, cur.nofit));
+      end
+      if (cur.nofit) begin
+        nofit_exp++;
+      end
+    end else if (!in_frame) begin
+      fail("beat outside a frame");
+      return;
+    end
+
+    base  = 64 * beat_idx;
+    count = cur.data.size() - base;
+    if (count > 64) begin
+      count = 64;
+    end
+    if (int'(out_beat.nbytes) != int'(count)) begin
+      fail($sformatf(
+           "beat %0d of stream %0d: %0d bytes, expected %0d",
+           beat_idx,
+           cur.desc.stream,
+           out_beat.nbytes,
+           count
+           ));
+    end
+    if (out_beat.eop != (base + 64 >= cur.data.size())) begin
+      fail($sformatf("end of frame flag wrong in beat %0d of %0d bytes", beat_idx, cur.data.size()
+           ));
+    end
+    for (int index = 0; index < int'(count); index++) begin
+      if (out_beat.data[8*index+:8] !== cur.data[base+index]) begin
+        fail($sformatf(
+             "stream %0d seq %0d len %0d byte %0d: got %02x, expected %02x",
+             cur.desc.stream,
+             cur.desc.seq,
+             cur.desc.len,
+             base + index,
+             out_beat.data[8*index+:8],
+             cur.data[base+index]
+             ));
+        break;
+      end
+    end
+    beat_idx++;
+    if (out_beat.eop) begin
+      in_frame = 1'b0;
+      frames_out++;
+    end
+  endtask
+
+  // THROUGHPUT PROBE
+  int unsigned probe_beats;
+  bit          probe_on;
+
+  always @(posedge clk) begin
+    if (probe_on && out_valid && out_ready) begin
+      probe_beats <= probe_beats + 1;
+    end
+  end
+
+  // SEQUENCES
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    int unsigned idle;
+    gen_stop = 1'b1;
+    idle = 0;
+    while (idle < 400) begin
+      @(posedge clk);
+      idle = (exp_q.size() == 0 && !desc_valid) ? idle + 1 : 0;
+    end
+    if (done_seen[0] != accepted[0] || done_seen[1] != accepted[1]) begin
+      fail($sformatf(
+           "table reads done %0d/%0d, descriptors %0d/%0d",
+           done_seen[0],
+           done_seen[1],
+           accepted[0],
+           accepted[1]
+           ));
+    end
+  endtask
+
+  task automatic run_traffic(input string name, input int unsigned frames);
+    $display("phase %s: %0d frames, cycle %0d", name, frames, cycle);
+    gen_goal = gen_count + frames;
+    gen_stop = 1'b0;
+    while (gen_count < gen_goal) begin
+      @(posedge clk);
+    end
+    drain();
+  endtask
+
+  task automatic run_throughput(input int unsigned kind);
+    $display("phase throughput %0d, cycle %0d", kind, cycle);
+    len_kind = kind;
+    gen_goal = gen_count + 1500;
+    gen_stop = 1'b0;
+    wait_cycles(100);
+    probe_beats = 0;
+    probe_on = 1'b1;
+    wait_cycles(1000);
+    probe_on = 1'b0;
+    $display("throughput: %0d beats in 1000 cycles", probe_beats);
+    if (probe_beats != 1000) begin
+      fail($sformatf("frame kind %0d: %0d beats in 1000 cycles", kind, probe_beats));
+    end
+    while (gen_count < gen_goal) @(posedge clk);
+    drain();
+    len_kind = 0;
+  endtask
+
+  // Special streams: a signature that ends one byte into the next beat, one
+  // that fills a beat exactly, one that ends at the FCS, and a PRBS stream
+  // with a template tail of every size.
+  task automatic special_streams();
+    for (int bank = 0; bank < 2; bank++) begin
+      cfg_tbl[bank][250] = random_cfg();
+      cfg_tbl[bank][250].sig_en = 1;
+      cfg_tbl[bank][250].sig_from_end = 0;
+      cfg_tbl[bank][250].sig_offset = 45;
+      cfg_tbl[bank][251] = cfg_tbl[bank][250];
+      cfg_tbl[bank][251].sig_offset = 44;
+      cfg_tbl[bank][252] = cfg_tbl[bank][250];
+      cfg_tbl[bank][252].sig_from_end = 1;
+      cfg_tbl[bank][252].sig_offset = 0;
+      cfg_tbl[bank][253] = cfg_tbl[bank][250];
+      cfg_tbl[bank][253].sig_offset = 64 + 45;
+      cfg_tbl[bank][254] = cfg_tbl[bank][252];
+      cfg_tbl[bank][254].sig_offset = 1;
+      cfg_tbl[bank][255] = cfg_tbl[bank][250];
+      cfg_tbl[bank][255].prbs = 1;
+      cfg_tbl[bank][255].tpl_len = urange(0, 200);
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    gnt_pct = 75;
+    ready_pct = 100;
+    desc_pct = 100;
+    win_pct = 0;
+    len_kind = 0;
+    gen_stop = 1'b1;
+    gen_goal = 0;
+    gen_count = 0;
+    arm_after_reset = 1'b0;
+    win_mode = 0;
+    load_word = 0;
+    stream_lo = 0;
+    stream_hi = TX_STREAMS - 1;
+    win_scratch_only = 1'b1;
+    probe_on = 1'b0;
+    probe_beats = 0;
+    frames_out = 0;
+    nofit_seen = 0;
+    nofit_exp = 0;
+    sig_written = 0;
+    straddled = 0;
+    one_byte_tail = 0;
+    win_reads = 0;
+    win_writes = 0;
+    for (int index = 0; index < TPL_BYTES; index++) begin
+      tpl_mem[index] = 8'h00;
+    end
+    for (int index = 0; index < TPL_BYTES / 4; index++) begin
+      tpl_known[index] = 1'b0;
+    end
+    for (int stream = 0; stream < TX_STREAMS; stream++) begin
+      next_seq[stream] = $urandom;
+      if (stream % 16 == 0) begin
+        next_seq[stream] = 32'hFFFF_FFF0;
+      end
+      cfg_tbl[0][stream] = random_cfg();
+      cfg_tbl[1][stream] = random_cfg();
+    end
+    special_streams();
+
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+
+    // Template load, then readback while idle
+    $display("phase template load, cycle %0d", cycle);
+    win_mode = 1;
+    while (load_word < TPL_USED_ROWS * 16 || win_req.valid) @(posedge clk);
+    win_scratch_only = 1'b0;
+    win_mode = 2;
+    win_pct = 50;
+    wait_cycles(3000);
+    win_scratch_only = 1'b1;
+
+    // Mixed traffic, table grant low one cycle in four
+    win_pct = 20;
+    run_traffic("mixed", 1500);
+
+    // Backpressure at the output
+    ready_pct = 60;
+    desc_pct  = 70;
+    gnt_pct   = 60;
+    run_traffic("backpressure", 1000);
+
+    // Special streams
+    ready_pct = 80;
+    desc_pct  = 100;
+    gnt_pct   = 75;
+    stream_lo = 250;
+    stream_hi = 255;
+    run_traffic("signature corners", 1500);
+    stream_lo = 0;
+    stream_hi = TX_STREAMS - 1;
+
+    // Throughput with one-beat and two-beat frames
+    win_mode  = 0;
+    ready_pct = 100;
+    gnt_pct   = 100;
+    run_throughput(1);
+    run_throughput(2);
+
+    // Reset in mid-traffic, then a descriptor and a window access in the
+    // first cycle after it
+    win_mode  = 2;
+    ready_pct = 70;
+    gnt_pct   = 75;
+    for (int round = 0; round < 4; round++) begin
+      $display("phase reset %0d, cycle %0d", round, cycle);
+      gen_goal = gen_count + 100000;
+      gen_stop = 1'b0;
+      wait_cycles(urange(50, 600));
+      gen_stop = 1'b1;
+      win_mode = 0;
+      arm_after_reset = 1'b1;
+      rst_n <= 1'b0;
+      wait_cycles(urange(3, 8));
+      rst_n <= 1'b1;
+      wait_cycles(2);
+      arm_after_reset = 1'b0;
+      win_mode = 2;
+      run_traffic("after reset", 200);
+    end
+
+    $display("frames %0d, signatures %0d (straddling %0d, one byte over %0d), misfits %0d/%0d",
+             frames_out, sig_written, straddled, one_byte_tail, nofit_seen, nofit_exp);
+    $display("window reads %0d, writes %0d", win_reads, win_writes);
+    if (nofit_seen != nofit_exp) begin
+      fail("misfit count mismatch");
+    end
+    if (straddled == 0 || one_byte_tail == 0 || nofit_exp == 0) begin
+      fail("a signature corner was not reached");
+    end
+    if (errors == 0) begin
+      $display("RESULT: PASS");
+    end else begin
+      $fatal(1, "RESULT: FAIL, %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
