@@ -244,7 +244,8 @@ Frame contents
 Frame bytes 0 to ``L-5`` are built as follows, in this order:
 
 1. Template bytes ``0`` to ``TPL_LEN-1`` are template memory bytes
-   ``64*TPL_BASE`` onwards (cut at ``L-4``).
+   ``64*TPL_BASE`` onwards (cut at ``L-4``). Template addresses wrap at
+   128 KiB.
 2. Payload bytes from ``TPL_LEN`` to ``L-5``: with PAYLOAD 0, frame byte ``i``
    is ``i mod 256``. With PAYLOAD 1 they are a PRBS31 sequence, restarted for
    every frame: the state ``s[30:0]`` starts at ``PRBS_SEED`` (all ones if
@@ -770,8 +771,8 @@ the whole-block reset until written; they survive the path resets.
      - Read back as written
    * - 16
      - BLD_CTRL
-     - [0] SIG_EN, [1] SIG_FROM_END, [3:2] PAYLOAD (0 incrementing, 1 PRBS),
-       [4] FCS_ERR
+     - [0] SIG_EN, [1] SIG_FROM_END, [3:2] PAYLOAD (0 incrementing, 1 PRBS,
+       2 and 3 act as 0), [4] FCS_ERR
    * - 17
      - TPL_BASE
      - [10:0] in 64-byte units
