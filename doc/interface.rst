@@ -385,9 +385,12 @@ newest.
 
 An RX_STATE_CLEAR (and a reset of the receive path) puts every stream in its
 initial state: ``X = AN_FIRST_SEQ``, ``W`` all ones, ``A = 64``, counters zero.
-An RX_COUNT_CLEAR zeroes the counters and sets ``A = 0``, keeping ``X`` and
-``W``. Both act on all streams in one cycle. A record accepted in a later cycle
-sees the cleared state.
+``X`` takes the AN_FIRST_SEQ in force when the stream's first record after the
+clear is accepted. An RX_COUNT_CLEAR zeroes the counters and sets ``A = 0``,
+keeping ``X`` and ``W``. Both act on all streams in one cycle. A record
+accepted in the same cycle as a clear is counted before it, and a record
+accepted in a later cycle sees the cleared state. When both clears come in one
+write, the counter clear acts after the state clear.
 
 Latency and delay variation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -405,7 +408,8 @@ Per stream the analyzer keeps, over valid latencies, ``COUNT`` (48 bits),
 56.8, wrapping) and ``LAT_LAST``. For every valid latency after the first one
 since the last state clear, the delay variation ``v = |latency - LAT_LAST|``
 updates ``PDV_MIN``, ``PDV_MAX`` and ``PDV_SUM`` (same formats). With no
-sample, a minimum reads all ones and a maximum and sum read zero.
+sample, a minimum reads all ones in its 40 bits (0xFFFFFFFF, then 0x000000FF)
+and a maximum and sum read zero.
 
 RX_STATE_CLEAR clears everything. RX_COUNT_CLEAR clears everything except
 ``LAT_LAST`` and whether there is one.
@@ -804,8 +808,9 @@ Per-stream results
 Stream ``s`` occupies 0x40000 + 128s and is read-only. A 48-bit or longer
 value is read as bits 31:0 then the rest. Each read is taken from the live
 state, so values read while the stream receives traffic can tear between
-words. A read waits for a cycle without a record, at most 4 cycles for traffic
-of frames of 64 bytes or more.
+words. A read takes the state RAM in a cycle without a record and sees every
+record accepted before it. It is answered within 16 cycles when the traffic
+holds frames of 64 bytes or more.
 
 .. list-table::
    :header-rows: 1
