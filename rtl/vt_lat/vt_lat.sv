@@ -5,11 +5,618 @@ module vt_lat
     input  logic     i_clk,
     input  logic     i_rst_n,
     input  logic     i_rec_valid,
-    input  rx_rec_t  i_rec,
+    // verilator lint_off UNUSEDSIGNAL
+    input  rx_rec_t  i_rec,          // lengths, flags and the sequence belong to other units
+    // verilator lint_on UNUSEDSIGNAL
     input  logic     i_state_clear,
     input  logic     i_cnt_clear,
-    input  win_req_t i_win_req,
+    // verilator lint_off UNUSEDSIGNAL
+    input  win_req_t i_win_req,      // reads only, write data is ignored
+    // verilator lint_on UNUSEDSIGNAL
     output win_rsp_t o_win_rsp
 );
+
+  // CONSTANTS
+  localparam int STREAM_W = RX_SID_W;
+  localparam int LAT_W = 40;  // 32.8 fixed point nanoseconds
+  localparam int RANGE_W = 16;
+  localparam int COUNT_HALF_W = 24;
+  localparam int SUM_HALF_W = 32;
+  localparam int PDV_HALF_W = LAT_W / 2;
+  localparam int EPOCH_W = 3;
+  localparam int WORD_W = 5;
+  localparam int PRE_N = 3;  // latency stages ahead of the state pipeline
+  localparam int SEC_MAX = 4;  // seconds difference of a valid latency
+
+  // Stages of the read-modify-write pipeline, as in the sequence analyzer.
+  localparam int WB = 6;
+  localparam int ST_FIRST = 2;  // last, range errors, min, max, low halves
+  localparam int ST_SECOND = 3;  // high halves, delay variation
+  localparam int ST_PDV = 4;  // delay variation min, max, low half of the sum
+  localparam int ST_PDV_HIGH = 5;
+
+  localparam logic [2:0] WIN_SPARE_ZERO = 3'd0;
+  localparam logic [SIG_SID_W-1:0] STREAM_LIMIT = SIG_SID_W'(RX_STREAMS);
+  localparam logic [SEC_W-1:0] SEC_LIMIT = SEC_MAX;
+
+  // TYPES
+  typedef struct packed {
+    logic                    has_last;
+    logic [LAT_W-1:0]        last;
+    logic [RANGE_W-1:0]      range_err;
+    logic [LAT_W-1:0]        lat_min;
+    logic [LAT_W-1:0]        lat_max;
+    logic [COUNT_HALF_W-1:0] count_high;
+    logic [COUNT_HALF_W-1:0] count_low;
+    logic [SUM_HALF_W-1:0]   sum_high;
+    logic [SUM_HALF_W-1:0]   sum_low;
+    logic [LAT_W-1:0]        pdv_min;
+    logic [LAT_W-1:0]        pdv_max;
+    logic [SUM_HALF_W-1:0]   pdv_sum_high;
+    logic [SUM_HALF_W-1:0]   pdv_sum_low;
+  } lat_state_t;
+
+  typedef struct packed {
+    logic                 track;
+    logic                 read;
+    logic [STREAM_W-1:0]  index;
+    logic [WORD_W-1:0]    word;
+    logic [SEC_W-1:0]     sec_diff;
+    logic [NS_W:0]        ns_diff;
+    logic                 ns_ok;
+    logic [RX_FRAC_W-1:0] frac;
+  } pre_op_t;
+
+  typedef struct packed {
+    logic                  track;
+    logic                  read;
+    logic [STREAM_W-1:0]   index;
+    logic [WORD_W-1:0]     word;
+    logic                  lat_ok;
+    logic [LAT_W-1:0]      lat;
+    logic [EPOCH_W-1:0]    state_epoch;
+    logic [EPOCH_W-1:0]    count_epoch;
+    logic                  state_valid;
+    logic                  count_valid;
+    logic [WB:1]           fwd;          // distance to the youngest older update of the stream
+    logic                  fwd_count;    // that update is in the same counter epoch
+    logic                  captured;
+    logic                  use_pdv;
+    logic [LAT_W-1:0]      last_old;
+    logic                  rise_borrow;  // low half of the latency minus the last one
+    logic [PDV_HALF_W-1:0] rise_low;
+    logic                  fall_borrow;  // low half of the last one minus the latency
+    logic [PDV_HALF_W-1:0] fall_low;
+    logic [LAT_W-1:0]      pdv;
+    logic                  carry_count;
+    logic                  carry_sum;
+    logic                  carry_pdv;
+  } lat_op_t;
+
+  localparam int STATE_W = $bits(lat_state_t);
+
+  // Counter clears keep the last latency and restart everything else.
+  function automatic lat_state_t count_mask(input lat_state_t state, input logic keep);
+    lat_state_t result;
+    result = '0;
+    result.lat_min = '1;
+    result.pdv_min = '1;
+    result.has_last = state.has_last;
+    result.last = state.last;
+    if (keep) begin
+      result = state;
+    end
+    return result;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The upper word bit selects the unit and is checked before the read.
+  // The has_last flag has no word of its own.
+  function automatic logic [31:0] word_select(input lat_state_t state,
+                                              input logic [WORD_W-1:0] word);
+    // verilator lint_on UNUSEDSIGNAL
+    logic [31:0] value;
+    case (word[3:0])
+      4'd0: value = {state.count_high[7:0], state.count_low};
+      4'd1: value = {state.range_err, state.count_high[COUNT_HALF_W-1:8]};
+      4'd2: value = state.lat_min[31:0];
+      4'd3: value = 32'(state.lat_min[LAT_W-1:32]);
+      4'd4: value = state.lat_max[31:0];
+      4'd5: value = 32'(state.lat_max[LAT_W-1:32]);
+      4'd6: value = state.sum_low;
+      4'd7: value = state.sum_high;
+      4'd8: value = state.last[31:0];
+      4'd9: value = 32'(state.last[LAT_W-1:32]);
+      4'd10: value = state.pdv_min[31:0];
+      4'd11: value = 32'(state.pdv_min[LAT_W-1:32]);
+      4'd12: value = state.pdv_max[31:0];
+      4'd13: value = 32'(state.pdv_max[LAT_W-1:32]);
+      4'd14: value = state.pdv_sum_low;
+      default: value = state.pdv_sum_high;
+    endcase
+    return value;
+  endfunction
+
+  // Seconds difference times 10^9 for the valid range
+  function automatic logic [NS_W-1:0] sec_to_ns(input logic [2:0] seconds);
+    logic [NS_W-1:0] value;
+    case (seconds)
+      3'd0: value = 32'd0;
+      3'd1: value = 32'd1_000_000_000;
+      3'd2: value = 32'd2_000_000_000;
+      3'd3: value = 32'd3_000_000_000;
+      default: value = 32'd4_000_000_000;
+    endcase
+    return value;
+  endfunction
+
+  // STATE
+  // Every clear advances an epoch, and an op carries the epochs of the cycle
+  // it was accepted in. A record accepted in the cycle of a clear counts as
+  // before it. Updates from before a clear are not forwarded to later records
+  // and are not written back, so no stale row comes back to life.
+  logic [RX_STREAMS-1:0] state_valid_r;
+  logic [RX_STREAMS-1:0] state_valid_nxt;
+  logic [RX_STREAMS-1:0] count_valid_r;
+  logic [RX_STREAMS-1:0] count_valid_nxt;
+  logic [EPOCH_W-1:0] state_epoch_r;
+  logic [EPOCH_W-1:0] state_epoch_nxt;
+  logic [EPOCH_W-1:0] count_epoch_r;
+  logic [EPOCH_W-1:0] count_epoch_nxt;
+  logic [PRE_N-1:0] state_clear_r;
+  logic [PRE_N-1:0] count_clear_r;
+
+  pre_op_t pre_r[1:PRE_N-1];
+  pre_op_t pre_nxt[0:PRE_N-2];
+  lat_op_t entry_r;
+  lat_op_t entry_nxt;
+  lat_op_t op_r[1:WB];
+  lat_op_t op_nxt[0:WB-1];
+  lat_state_t work_r[1:WB];
+  lat_state_t work_nxt[0:WB-1];
+
+  logic clear_state;
+  logic clear_count;
+  logic [STATE_W-1:0] ram_rdata;
+  logic ram_re;
+  logic ram_we;
+
+  // Host window
+  logic win_busy_r;
+  logic win_busy_nxt;
+  logic read_pending_r;
+  logic read_pending_nxt;
+  logic [STREAM_W-1:0] read_stream_r;
+  logic [STREAM_W-1:0] read_stream_nxt;
+  logic [WORD_W-1:0] read_word_r;
+  logic [WORD_W-1:0] read_word_nxt;
+  logic read_in;
+  win_rsp_t rsp_r;
+  win_rsp_t rsp_nxt;
+
+  // Clears and records meet the state pipeline PRE_N cycles after
+  // acceptance, so the clears are delayed to keep their order with records.
+  assign clear_state = state_clear_r[PRE_N-1];
+  assign clear_count = count_clear_r[PRE_N-1];
+
+  // LATENCY: DIFFERENCES
+  always_comb begin
+    pre_op_t pre;
+
+    read_in = read_pending_r && !i_rec_valid;
+
+    pre = '0;
+    pre.track = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
+    pre.read = read_in;
+    pre.index = read_in ? read_stream_r : i_rec.stream[STREAM_W-1:0];
+    pre.word = read_word_r;
+    pre.sec_diff = i_rec.rx_ts.sec - i_rec.tx_ts.sec;
+    pre.ns_diff = {1'b0, i_rec.rx_ts.ns} - {1'b0, i_rec.tx_ts.ns};
+    pre.ns_ok = i_rec.tx_ts.ns < NS_PER_SEC;
+    pre.frac = i_rec.rx_ts.frac;
+    pre_nxt[0] = pre;
+  end
+
+  // LATENCY: NANOSECOND BORROW
+  always_comb begin
+    pre_op_t pre;
+
+    pre = pre_r[1];
+    if (pre.ns_diff[NS_W]) begin
+      pre.ns_diff  = pre.ns_diff + {1'b0, NS_PER_SEC};
+      pre.sec_diff = pre.sec_diff - 1'b1;
+    end
+    pre_nxt[1] = pre;
+  end
+
+  // LATENCY: SECONDS TO NANOSECONDS AND RANGE
+  // Receive nanoseconds are below 10^9, so after the borrow a valid latency
+  // has a seconds difference of 0 to SEC_MAX and the table covers it.
+  always_comb begin
+    pre_op_t pre;
+    logic [NS_W:0] lat_ns;
+    logic sec_ok;
+
+    pre = pre_r[PRE_N-1];
+    sec_ok = (pre.sec_diff <= SEC_LIMIT);
+    lat_ns = {1'b0, sec_to_ns(pre.sec_diff[2:0])} + {1'b0, pre.ns_diff[NS_W-1:0]};
+
+    entry_nxt = '0;
+    entry_nxt.track = pre.track;
+    entry_nxt.read = pre.read;
+    entry_nxt.index = pre.index;
+    entry_nxt.word = pre.word;
+    entry_nxt.lat_ok = pre.ns_ok && sec_ok && !lat_ns[NS_W];
+    entry_nxt.lat = {lat_ns[NS_W-1:0], pre.frac};
+  end
+
+  // STAGE 0: MATCH AND RAM READ
+  logic [WB:1] hit;
+  logic [WB:1] count_same;
+
+  always_comb begin
+    lat_op_t op;
+
+    op = entry_r;
+    for (int k = 1; k <= WB; k++) begin
+      hit[k] = op_r[k].track && (op_r[k].index == op.index) &&
+          (op_r[k].state_epoch == state_epoch_r);
+      count_same[k] = (op_r[k].count_epoch == count_epoch_r);
+    end
+
+    op.state_epoch = state_epoch_r;
+    op.count_epoch = count_epoch_r;
+    op.state_valid = state_valid_r[op.index];
+    op.count_valid = count_valid_r[op.index];
+    op.fwd = '0;
+    if (op.track || op.read) begin
+      op.fwd = hit & (~hit + 1'b1);
+    end
+    op.fwd_count = |(op.fwd & count_same);
+    op.captured = op.fwd[WB];
+    op_nxt[0] = op;
+
+    // The update leaving WB this cycle is not in the RAM read data.
+    work_nxt[0] = count_mask(work_r[WB], op.fwd_count);
+
+    ram_re = i_rst_n && (op.track || op.read);
+  end
+
+  // STAGE 1: BASE STATE
+  always_comb begin
+    lat_op_t op;
+    lat_state_t work;
+
+    op = op_r[1];
+    if (op.captured) begin
+      work = work_r[1];
+    end else if (!op.state_valid) begin
+      work = count_mask('0, 1'b0);
+    end else begin
+      work = count_mask(lat_state_t'(ram_rdata), op.count_valid);
+    end
+
+    if (op.fwd[WB-1]) begin
+      work = count_mask(work_r[WB], op.fwd_count);
+    end
+
+    op_nxt[1]   = op;
+    work_nxt[1] = work;
+  end
+
+  // STAGE 2: LAST, RANGE ERRORS, MIN, MAX, LOW HALVES
+  always_comb begin
+    lat_op_t op;
+    lat_state_t work;
+    // verilator lint_off UNUSEDSIGNAL
+    lat_state_t old;  // only the fields of this stage are taken
+    lat_state_t forwarded;
+    // verilator lint_on UNUSEDSIGNAL
+    logic sample;
+
+    op   = op_r[ST_FIRST];
+    work = work_r[ST_FIRST];
+    if (op.fwd[WB-ST_FIRST]) begin
+      work = count_mask(work_r[WB], op.fwd_count);
+    end
+
+    // One-hot select, then a single counter mask
+    forwarded = '0;
+    for (int k = 1; k < WB - ST_FIRST; k++) begin
+      forwarded = forwarded | (work_r[ST_FIRST+k] & {STATE_W{op.fwd[k]}});
+    end
+    old = (|op.fwd[WB-ST_FIRST-1:1]) ? count_mask(forwarded, op.fwd_count) : work;
+
+    sample = op.track && op.lat_ok;
+    op.last_old = old.last;
+    {op.rise_borrow, op.rise_low} = {1'b0, op.lat[PDV_HALF_W-1:0]} -
+        {1'b0, old.last[PDV_HALF_W-1:0]};
+    {op.fall_borrow, op.fall_low} = {1'b0, old.last[PDV_HALF_W-1:0]} -
+        {1'b0, op.lat[PDV_HALF_W-1:0]};
+    op.use_pdv = sample && old.has_last;
+
+    work.has_last = old.has_last || sample;
+    work.last = sample ? op.lat : old.last;
+    work.lat_min = (sample && (op.lat < old.lat_min)) ? op.lat : old.lat_min;
+    work.lat_max = (sample && (op.lat > old.lat_max)) ? op.lat : old.lat_max;
+    {op.carry_count, work.count_low} = {1'b0, old.count_low} + (COUNT_HALF_W + 1)'(sample);
+    {op.carry_sum, work.sum_low} = {1'b0, old.sum_low} +
+        {1'b0, (sample ? op.lat[SUM_HALF_W-1:0] : '0)};
+    work.range_err = old.range_err;
+    if (op.track && !op.lat_ok && (old.range_err != '1)) begin
+      work.range_err = old.range_err + 1'b1;
+    end
+
+    op_nxt[ST_FIRST]   = op;
+    work_nxt[ST_FIRST] = work;
+  end
+
+  // STAGE 3: HIGH HALVES, DELAY VARIATION
+  always_comb begin
+    lat_op_t op;
+    lat_state_t work;
+    // verilator lint_off UNUSEDSIGNAL
+    lat_state_t captured;  // only the fields of later stages are taken
+    // verilator lint_on UNUSEDSIGNAL
+    logic [SUM_HALF_W-1:0] sum_add;
+    logic [PDV_HALF_W:0] rise_high;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [PDV_HALF_W:0] fall_high;  // used only when it is not negative
+    // verilator lint_on UNUSEDSIGNAL
+
+    op = op_r[ST_SECOND];
+    work = work_r[ST_SECOND];
+    captured = count_mask(work_r[WB], op.fwd_count);
+    if (op.fwd[WB-ST_SECOND]) begin
+      work.count_high = captured.count_high;
+      work.sum_high = captured.sum_high;
+      work.pdv_min = captured.pdv_min;
+      work.pdv_max = captured.pdv_max;
+      work.pdv_sum_high = captured.pdv_sum_high;
+      work.pdv_sum_low = captured.pdv_sum_low;
+    end
+
+    for (int k = 1; k < WB - ST_SECOND; k++) begin
+      if (op.fwd[k]) begin
+        work.count_high = op.fwd_count ? work_r[ST_SECOND+k].count_high : '0;
+        work.sum_high   = op.fwd_count ? work_r[ST_SECOND+k].sum_high : '0;
+      end
+    end
+
+    sum_add = (op.track && op.lat_ok) ? SUM_HALF_W'(op.lat[LAT_W-1:SUM_HALF_W]) : '0;
+    work.count_high = work.count_high + COUNT_HALF_W'(op.carry_count);
+    work.sum_high = work.sum_high + sum_add + SUM_HALF_W'(op.carry_sum);
+
+    // Delay variation, high halves of both differences
+    rise_high = {1'b0, op.lat[LAT_W-1:PDV_HALF_W]} - {1'b0, op.last_old[LAT_W-1:PDV_HALF_W]} -
+        (PDV_HALF_W + 1)'(op.rise_borrow);
+    fall_high = {1'b0, op.last_old[LAT_W-1:PDV_HALF_W]} - {1'b0, op.lat[LAT_W-1:PDV_HALF_W]} -
+        (PDV_HALF_W + 1)'(op.fall_borrow);
+    op.pdv = rise_high[PDV_HALF_W] ? {fall_high[PDV_HALF_W-1:0], op.fall_low} :
+        {rise_high[PDV_HALF_W-1:0], op.rise_low};
+
+    op_nxt[ST_SECOND] = op;
+    work_nxt[ST_SECOND] = work;
+  end
+
+  // STAGE 4: DELAY VARIATION MIN, MAX, LOW HALF OF THE SUM
+  always_comb begin
+    lat_op_t op;
+    lat_state_t work;
+    // verilator lint_off UNUSEDSIGNAL
+    lat_state_t captured;  // only the fields of later stages are taken
+    // verilator lint_on UNUSEDSIGNAL
+
+    op = op_r[ST_PDV];
+    work = work_r[ST_PDV];
+    captured = count_mask(work_r[WB], op.fwd_count);
+    if (op.fwd[WB-ST_PDV]) begin
+      work.pdv_min = captured.pdv_min;
+      work.pdv_max = captured.pdv_max;
+      work.pdv_sum_high = captured.pdv_sum_high;
+      work.pdv_sum_low = captured.pdv_sum_low;
+    end
+
+    for (int k = 1; k < WB - ST_PDV; k++) begin
+      if (op.fwd[k]) begin
+        work.pdv_min = op.fwd_count ? work_r[ST_PDV+k].pdv_min : '1;
+        work.pdv_max = op.fwd_count ? work_r[ST_PDV+k].pdv_max : '0;
+        work.pdv_sum_low = op.fwd_count ? work_r[ST_PDV+k].pdv_sum_low : '0;
+      end
+    end
+
+    op.carry_pdv = 1'b0;
+    if (op.use_pdv) begin
+      if (op.pdv < work.pdv_min) begin
+        work.pdv_min = op.pdv;
+      end
+      if (op.pdv > work.pdv_max) begin
+        work.pdv_max = op.pdv;
+      end
+      {op.carry_pdv, work.pdv_sum_low} = {1'b0, work.pdv_sum_low} + {1'b0, op.pdv[SUM_HALF_W-1:0]};
+    end
+
+    op_nxt[ST_PDV]   = op;
+    work_nxt[ST_PDV] = work;
+  end
+
+  // STAGE 5: HIGH HALF OF THE DELAY VARIATION SUM
+  always_comb begin
+    lat_op_t op;
+    lat_state_t work;
+    // verilator lint_off UNUSEDSIGNAL
+    lat_state_t captured;  // only the fields of later stages are taken
+    // verilator lint_on UNUSEDSIGNAL
+    logic [SUM_HALF_W-1:0] sum_add;
+
+    op = op_r[ST_PDV_HIGH];
+    work = work_r[ST_PDV_HIGH];
+    captured = count_mask(work_r[WB], op.fwd_count);
+    if (op.fwd[WB-ST_PDV_HIGH]) begin
+      work.pdv_sum_high = captured.pdv_sum_high;
+    end
+
+    sum_add = op.use_pdv ? SUM_HALF_W'(op.pdv[LAT_W-1:SUM_HALF_W]) : '0;
+    work.pdv_sum_high = work.pdv_sum_high + sum_add + SUM_HALF_W'(op.carry_pdv);
+
+    op_nxt[ST_PDV_HIGH] = op;
+    work_nxt[ST_PDV_HIGH] = work;
+  end
+
+  // STAGE 6: WRITE BACK AND VALID BITS
+  // An update accepted before a clear is dropped here, so that it never
+  // brings back state that the clear removed.
+  always_comb begin
+    logic state_current;
+    logic count_current;
+
+    state_current = (op_r[WB].state_epoch == state_epoch_r) && !clear_state;
+    count_current = (op_r[WB].count_epoch == count_epoch_r) && !clear_count;
+    ram_we = i_rst_n && op_r[WB].track && state_current;
+
+    state_valid_nxt = state_valid_r;
+    count_valid_nxt = count_valid_r;
+    if (ram_we) begin
+      state_valid_nxt[op_r[WB].index] = 1'b1;
+      if (count_current) begin
+        count_valid_nxt[op_r[WB].index] = 1'b1;
+      end
+    end
+    // A state clear leaves every stream at its initial state, counters
+    // included. A counter clear in the same cycle acts after it.
+    if (clear_state) begin
+      state_valid_nxt = '0;
+      count_valid_nxt = '1;
+    end
+    if (clear_count) begin
+      count_valid_nxt = '0;
+    end
+
+    state_epoch_nxt = state_epoch_r + EPOCH_W'(clear_state);
+    count_epoch_nxt = count_epoch_r + EPOCH_W'(clear_count);
+  end
+
+  vt_ram_1r1w #(
+      .WIDTH(STATE_W),
+      .DEPTH(RX_STREAMS)
+  ) u_state_ram (
+      .i_clk  (i_clk),
+      .i_we   (ram_we),
+      .i_waddr(op_r[WB].index),
+      .i_wdata(work_r[WB]),
+      .i_re   (ram_re),
+      .i_raddr(entry_r.index),
+      .o_rdata(ram_rdata)
+  );
+
+  // HOST WINDOW
+  always_comb begin
+    logic take;
+    logic bad;
+
+    take = i_win_req.valid && !win_busy_r && !rsp_r.ack;
+    bad = i_win_req.we || (i_win_req.addr[WIN_AW-1:17] != WIN_SPARE_ZERO) ||
+        (i_win_req.addr[1:0] != 2'd0) || !i_win_req.addr[6];
+
+    win_busy_nxt = win_busy_r;
+    read_pending_nxt = read_pending_r && !read_in;
+    read_stream_nxt = read_stream_r;
+    read_word_nxt = read_word_r;
+    rsp_nxt = '0;
+
+    if (take && bad) begin
+      rsp_nxt.ack = 1'b1;
+      rsp_nxt.err = 1'b1;
+    end else if (take) begin
+      win_busy_nxt = 1'b1;
+      read_pending_nxt = 1'b1;
+      read_stream_nxt = i_win_req.addr[16:7];
+      read_word_nxt = i_win_req.addr[6:2];
+    end
+
+    if (op_r[WB].read) begin
+      win_busy_nxt  = 1'b0;
+      rsp_nxt.ack   = 1'b1;
+      rsp_nxt.rdata = word_select(work_r[WB], op_r[WB].word);
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    read_stream_r <= read_stream_nxt;
+    read_word_r   <= read_word_nxt;
+    for (int j = 1; j < PRE_N; j++) begin
+      pre_r[j] <= pre_nxt[j-1];
+    end
+    entry_r <= entry_nxt;
+    for (int j = 1; j <= WB; j++) begin
+      op_r[j]   <= op_nxt[j-1];
+      work_r[j] <= work_nxt[j-1];
+    end
+
+    if (!i_rst_n) begin
+      state_valid_r <= '0;
+      count_valid_r <= '1;
+      state_epoch_r <= '0;
+      count_epoch_r <= '0;
+      state_clear_r <= '0;
+      count_clear_r <= '0;
+      win_busy_r <= 1'b0;
+      read_pending_r <= 1'b0;
+      rsp_r <= '0;
+      for (int j = 1; j < PRE_N; j++) begin
+        pre_r[j].track <= 1'b0;
+        pre_r[j].read  <= 1'b0;
+      end
+      entry_r.track <= 1'b0;
+      entry_r.read  <= 1'b0;
+      for (int j = 1; j <= WB; j++) begin
+        op_r[j].track <= 1'b0;
+        op_r[j].read  <= 1'b0;
+      end
+    end else begin
+      state_valid_r <= state_valid_nxt;
+      count_valid_r <= count_valid_nxt;
+      state_epoch_r <= state_epoch_nxt;
+      count_epoch_r <= count_epoch_nxt;
+      state_clear_r <= {state_clear_r[PRE_N-2:0], i_state_clear};
+      count_clear_r <= {count_clear_r[PRE_N-2:0], i_cnt_clear};
+      win_busy_r <= win_busy_nxt;
+      read_pending_r <= read_pending_nxt;
+      rsp_r <= rsp_nxt;
+    end
+  end
+
+  // OUTPUTS
+  assign o_win_rsp = rsp_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  generate
+    for (genvar j = 1; j <= WB; j++) begin : g_stage_check
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (op_r[j].track || op_r[j].read) |-> $onehot0(
+          op_r[j].fwd
+      ))
+      else $error("vt_lat: forward select of stage %0d not one-hot", j);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(op_r[j].track && op_r[j].read))
+      else $error("vt_lat: record and read share stage %0d", j);
+    end
+  endgenerate
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_we && ({work_r[WB].count_high, work_r[WB].count_low} != '0) |->
+      (work_r[WB].lat_min <= work_r[WB].lat_max))
+  else $error("vt_lat: latency minimum above maximum");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rsp_r.ack && $past(rsp_r.ack)))
+  else $error("vt_lat: window ack longer than one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_in |-> !i_rec_valid)
+  else $error("vt_lat: host read issued beside a record");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_r[WB].read |-> win_busy_r)
+  else $error("vt_lat: read answer without a request");
+`endif
 
 endmodule

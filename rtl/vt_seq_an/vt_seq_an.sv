@@ -5,13 +5,580 @@ module vt_seq_an
     input  logic         i_clk,
     input  logic         i_rst_n,
     input  logic         i_rec_valid,
-    input  rx_rec_t      i_rec,
-    input  an_cfg_t      i_cfg,
+    // verilator lint_off UNUSEDSIGNAL
+    input  rx_rec_t      i_rec,          // lengths, flags and stamps belong to other units
+    input  an_cfg_t      i_cfg,          // only the first sequence is used here
+    // verilator lint_on UNUSEDSIGNAL
     input  logic         i_state_clear,
     input  logic         i_cnt_clear,
-    input  win_req_t     i_win_req,
+    // verilator lint_off UNUSEDSIGNAL
+    input  win_req_t     i_win_req,      // reads only, write data is ignored
+    // verilator lint_on UNUSEDSIGNAL
     output win_rsp_t     o_win_rsp,
     output seq_verdict_t o_verdict
 );
+
+  // CONSTANTS
+  localparam int STREAM_W = RX_SID_W;
+  localparam int WINDOW_W = 64;
+  localparam int FILL_W = 7;
+  localparam int COUNT_W = 48;
+  localparam int HALF_W = COUNT_W / 2;
+  localparam int COUNT_N = 5;
+  localparam int EPOCH_W = 3;
+  localparam int WORD_W = 5;
+  localparam int SHIFT_W = 6;
+
+  // Stages. The op in stage 0 reads the state RAM, the op in stage WB writes
+  // it. Each field group is updated in its own stage, so that every loop from
+  // one record of a stream to the next is a single stage.
+  localparam int WB = 6;
+  localparam int ST_EXPECTED = 2;
+  localparam int ST_WINDOW = 3;
+  localparam int ST_LOW = 4;
+  localparam int ST_HIGH = 5;
+  localparam int ST_VERDICT = 4;
+
+  // Counter index
+  localparam int C_IN_ORDER = 0;
+  localparam int C_LOST = 1;
+  localparam int C_REORDERED = 2;
+  localparam int C_DUPLICATE = 3;
+  localparam int C_LATE = 4;
+
+  localparam logic [FILL_W-1:0] FILL_FULL = FILL_W'(WINDOW_W);
+  localparam logic [FILL_W:0] FILL_LIMIT = (FILL_W + 1)'(WINDOW_W);
+  localparam logic [SIG_SID_W-1:0] STREAM_LIMIT = SIG_SID_W'(RX_STREAMS);
+  localparam logic [2:0] COUNT_LIMIT = 3'(COUNT_N);
+  localparam logic [2:0] WIN_SPARE_ZERO = 3'd0;
+
+  // TYPES
+  typedef logic [COUNT_N-1:0][HALF_W-1:0] half_set_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]    expected;
+    logic [WINDOW_W-1:0] window;
+    logic [FILL_W-1:0]   fill;
+    half_set_t           count_high;
+    half_set_t           count_low;
+  } seq_state_t;
+
+  typedef struct packed {
+    logic                 rec;          // record of any kind, gives a verdict
+    logic                 track;        // tracked record, updates the state
+    logic                 read;         // host read
+    logic [SIG_SID_W-1:0] stream;
+    logic [SEQ_W-1:0]     seq;
+    logic [SEQ_W-1:0]     seq_next;
+    logic [WORD_W-1:0]    word;
+    logic [EPOCH_W-1:0]   state_epoch;
+    logic [EPOCH_W-1:0]   count_epoch;
+    logic                 state_valid;
+    logic                 count_valid;
+    logic [SEQ_W-1:0]     first_seq;
+    logic [WB:1]          fwd;          // distance to the youngest older update of the stream
+    logic                 fwd_count;    // that update is in the same counter epoch
+    logic                 captured;
+    logic [SEQ_W-1:0]     diff;
+    seq_class_e           cls;
+    logic [SEQ_W-1:0]     lost_added;
+    half_set_t            delta_low;
+    half_set_t            delta_high;
+    logic [COUNT_N-1:0]   carry;
+  } seq_op_t;
+
+  localparam int STATE_W = $bits(seq_state_t);
+
+  // Counter clears keep X and W and restart the fill count and the counters.
+  function automatic seq_state_t count_mask(input seq_state_t state, input logic keep);
+    seq_state_t result;
+    result = state;
+    if (!keep) begin
+      result.fill = '0;
+      result.count_high = '0;
+      result.count_low = '0;
+    end
+    return result;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The upper word bit selects the unit and is checked before the read.
+  function automatic logic [31:0] word_select(input seq_state_t state,
+                                              input logic [WORD_W-1:0] word);
+    // verilator lint_on UNUSEDSIGNAL
+    logic [31:0] value;
+    logic [2:0] index;
+    logic [COUNT_W-1:0] count;
+    index = word[3:1] - 3'd2;
+    if (index >= COUNT_LIMIT) begin
+      index = '0;
+    end
+    count = {state.count_high[index], state.count_low[index]};
+    case (word[3:0])
+      4'd0: value = state.expected;
+      4'd1: value = state.window[31:0];
+      4'd2: value = state.window[63:32];
+      4'd3: value = 32'(state.fill);
+      4'd14, 4'd15: value = '0;
+      default: value = word[0] ? 32'(count[COUNT_W-1:32]) : count[31:0];
+    endcase
+    return value;
+  endfunction
+
+  // STATE
+  // Every clear advances an epoch, and an op carries the epochs of the cycle
+  // it was accepted in. A record accepted in the cycle of a clear counts as
+  // before it. Updates from before a clear are not forwarded to later records
+  // and are not written back, so no stale row comes back to life.
+  logic [RX_STREAMS-1:0] state_valid_r;
+  logic [RX_STREAMS-1:0] state_valid_nxt;
+  logic [RX_STREAMS-1:0] count_valid_r;
+  logic [RX_STREAMS-1:0] count_valid_nxt;
+  logic [EPOCH_W-1:0] state_epoch_r;
+  logic [EPOCH_W-1:0] state_epoch_nxt;
+  logic [EPOCH_W-1:0] count_epoch_r;
+  logic [EPOCH_W-1:0] count_epoch_nxt;
+
+  seq_op_t op_r[1:WB];
+  seq_op_t op_nxt[0:WB-1];
+  seq_state_t work_r[1:WB];
+  seq_state_t work_nxt[0:WB-1];
+
+  logic clear_state;
+  logic clear_count;
+  logic [STATE_W-1:0] ram_rdata;
+  logic ram_re;
+  logic ram_we;
+  logic [STREAM_W-1:0] ram_raddr;
+
+  // Host window
+  logic win_busy_r;
+  logic win_busy_nxt;
+  logic read_pending_r;
+  logic read_pending_nxt;
+  logic [STREAM_W-1:0] read_stream_r;
+  logic [STREAM_W-1:0] read_stream_nxt;
+  logic [WORD_W-1:0] read_word_r;
+  logic [WORD_W-1:0] read_word_nxt;
+  win_rsp_t rsp_r;
+  win_rsp_t rsp_nxt;
+
+  assign clear_state = i_state_clear;
+  assign clear_count = i_cnt_clear;
+
+  // STAGE 0: ACCEPT, MATCH, RAM READ
+  logic track_in;
+  logic read_in;
+  logic [STREAM_W-1:0] index_in;
+  logic [WB:1] hit;
+  logic [WB:1] count_same;
+
+  always_comb begin
+    seq_op_t op;
+
+    track_in = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
+    read_in  = read_pending_r && !i_rec_valid;
+    index_in = read_in ? read_stream_r : i_rec.stream[STREAM_W-1:0];
+
+    for (int k = 1; k <= WB; k++) begin
+      hit[k] = op_r[k].track && (op_r[k].stream[STREAM_W-1:0] == index_in) &&
+          (op_r[k].state_epoch == state_epoch_r);
+      count_same[k] = (op_r[k].count_epoch == count_epoch_r);
+    end
+
+    op = '0;
+    op.rec = i_rec_valid;
+    op.track = track_in;
+    op.read = read_in;
+    op.stream = read_in ? SIG_SID_W'(read_stream_r) : i_rec.stream;
+    op.seq = i_rec.seq;
+    op.word = read_word_r;
+    op.state_epoch = state_epoch_r;
+    op.count_epoch = count_epoch_r;
+    // Both valid bits are looked up before the record and read are told apart,
+    // because the record valid arrives late in the cycle.
+    op.state_valid = read_in ? state_valid_r[read_stream_r] :
+        state_valid_r[i_rec.stream[STREAM_W-1:0]];
+    op.count_valid = read_in ? count_valid_r[read_stream_r] :
+        count_valid_r[i_rec.stream[STREAM_W-1:0]];
+    op.first_seq = i_cfg.first_seq;
+    if (track_in || read_in) begin
+      op.fwd = hit & (~hit + 1'b1);
+    end
+    op.fwd_count = |(op.fwd & count_same);
+    op.captured  = op.fwd[WB];
+    if (!i_rec_valid) begin
+      op.cls = SEQ_NONE;
+    end else if (!i_rec.sig_ok) begin
+      op.cls = SEQ_NONE;
+    end else if (!track_in) begin
+      op.cls = SEQ_UNTRACKED;
+    end else begin
+      op.cls = SEQ_IN_ORDER;
+    end
+    op_nxt[0] = op;
+
+    // The update leaving WB this cycle is not in the RAM read data.
+    work_nxt[0] = count_mask(work_r[WB], op.fwd_count);
+
+    ram_re = i_rst_n && (track_in || read_in);
+    ram_raddr = index_in;
+  end
+
+  // STAGE 1: BASE STATE
+  always_comb begin
+    seq_op_t op;
+    seq_state_t ram_state;
+    seq_state_t work;
+
+    op = op_r[1];
+    ram_state = seq_state_t'(ram_rdata);
+
+    if (op.captured) begin
+      work = work_r[1];
+    end else if (!op.state_valid) begin
+      work = '0;
+      work.expected = op.first_seq;
+      work.window = '1;
+      work.fill = FILL_FULL;
+      work = count_mask(work, op.count_valid);
+    end else begin
+      work = count_mask(ram_state, op.count_valid);
+    end
+
+    if (op.fwd[WB-1]) begin
+      work = count_mask(work_r[WB], op.fwd_count);
+    end
+
+    op.seq_next = op.seq + 1'b1;
+    op_nxt[1]   = op;
+    work_nxt[1] = work;
+  end
+
+  // STAGE 2: EXPECTED SEQUENCE
+  always_comb begin
+    seq_op_t op;
+    seq_state_t work;
+    logic [SEQ_W-1:0] expected_old;
+
+    op   = op_r[ST_EXPECTED];
+    work = work_r[ST_EXPECTED];
+    if (op.fwd[WB-ST_EXPECTED]) begin
+      work = count_mask(work_r[WB], op.fwd_count);
+    end
+
+    expected_old = work.expected;
+    for (int k = 1; k < WB - ST_EXPECTED; k++) begin
+      if (op.fwd[k]) begin
+        expected_old = work_r[ST_EXPECTED+k].expected;
+      end
+    end
+
+    op.diff = op.seq - expected_old;
+    work.expected = (op.track && !op.diff[SEQ_W-1]) ? op.seq_next : expected_old;
+
+    op_nxt[ST_EXPECTED] = op;
+    work_nxt[ST_EXPECTED] = work;
+  end
+
+  // STAGE 3: WINDOW, FILL AND CLASS
+  always_comb begin
+    seq_op_t op;
+    seq_state_t work;
+    // verilator lint_off UNUSEDSIGNAL
+    seq_state_t captured;  // only the fields of later stages are taken
+    // verilator lint_on UNUSEDSIGNAL
+    logic [WINDOW_W-1:0] window_old;
+    logic [FILL_W-1:0] fill_old;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [WINDOW_W-1:0] shifted;  // the top bit leaves the window
+    // verilator lint_on UNUSEDSIGNAL
+    logic [FILL_W:0] fill_sum;
+    logic [SHIFT_W-1:0] offset;
+    logic ahead;
+    logic far_ahead;
+    logic in_window;
+    logic seen;
+
+    op = op_r[ST_WINDOW];
+    work = work_r[ST_WINDOW];
+    captured = count_mask(work_r[WB], op.fwd_count);
+    if (op.fwd[WB-ST_WINDOW]) begin
+      work.window = captured.window;
+      work.fill = captured.fill;
+      work.count_high = captured.count_high;
+      work.count_low = captured.count_low;
+    end
+
+    window_old = work.window;
+    fill_old   = work.fill;
+    for (int k = 1; k < WB - ST_WINDOW; k++) begin
+      if (op.fwd[k]) begin
+        window_old = work_r[ST_WINDOW+k].window;
+        fill_old   = op.fwd_count ? work_r[ST_WINDOW+k].fill : '0;
+      end
+    end
+
+    // Shift by d, then by one more, so that d + 1 never needs an adder.
+    ahead = !op.diff[SEQ_W-1];
+    far_ahead = ahead && (|op.diff[SEQ_W-2:SHIFT_W]);
+    in_window = &op.diff[SEQ_W-1:SHIFT_W];
+    offset = ~op.diff[SHIFT_W-1:0];
+    seen = window_old[offset];
+    shifted = window_old << op.diff[SHIFT_W-1:0];
+    fill_sum = {1'b0, fill_old} + (FILL_W + 1)'(op.diff[SHIFT_W-1:0]) + 1'b1;
+
+    op.lost_added = '0;
+    op.delta_low = '0;
+    op.delta_high = '0;
+    work.window = window_old;
+    work.fill = fill_old;
+
+    if (op.track) begin
+      if (ahead) begin
+        op.cls = SEQ_IN_ORDER;
+        op.lost_added = op.diff;
+        op.delta_low[C_IN_ORDER] = HALF_W'(1);
+        op.delta_low[C_LOST] = op.diff[HALF_W-1:0];
+        op.delta_high[C_LOST] = HALF_W'(op.diff[SEQ_W-1:HALF_W]);
+        work.window = far_ahead ? WINDOW_W'(1) : {shifted[WINDOW_W-2:0], 1'b1};
+        work.fill = (far_ahead || fill_sum >= FILL_LIMIT) ? FILL_FULL : fill_sum[FILL_W-1:0];
+      end else if (in_window && seen) begin
+        op.cls = SEQ_DUPLICATE;
+        op.delta_low[C_DUPLICATE] = HALF_W'(1);
+      end else if (in_window && (FILL_W'(offset) < fill_old)) begin
+        op.cls = SEQ_REORDERED;
+        op.delta_low[C_REORDERED] = HALF_W'(1);
+        op.delta_low[C_LOST] = '1;
+        op.delta_high[C_LOST] = '1;
+        work.window[offset] = 1'b1;
+      end else begin
+        op.cls = SEQ_LATE;
+        op.delta_low[C_LATE] = HALF_W'(1);
+        if (in_window) begin
+          work.window[offset] = 1'b1;
+        end
+      end
+    end
+
+    op_nxt[ST_WINDOW]   = op;
+    work_nxt[ST_WINDOW] = work;
+  end
+
+  // STAGE 4: COUNTERS, LOW HALF
+  always_comb begin
+    seq_op_t op;
+    seq_state_t work;
+    // verilator lint_off UNUSEDSIGNAL
+    seq_state_t captured;  // only the fields of later stages are taken
+    // verilator lint_on UNUSEDSIGNAL
+    half_set_t low_old;
+
+    op = op_r[ST_LOW];
+    work = work_r[ST_LOW];
+    captured = count_mask(work_r[WB], op.fwd_count);
+    if (op.fwd[WB-ST_LOW]) begin
+      work.count_high = captured.count_high;
+      work.count_low  = captured.count_low;
+    end
+
+    low_old = work.count_low;
+    for (int k = 1; k < WB - ST_LOW; k++) begin
+      if (op.fwd[k]) begin
+        low_old = op.fwd_count ? work_r[ST_LOW+k].count_low : '0;
+      end
+    end
+
+    for (int c = 0; c < COUNT_N; c++) begin
+      {op.carry[c], work.count_low[c]} = {1'b0, low_old[c]} + {1'b0, op.delta_low[c]};
+    end
+
+    op_nxt[ST_LOW]   = op;
+    work_nxt[ST_LOW] = work;
+  end
+
+  // STAGE 5: COUNTERS, HIGH HALF
+  always_comb begin
+    seq_op_t op;
+    seq_state_t work;
+    // verilator lint_off UNUSEDSIGNAL
+    seq_state_t captured;  // only the fields of later stages are taken
+    // verilator lint_on UNUSEDSIGNAL
+
+    op = op_r[ST_HIGH];
+    work = work_r[ST_HIGH];
+    captured = count_mask(work_r[WB], op.fwd_count);
+    if (op.fwd[WB-ST_HIGH]) begin
+      work.count_high = captured.count_high;
+    end
+
+    for (int c = 0; c < COUNT_N; c++) begin
+      work.count_high[c] = work.count_high[c] + op.delta_high[c] + HALF_W'(op.carry[c]);
+    end
+
+    op_nxt[ST_HIGH]   = op;
+    work_nxt[ST_HIGH] = work;
+  end
+
+  // STAGE 6: WRITE BACK AND VALID BITS
+  // An update accepted before a clear is dropped here, so that it never
+  // brings back state that the clear removed.
+  always_comb begin
+    logic state_current;
+    logic count_current;
+
+    state_current = (op_r[WB].state_epoch == state_epoch_r) && !clear_state;
+    count_current = (op_r[WB].count_epoch == count_epoch_r) && !clear_count;
+    ram_we = i_rst_n && op_r[WB].track && state_current;
+
+    state_valid_nxt = state_valid_r;
+    count_valid_nxt = count_valid_r;
+    if (ram_we) begin
+      state_valid_nxt[op_r[WB].stream[STREAM_W-1:0]] = 1'b1;
+      if (count_current) begin
+        count_valid_nxt[op_r[WB].stream[STREAM_W-1:0]] = 1'b1;
+      end
+    end
+    // A state clear leaves every stream at its initial state, counters
+    // included. A counter clear in the same cycle acts after it.
+    if (clear_state) begin
+      state_valid_nxt = '0;
+      count_valid_nxt = '1;
+    end
+    if (clear_count) begin
+      count_valid_nxt = '0;
+    end
+
+    state_epoch_nxt = state_epoch_r + EPOCH_W'(clear_state);
+    count_epoch_nxt = count_epoch_r + EPOCH_W'(clear_count);
+  end
+
+  vt_ram_1r1w #(
+      .WIDTH(STATE_W),
+      .DEPTH(RX_STREAMS)
+  ) u_state_ram (
+      .i_clk  (i_clk),
+      .i_we   (ram_we),
+      .i_waddr(op_r[WB].stream[STREAM_W-1:0]),
+      .i_wdata(work_r[WB]),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata)
+  );
+
+  // HOST WINDOW
+  always_comb begin
+    logic take;
+    logic bad;
+
+    take = i_win_req.valid && !win_busy_r && !rsp_r.ack;
+    bad = i_win_req.we || (i_win_req.addr[WIN_AW-1:17] != WIN_SPARE_ZERO) ||
+        (i_win_req.addr[1:0] != 2'd0) || i_win_req.addr[6];
+
+    win_busy_nxt = win_busy_r;
+    read_pending_nxt = read_pending_r && !read_in;
+    read_stream_nxt = read_stream_r;
+    read_word_nxt = read_word_r;
+    rsp_nxt = '0;
+
+    if (take && bad) begin
+      rsp_nxt.ack = 1'b1;
+      rsp_nxt.err = 1'b1;
+    end else if (take) begin
+      win_busy_nxt = 1'b1;
+      read_pending_nxt = 1'b1;
+      read_stream_nxt = i_win_req.addr[16:7];
+      read_word_nxt = i_win_req.addr[6:2];
+    end
+
+    if (op_r[WB].read) begin
+      win_busy_nxt  = 1'b0;
+      rsp_nxt.ack   = 1'b1;
+      rsp_nxt.rdata = word_select(work_r[WB], op_r[WB].word);
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    read_stream_r <= read_stream_nxt;
+    read_word_r   <= read_word_nxt;
+    for (int j = 1; j <= WB; j++) begin
+      op_r[j]   <= op_nxt[j-1];
+      work_r[j] <= work_nxt[j-1];
+    end
+
+    if (!i_rst_n) begin
+      state_valid_r <= '0;
+      count_valid_r <= '1;
+      state_epoch_r <= '0;
+      count_epoch_r <= '0;
+      win_busy_r <= 1'b0;
+      read_pending_r <= 1'b0;
+      rsp_r <= '0;
+      for (int j = 1; j <= WB; j++) begin
+        op_r[j].rec   <= 1'b0;
+        op_r[j].track <= 1'b0;
+        op_r[j].read  <= 1'b0;
+      end
+    end else begin
+      state_valid_r <= state_valid_nxt;
+      count_valid_r <= count_valid_nxt;
+      state_epoch_r <= state_epoch_nxt;
+      count_epoch_r <= count_epoch_nxt;
+      win_busy_r <= win_busy_nxt;
+      read_pending_r <= read_pending_nxt;
+      rsp_r <= rsp_nxt;
+    end
+  end
+
+  // OUTPUTS
+  assign o_win_rsp = rsp_r;
+
+  always_comb begin
+    o_verdict = '0;
+    o_verdict.valid = op_r[ST_VERDICT].rec;
+    o_verdict.stream = op_r[ST_VERDICT].stream;
+    o_verdict.cls = op_r[ST_VERDICT].cls;
+    o_verdict.lost_added = op_r[ST_VERDICT].lost_added;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  generate
+    for (genvar j = 1; j <= WB; j++) begin : g_stage_check
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (op_r[j].track || op_r[j].read) |-> $onehot0(
+          op_r[j].fwd
+      ))
+      else $error("vt_seq_an: forward select of stage %0d not one-hot", j);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          op_r[j].track |-> op_r[j].rec && !op_r[j].read)
+      else $error("vt_seq_an: record and read share stage %0d", j);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          op_r[j].track |-> (op_r[j].stream < STREAM_LIMIT))
+      else $error("vt_seq_an: tracked stream out of range in stage %0d", j);
+    end
+  endgenerate
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_we |-> (work_r[WB].fill <= FILL_FULL))
+  else $error("vt_seq_an: fill count above the window size");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rsp_r.ack && $past(rsp_r.ack)))
+  else $error("vt_seq_an: window ack longer than one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_in |-> !i_rec_valid)
+  else $error("vt_seq_an: host read issued beside a record");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_r[WB].read |-> win_busy_r)
+  else $error("vt_seq_an: read answer without a request");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_verdict.valid))
+  else $error("vt_seq_an: unknown verdict valid");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_verdict.valid |-> !$isunknown(
+      {o_verdict.cls, o_verdict.stream}
+  ))
+  else $error("vt_seq_an: unknown verdict");
+`endif
 
 endmodule
