@@ -330,7 +330,12 @@ record with these flags:
 
 The gap of a frame is the number of bytes from the previous frame's terminate
 character (included) to its own start character (excluded), saturating at
-65,535. The first frame after a reset has gap 65,535.
+65,535. After a frame that ended otherwise, the gap counts from the byte that
+ended it (the control character, the cutting start, or the byte after the
+16,383rd). The first frame after a reset has gap 65,535.
+
+A frame is judged against the ``AN_MAX_LEN`` and ``AN_SIG_OFFSET`` in force 4
+cycles after the word holding its end was at the receive port.
 
 The receive stamp is ``T(n) + k * Q`` truncated to 8 fraction bits, where the
 start character is in column ``k`` of the word at the receive port in cycle
@@ -878,7 +883,9 @@ Resets
        the port counters, ToD and the transmit path run on.
      - Analyzer state as after RX_STATE_CLEAR. The first word decoded is the
        one at the receive port in the first cycle after the reset ends, and a
-       frame whose start came earlier is discarded and not counted.
+       frame whose start came earlier is discarded and not counted. Frames
+       that ended at the port within 16 cycles before the reset asserted may
+       be discarded too.
 
 If a frame is being sent when any reset of the transmit path is asserted, the
 word in the first cycle of the reset carries the error character in every byte
