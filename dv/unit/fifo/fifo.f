@@ -1,0 +1,2 @@
+rtl/common/vt_fifo.sv
+dv/unit/fifo/tb_fifo.sv

@@ -1,0 +1,98 @@
+// Synchronous flop FIFO with valid and ready on both sides.
+module vt_fifo #(
+    parameter  int WIDTH   = 32,
+    parameter  int DEPTH   = 4,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_valid,
+    output logic               o_ready,
+    input  logic [  WIDTH-1:0] i_data,
+    output logic               o_valid,
+    input  logic               i_ready,
+    output logic [  WIDTH-1:0] o_data,
+    output logic [COUNT_W-1:0] o_count
+);
+
+  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam logic [PTR_W-1:0] LAST_SLOT = PTR_W'(DEPTH - 1);
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
+
+  logic [  WIDTH-1:0] mem        [DEPTH];
+  logic [  PTR_W-1:0] wr_ptr_r;
+  logic [  PTR_W-1:0] wr_ptr_nxt;
+  logic [  PTR_W-1:0] rd_ptr_r;
+  logic [  PTR_W-1:0] rd_ptr_nxt;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+  logic               push;
+  logic               pop;
+
+  assign push = i_valid && o_ready;
+  assign pop  = o_valid && i_ready;
+
+  // POINTERS
+  always_comb begin
+    wr_ptr_nxt = wr_ptr_r;
+    rd_ptr_nxt = rd_ptr_r;
+    count_nxt  = count_r;
+
+    if (push) begin
+      wr_ptr_nxt = (wr_ptr_r == LAST_SLOT) ? '0 : wr_ptr_r + 1'b1;
+    end
+
+    if (pop) begin
+      rd_ptr_nxt = (rd_ptr_r == LAST_SLOT) ? '0 : rd_ptr_r + 1'b1;
+    end
+
+    if (push && !pop) begin
+      count_nxt = count_r + 1'b1;
+    end else if (pop && !push) begin
+      count_nxt = count_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r  <= '0;
+    end else begin
+      wr_ptr_r <= wr_ptr_nxt;
+      rd_ptr_r <= rd_ptr_nxt;
+      count_r  <= count_nxt;
+    end
+  end
+
+  // STORAGE
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      mem[wr_ptr_r] <= i_data;
+    end
+  end
+
+  assign o_ready = (count_r != FULL_COUNT);
+  assign o_valid = (count_r != '0);
+  assign o_data  = mem[rd_ptr_r];
+  assign o_count = count_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL_COUNT)
+  else $error("vt_fifo: count past depth");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == FULL_COUNT) |-> !push)
+  else $error("vt_fifo: overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == '0) |-> !pop)
+  else $error("vt_fifo: underflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ))
+  else $error("vt_fifo: output changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
+  else $error("vt_fifo: unknown input valid");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(i_ready))
+  else $error("vt_fifo: unknown output ready");
+`endif
+
+endmodule

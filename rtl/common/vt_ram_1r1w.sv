@@ -1,0 +1,94 @@
+// RAM with one read port and one write port.
+module vt_ram_1r1w #(
+    parameter  int WIDTH  = 32,
+    parameter  int DEPTH  = 256,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_waddr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic              i_re,
+    input  logic [ADDR_W-1:0] i_raddr,
+    output logic [ WIDTH-1:0] o_rdata
+);
+
+  // A read and a write of one address in one cycle return the old data.
+  // Callers that need the new value must forward it around the RAM.
+`ifdef VT_ASAP7_MACROS
+  localparam int FLOP_MAX_BITS = 4096;
+  localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  generate
+    if (USE_MACRO) begin : g_lvt
+      // Two full-depth one-port banks and a live-value table. The read goes to
+      // the bank that holds the live value and the write to the other one, so
+      // the two never meet on one bank.
+      logic             live        [DEPTH];
+      logic             read_bank;
+      logic             write_bank;
+      logic             read_bank_r;
+      logic [WIDTH-1:0] bank_rdata  [    2];
+
+      assign read_bank  = live[i_raddr];
+      assign write_bank = i_re ? !read_bank : 1'b0;
+
+      always_ff @(posedge i_clk) begin
+        if (i_we) begin
+          live[i_waddr] <= write_bank;
+        end
+        if (i_re) begin
+          read_bank_r <= read_bank;
+        end
+      end
+
+      for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+        logic read_here;
+        logic write_here;
+
+        assign read_here  = i_re && (read_bank == 1'(bank));
+        assign write_here = i_we && (write_bank == 1'(bank));
+
+        vt_ram_1p #(
+            .WIDTH(WIDTH),
+            .DEPTH(DEPTH)
+        ) u_bank (
+            .i_clk  (i_clk),
+            .i_en   (read_here || write_here),
+            .i_we   (write_here),
+            .i_addr (write_here ? i_waddr : i_raddr),
+            .i_wdata(i_wdata),
+            .o_rdata(bank_rdata[bank])
+        );
+      end
+
+      assign o_rdata = bank_rdata[read_bank_r];
+
+    end else begin : g_flops
+      logic [WIDTH-1:0] mem[DEPTH];
+
+      always_ff @(posedge i_clk) begin
+        if (i_we) begin
+          mem[i_waddr] <= i_wdata;
+        end
+        if (i_re) begin
+          o_rdata <= mem[i_raddr];
+        end
+      end
+    end
+  endgenerate
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) !$isunknown({i_we, i_re}))
+  else $error("vt_ram_1r1w: unknown enable");
+  assert property (@(posedge i_clk) i_we |-> (int'(i_waddr) < DEPTH) && !$isunknown(i_waddr))
+  else $error("vt_ram_1r1w: bad write address");
+  assert property (@(posedge i_clk) i_re |-> (int'(i_raddr) < DEPTH) && !$isunknown(i_raddr))
+  else $error("vt_ram_1r1w: bad read address");
+`endif
+
+endmodule
