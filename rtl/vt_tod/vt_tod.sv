@@ -8,9 +8,392 @@ module vt_tod
     input  tod_ctrl_t i_ctrl,
     output tod_stat_t o_stat,
     output stime_t    o_stime,
-    output ts_t       o_tx_col_ts [COL_N],
-    output rx_ts_t    o_rx_col_ts [COL_N],
+    output ts_t       o_tx_col_ts[COL_N],
+    output rx_ts_t    o_rx_col_ts[COL_N],
     output logic      o_sec_tick
 );
+
+  // PIPELINE OFFSETS
+  // The master counter runs MASTER_LEAD cycles ahead of T. It feeds the
+  // normalize stage, which feeds the transmit column adders directly and the
+  // host view, receive adders and PPS capture through one delay line.
+  localparam int COL_STAGES = 3;  // vt_tod_col latency
+  localparam int MASTER_LEAD = TX_STAMP_LEAD + COL_STAGES + 1;
+  localparam int HOST_DEPTH = MASTER_LEAD - 1;
+  localparam int RX_DEPTH = MASTER_LEAD - 1 - COL_STAGES + RX_STAMP_LAG;
+  localparam int PPS_DEPTH = HOST_DEPTH + PPS_SYNC_LAG - 1;
+  localparam int LINE_DEPTH = (PPS_DEPTH > RX_DEPTH) ? PPS_DEPTH : RX_DEPTH;
+
+  // INCREMENT FORMAT
+  localparam int INC_W = INC_NS_W + FRAC_W;
+  localparam int ADDEND_W = INC_W + 1;  // increment with slew, one more ns bit
+  localparam int QUARTER_W = ADDEND_W - 2;
+  localparam logic [INC_W-1:0] INC_DEFAULT = {INC_NS_DEFAULT, INC_FRAC_DEFAULT};
+  localparam logic [ADDEND_W-1:0] ADDEND_DEFAULT = ADDEND_W'(INC_DEFAULT);
+  localparam logic [QUARTER_W-1:0] QUARTER_DEFAULT = QUARTER_W'(ADDEND_DEFAULT >> 2);
+  localparam logic [NS_W:0] NS_WRAP = {1'b0, NS_PER_SEC};
+  localparam logic [NS_W:0] NEG_NS_WRAP = -NS_WRAP;
+  localparam int STIME_STEP = WORD_BYTES;
+
+  typedef struct packed {
+    tod_t                 time_;
+    logic [QUARTER_W-1:0] quarter;
+  } line_t;
+
+  // Time after a number of cycles at the reset increment, for the reset values
+  // of the pipeline. None of them reaches one second.
+  function automatic tod_t tod_at(input int cycles);
+    logic [63:0] total;
+    tod_t        value;
+    total = (cycles > 0) ? 64'(cycles) * 64'(INC_DEFAULT) : 64'd0;
+    value.sec = '0;
+    value.ns = total[63:32];
+    value.frac = total[31:0];
+    return value;
+  endfunction
+
+  // COMMAND INPUT
+  logic                       set_r;
+  logic                       step_r;
+  logic                       slew_cmd_r;
+  logic        [   SEC_W-1:0] set_sec_r;
+  logic        [    NS_W-1:0] set_ns_r;
+  logic        [   SEC_W-1:0] step_sec_r;
+  logic        [    NS_W-1:0] step_ns_r;
+  logic        [      NS_W:0] step_ns_wrap_r;  // step_ns - 10^9
+  logic        [        31:0] slew_cycles_r;
+  logic        [        31:0] slew_frac_r;  // latched by the SLEW command
+  logic        [        31:0] slew_frac;
+  logic        [ADDEND_W-1:0] addend_plain_r;
+  logic        [ADDEND_W-1:0] addend_slew_r;
+  logic signed [  ADDEND_W:0] addend_slew_full;
+
+  // The increment follows TOD_INC_* at all times, the slew amount only at a
+  // SLEW command.
+  assign slew_frac = i_ctrl.slew ? i_ctrl.slew_frac : slew_frac_r;
+  assign addend_slew_full = $signed(
+      {2'b00, i_ctrl.inc_ns, i_ctrl.inc_frac}
+  ) + $signed(
+      (ADDEND_W + 1)'($signed(slew_frac))
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_r          <= 1'b0;
+      step_r         <= 1'b0;
+      slew_cmd_r     <= 1'b0;
+      set_sec_r      <= '0;
+      set_ns_r       <= '0;
+      step_sec_r     <= '0;
+      step_ns_r      <= '0;
+      step_ns_wrap_r <= NEG_NS_WRAP;
+      slew_cycles_r  <= '0;
+      slew_frac_r    <= '0;
+      addend_plain_r <= ADDEND_DEFAULT;
+      addend_slew_r  <= ADDEND_DEFAULT;
+    end else begin
+      set_r          <= i_ctrl.set;
+      step_r         <= i_ctrl.step;
+      slew_cmd_r     <= i_ctrl.slew;
+      set_sec_r      <= i_ctrl.set_sec;
+      set_ns_r       <= i_ctrl.set_ns;
+      step_sec_r     <= i_ctrl.step_sec;
+      step_ns_r      <= i_ctrl.step_ns;
+      step_ns_wrap_r <= {1'b0, i_ctrl.step_ns} - NS_WRAP;
+      slew_cycles_r  <= i_ctrl.slew_cycles;
+      slew_frac_r    <= slew_frac;
+      addend_plain_r <= ADDEND_W'({i_ctrl.inc_ns, i_ctrl.inc_frac});
+      addend_slew_r  <= addend_slew_full[ADDEND_W-1:0];
+    end
+  end
+
+  // ADDEND
+  // The slew count and the operands of the nanosecond adders are settled one
+  // stage ahead, so the master loop holds one add and a select per field.
+  // A SET in the same cycle as a STEP wins and the STEP is dropped.
+  logic [        31:0] slew_count_r;
+  logic [        31:0] slew_count_nxt;
+  logic                slew_active_r;
+  logic                slew_active_nxt;
+  logic [ADDEND_W-1:0] addend_r;
+  logic [ADDEND_W-1:0] addend_nxt;
+  logic [    NS_W-1:0] ns_op_r;  // added to ns
+  logic [    NS_W-1:0] ns_op_nxt;
+  logic [      NS_W:0] ns_op_wrap_r;  // added to ns when it wraps
+  logic [      NS_W:0] ns_op_wrap_nxt;
+  logic [   SEC_W-1:0] sec_op_r;
+  logic [   SEC_W-1:0] sec_op_nxt;
+  logic                load_r;
+  logic [   SEC_W-1:0] load_sec_r;
+  logic [    NS_W-1:0] load_ns_r;
+  logic                step_now;
+  logic [    NS_W-1:0] addend_ns;
+
+  always_comb begin
+    if (slew_cmd_r) begin
+      slew_count_nxt  = slew_cycles_r;
+      slew_active_nxt = (slew_cycles_r != '0);
+    end else begin
+      slew_count_nxt  = (slew_count_r != '0) ? slew_count_r - 1'b1 : '0;
+      slew_active_nxt = (slew_count_r[31:1] != '0);
+    end
+
+    addend_nxt = slew_active_nxt ? addend_slew_r : addend_plain_r;
+    addend_ns = NS_W'(addend_nxt[ADDEND_W-1:FRAC_W]);
+    step_now = step_r && !set_r;
+
+    ns_op_nxt = addend_ns + (step_now ? step_ns_r : '0);
+    ns_op_wrap_nxt = {1'b0, addend_ns} + (step_now ? step_ns_wrap_r : NEG_NS_WRAP);
+    sec_op_nxt = step_now ? step_sec_r : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slew_count_r  <= '0;
+      slew_active_r <= 1'b0;
+      addend_r      <= ADDEND_DEFAULT;
+      ns_op_r       <= NS_W'(INC_NS_DEFAULT);
+      ns_op_wrap_r  <= (NS_W + 1)'(INC_NS_DEFAULT) - NS_WRAP;
+      sec_op_r      <= '0;
+      load_r        <= 1'b0;
+      load_sec_r    <= '0;
+      load_ns_r     <= '0;
+    end else begin
+      slew_count_r  <= slew_count_nxt;
+      slew_active_r <= slew_active_nxt;
+      addend_r      <= addend_nxt;
+      ns_op_r       <= ns_op_nxt;
+      ns_op_wrap_r  <= ns_op_wrap_nxt;
+      sec_op_r      <= sec_op_nxt;
+      load_r        <= set_r;
+      load_sec_r    <= set_sec_r;
+      load_ns_r     <= set_ns_r;
+    end
+  end
+
+  // MASTER COUNTER
+  // Carries are kept redundant to cut the loop: cy_r is a fraction carry not
+  // yet added to ns_r, and wrap_r a nanosecond wrap not yet added to sec_r.
+  // After a STEP, ns_r can hold up to 10^9 + 257 for one cycle.
+  localparam tod_t MASTER_RESET = tod_at(MASTER_LEAD);
+
+  logic [ SEC_W-1:0] sec_r;
+  logic [ SEC_W-1:0] sec_nxt;
+  logic              wrap_r;
+  logic              wrap_nxt;
+  logic [  NS_W-1:0] ns_r;
+  logic [  NS_W-1:0] ns_nxt;
+  logic              cy_r;
+  logic              cy_nxt;
+  logic [FRAC_W-1:0] frac_r;
+  logic [FRAC_W-1:0] frac_nxt;
+  logic [  NS_W-1:0] ns_plain;
+  logic [    NS_W:0] ns_wrapped;
+
+  always_comb begin
+    {cy_nxt, frac_nxt} = {1'b0, frac_r} + {1'b0, addend_r[FRAC_W-1:0]};
+    ns_plain = ns_r + ns_op_r + NS_W'(cy_r);
+    ns_wrapped = {1'b0, ns_r} + ns_op_wrap_r + (NS_W + 1)'(cy_r);
+    wrap_nxt = !ns_wrapped[NS_W];
+    ns_nxt = wrap_nxt ? ns_wrapped[NS_W-1:0] : ns_plain;
+    sec_nxt = sec_r + sec_op_r + SEC_W'(wrap_r);
+
+    if (load_r) begin
+      sec_nxt  = load_sec_r;
+      wrap_nxt = 1'b0;
+      ns_nxt   = load_ns_r;
+      cy_nxt   = 1'b0;
+      frac_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sec_r  <= MASTER_RESET.sec;
+      wrap_r <= 1'b0;
+      ns_r   <= MASTER_RESET.ns;
+      cy_r   <= 1'b0;
+      frac_r <= MASTER_RESET.frac;
+    end else begin
+      sec_r  <= sec_nxt;
+      wrap_r <= wrap_nxt;
+      ns_r   <= ns_nxt;
+      cy_r   <= cy_nxt;
+      frac_r <= frac_nxt;
+    end
+  end
+
+  // NORMALIZE
+  logic  [SEC_W-1:0] norm_sec_base;
+  logic  [SEC_W-1:0] norm_sec_over;
+  logic  [ NS_W-1:0] norm_ns_plain;
+  logic  [   NS_W:0] norm_ns_wrapped;
+  line_t             norm_r;
+  line_t             norm_nxt;
+
+  always_comb begin
+    norm_sec_base = sec_r + SEC_W'(wrap_r);
+    norm_sec_over = sec_r + SEC_W'(wrap_r) + 1'b1;
+    norm_ns_plain = ns_r + NS_W'(cy_r);
+    norm_ns_wrapped = {1'b0, ns_r} + (NS_W + 1)'(cy_r) - NS_WRAP;
+
+    norm_nxt.time_.frac = frac_r;
+    norm_nxt.quarter = QUARTER_W'(addend_r >> 2);
+    if (norm_ns_wrapped[NS_W]) begin
+      norm_nxt.time_.sec = norm_sec_base;
+      norm_nxt.time_.ns  = norm_ns_plain;
+    end else begin
+      norm_nxt.time_.sec = norm_sec_over;
+      norm_nxt.time_.ns  = norm_ns_wrapped[NS_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      norm_r <= '{time_: tod_at(MASTER_LEAD - 1), quarter: QUARTER_DEFAULT};
+    end else begin
+      norm_r <= norm_nxt;
+    end
+  end
+
+  // DELAY LINE
+  // Entry j holds the normalized time of j cycles ago, so entry HOST_DEPTH is
+  // T of the current cycle. Reset values continue the reset time backwards.
+  line_t line_r[1:LINE_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    for (int depth = 1; depth <= LINE_DEPTH; depth++) begin
+      if (!i_rst_n) begin
+        line_r[depth] <= '{time_: tod_at(MASTER_LEAD - 1 - depth), quarter: QUARTER_DEFAULT};
+      end else begin
+        line_r[depth] <= (depth == 1) ? norm_r : line_r[depth-1];
+      end
+    end
+  end
+
+  // COLUMN VIEWS
+  for (genvar col = 0; col < COL_N; col++) begin : g_col
+    // Transmit stamps are whole nanoseconds.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [RX_FRAC_W-1:0] tx_frac;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    vt_tod_col #(
+        .COL      (col),
+        .ROUND    (1'b1),
+        .QUARTER_W(QUARTER_W)
+    ) u_tx_col (
+        .i_clk    (i_clk),
+        .i_time   (norm_r.time_),
+        .i_quarter(norm_r.quarter),
+        .o_sec    (o_tx_col_ts[col].sec),
+        .o_ns     (o_tx_col_ts[col].ns),
+        .o_frac   (tx_frac)
+    );
+
+    vt_tod_col #(
+        .COL      (col),
+        .ROUND    (1'b0),
+        .QUARTER_W(QUARTER_W)
+    ) u_rx_col (
+        .i_clk    (i_clk),
+        .i_time   (line_r[RX_DEPTH].time_),
+        .i_quarter(line_r[RX_DEPTH].quarter),
+        .o_sec    (o_rx_col_ts[col].sec),
+        .o_ns     (o_rx_col_ts[col].ns),
+        .o_frac   (o_rx_col_ts[col].frac)
+    );
+  end
+
+  // SECOND TICK
+  logic sec_tick_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sec_tick_r <= 1'b0;
+    end else begin
+      sec_tick_r <= (line_r[HOST_DEPTH-1].time_.sec != line_r[HOST_DEPTH].time_.sec);
+    end
+  end
+
+  assign o_sec_tick = sec_tick_r;
+
+  // PPS CAPTURE
+  // Two synchronizer flops and the edge register put the capture PPS_SYNC_LAG
+  // cycles after the edge, so the time is taken that much deeper in the line.
+  logic pps_sync;
+  logic pps_prev_r;
+  logic pps_edge_r;
+  tod_t pps_time_r;
+  logic pps_seen_r;
+
+  vt_sync #(
+      .STAGES(2)
+  ) u_pps_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_pps),
+      .o_q    (pps_sync)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pps_prev_r <= 1'b0;
+      pps_edge_r <= 1'b0;
+      pps_time_r <= '0;
+      pps_seen_r <= 1'b0;
+    end else begin
+      pps_prev_r <= pps_sync;
+      pps_edge_r <= pps_sync && !pps_prev_r;
+      if (pps_edge_r) begin
+        pps_time_r <= line_r[PPS_DEPTH].time_;
+        pps_seen_r <= 1'b1;
+      end
+    end
+  end
+
+  // SCHEDULE TIME
+  stime_t stime_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stime_r <= '0;
+    end else begin
+      stime_r <= stime_r + STIME_W'(STIME_STEP);
+    end
+  end
+
+  assign o_stime = stime_r;
+
+  // STATUS
+  always_comb begin
+    o_stat.now         = line_r[HOST_DEPTH].time_;
+    o_stat.pps         = pps_time_r;
+    o_stat.pps_seen    = pps_seen_r;
+    o_stat.slew_active = slew_active_r;
+    o_stat.stime       = stime_r;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (RX_DEPTH >= 1 && HOST_DEPTH >= 2 && PPS_DEPTH >= HOST_DEPTH)
+    else $fatal(1, "vt_tod: pipeline offsets do not fit the delay line");
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl.set |-> i_ctrl.set_ns < NS_PER_SEC)
+  else $error("vt_tod: SET nanoseconds out of range");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl.step |-> i_ctrl.step_ns < NS_PER_SEC
+  )
+  else $error("vt_tod: STEP nanoseconds out of range");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r |=> !step_r)
+  else $error("vt_tod: STEP in two consecutive cycles");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slew_active_r |-> !addend_slew_full[ADDEND_W])
+  else $error("vt_tod: slewed increment below zero");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) norm_r.time_.ns < NS_PER_SEC)
+  else $error("vt_tod: normalized nanoseconds out of range");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !load_r |-> ns_r <= NS_PER_SEC + 32'd512)
+  else $error("vt_tod: master nanoseconds out of range");
+`endif
 
 endmodule

@@ -1,0 +1,404 @@
+// Time of day against a model of the specification: host view, column stamps,
+// commands, PPS capture, second tick and schedule time.
+module tb_tod;
+  timeunit 1ns; timeprecision 1ps;
+  import vt_pkg::*;
+
+  localparam longint unsigned FRAC_ONE = 64'd1 << 32;
+  localparam longint unsigned SECOND = 64'd1_000_000_000 << 32;  // ns and fraction
+  localparam longint unsigned INC_RESET = {24'd0, INC_NS_DEFAULT, INC_FRAC_DEFAULT};
+  localparam int CMD_WINDOW = 16;
+  localparam int COL_FILL = 3;  // cycles after reset before the column views are valid
+  localparam int HISTORY = 1 << 16;
+
+  // MODEL TIME
+  typedef struct {
+    int unsigned     sec;
+    longint unsigned nf;   // ns * 2^32 + fraction
+  } mtime_t;
+
+  function automatic mtime_t add_nf(input mtime_t value, input longint unsigned amount);
+    mtime_t result;
+    result = value;
+    result.nf += amount;
+    while (result.nf >= SECOND) begin
+      result.nf -= SECOND;
+      result.sec++;
+    end
+    return result;
+  endfunction
+
+  function automatic mtime_t from_tod(input tod_t value);
+    mtime_t result;
+    result.sec = value.sec;
+    result.nf  = {value.ns, value.frac};
+    return result;
+  endfunction
+
+  function automatic string show(input mtime_t value);
+    return $sformatf("%0d s %0d ns %08h", value.sec, value.nf >> 32, value.nf[31:0]);
+  endfunction
+
+  // DUT
+  logic      clk;
+  logic      rst_n;
+  logic      pps;
+  tod_ctrl_t ctrl;
+  tod_stat_t stat;
+  stime_t    stime;
+  ts_t       tx_col_ts[COL_N];
+  rx_ts_t    rx_col_ts[COL_N];
+  logic      sec_tick;
+
+  vt_tod u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_pps      (pps),
+      .i_ctrl     (ctrl),
+      .o_stat     (stat),
+      .o_stime    (stime),
+      .o_tx_col_ts(tx_col_ts),
+      .o_rx_col_ts(rx_col_ts),
+      .o_sec_tick (sec_tick)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // MODEL STATE
+  mtime_t          t_hist      [HISTORY];
+  longint unsigned inc_hist    [HISTORY];  // increment from cycle n to n+1
+  ts_t             tx_seen     [HISTORY]                                   [COL_N];
+  int              cur;
+  int              errors;
+  longint unsigned inc_base;
+  longint signed   slew_val;
+  int unsigned     slew_left;
+  bit              pps_last;
+  int              pps_cycle;
+  int              pps_checks;
+  int              ticks;
+  int              latency_max;
+
+  typedef enum int {
+    CMD_SET,
+    CMD_STEP,
+    CMD_SLEW,
+    CMD_INC
+  } cmd_e;
+
+  typedef struct {
+    bit              active;
+    int              issued;
+    mtime_t          set_to;
+    int unsigned     step_sec;
+    longint unsigned step_nf;
+    longint signed   slew;
+    int unsigned     slew_cycles;
+    longint unsigned inc;
+  } pend_t;
+
+  pend_t pend[4];
+
+  function automatic bit same(input mtime_t a, input mtime_t b);
+    return a.sec == b.sec && a.nf == b.nf;
+  endfunction
+
+  function automatic void fail(input string text);
+    errors++;
+    $error("cycle %0d: %s", cur, text);
+  endfunction
+
+  function automatic void applied(input cmd_e cmd);
+    if (cur - pend[cmd].issued > latency_max) latency_max = cur - pend[cmd].issued;
+    pend[cmd].active = 1'b0;
+  endfunction
+
+  // HOST VIEW
+  // A pending command may take effect in any one cycle of its window. The
+  // model takes it in the cycle whose time matches it, and otherwise requires
+  // the plain increment.
+  function automatic void check_now(input mtime_t got);
+    mtime_t          prev;
+    mtime_t          want;
+    longint unsigned slew_part;
+    longint unsigned inc_eff;
+    if (cur == 0) begin
+      inc_base  = INC_RESET;
+      slew_left = 0;
+      slew_val  = 0;
+      foreach (pend[cmd]) pend[cmd].active = 1'b0;
+      t_hist[0] = '{sec: 0, nf: 0};
+      if (!same(got, t_hist[0])) fail($sformatf("time after reset %s", show(got)));
+      return;
+    end
+
+    prev = t_hist[(cur-1)%HISTORY];
+    slew_part = (slew_left > 0) ? longint'(slew_val) : 0;
+    inc_eff = inc_base + slew_part;
+    want = add_nf(prev, inc_eff);
+
+    if (pend[CMD_SET].active && same(got, pend[CMD_SET].set_to) && !same(got, want)) begin
+      want = got;
+      applied(CMD_SET);
+    end else if (pend[CMD_STEP].active) begin
+      mtime_t stepped;
+      stepped = add_nf(want, pend[CMD_STEP].step_nf);
+      stepped.sec += pend[CMD_STEP].step_sec;
+      if (same(got, stepped) && !same(got, want)) begin
+        want = got;
+        applied(CMD_STEP);
+      end
+    end
+    if (pend[CMD_SLEW].active && pend[CMD_SLEW].slew_cycles > 0) begin
+      longint unsigned slewed;
+      slewed = inc_base + longint'(pend[CMD_SLEW].slew);
+      if (same(got, add_nf(prev, slewed)) && !same(got, want)) begin
+        want = got;
+        inc_eff = slewed;
+        slew_val = pend[CMD_SLEW].slew;
+        slew_left = pend[CMD_SLEW].slew_cycles;
+        applied(CMD_SLEW);
+      end
+    end
+    if (pend[CMD_INC].active) begin
+      longint unsigned changed;
+      changed = pend[CMD_INC].inc + slew_part;
+      if (same(got, add_nf(prev, changed)) && !same(got, want)) begin
+        want = got;
+        inc_eff = changed;
+        inc_base = pend[CMD_INC].inc;
+        applied(CMD_INC);
+      end
+    end
+
+    if (!same(got, want)) fail($sformatf("time %s, expected %s", show(got), show(want)));
+    t_hist[cur%HISTORY] = got;
+    inc_hist[(cur-1)%HISTORY] = inc_eff;
+    if (slew_left > 0) slew_left--;
+
+    foreach (pend[cmd]) begin
+      if (pend[cmd].active && cur - pend[cmd].issued > CMD_WINDOW) begin
+        if (cmd == CMD_SLEW && pend[cmd].slew_cycles == 0) begin
+          pend[cmd].active = 1'b0;
+        end else if (cmd == CMD_INC && pend[cmd].inc == inc_base) begin
+          pend[cmd].active = 1'b0;
+        end else begin
+          fail($sformatf("command %0d of cycle %0d never took effect", cmd, pend[cmd].issued));
+          pend[cmd].active = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  // COLUMN TIMES
+  function automatic mtime_t column(input int cycle, input int col);
+    return add_nf(t_hist[cycle%HISTORY], longint'(col) * (inc_hist[cycle%HISTORY] >> 2));
+  endfunction
+
+  function automatic void check_columns();
+    if (cur >= COL_FILL) begin
+      for (int col = 0; col < COL_N; col++) begin
+        mtime_t want;
+        want = column(cur - RX_STAMP_LAG, col);
+        if (rx_col_ts[col].sec != want.sec || rx_col_ts[col].ns != want.nf[63:32] ||
+            rx_col_ts[col].frac != want.nf[31:24]) begin
+          fail($sformatf(
+               "rx column %0d: %0d s %0d ns %02h, expected %s",
+               col,
+               rx_col_ts[col].sec,
+               rx_col_ts[col].ns,
+               rx_col_ts[col].frac,
+               show(
+                   want
+               )
+               ));
+        end
+      end
+    end
+
+    for (int col = 0; col < COL_N; col++) tx_seen[cur%HISTORY][col] = tx_col_ts[col];
+
+    // The stamp for the word TX_STAMP_LEAD cycles on needs that word's
+    // increment, known one cycle after it.
+    if (cur - TX_STAMP_LEAD - 1 >= COL_FILL) begin
+      int stamp_cycle;
+      stamp_cycle = cur - TX_STAMP_LEAD - 1;
+      for (int col = 0; col < COL_N; col++) begin
+        mtime_t want;
+        ts_t    got;
+        want = column(stamp_cycle + TX_STAMP_LEAD, col);
+        if (want.nf[31]) want = add_nf(want, FRAC_ONE);
+        got = tx_seen[stamp_cycle%HISTORY][col];
+        if (got.sec != want.sec || got.ns != want.nf[63:32]) begin
+          fail($sformatf(
+               "tx column %0d of cycle %0d: %0d s %0d ns, expected %s",
+               col,
+               stamp_cycle,
+               got.sec,
+               got.ns,
+               show(
+                   want
+               )
+               ));
+        end
+      end
+    end
+  endfunction
+
+  // MONITOR
+  always @(posedge clk) begin
+    if (cur >= 0) begin
+      check_now(from_tod(stat.now));
+      if (stime !== STIME_W'(32 * longint'(cur)) || stat.stime !== stime) begin
+        fail($sformatf("schedule time %0d", stime));
+      end
+      if (sec_tick !== (cur > 0 && t_hist[cur%HISTORY].sec != t_hist[(cur-1)%HISTORY].sec)) begin
+        fail($sformatf("second tick %0b", sec_tick));
+      end
+      if (sec_tick) ticks++;
+      check_columns();
+
+      if (pps_cycle >= 0 && cur == pps_cycle + PPS_SYNC_LAG) begin
+        if (!stat.pps_seen || !same(from_tod(stat.pps), t_hist[pps_cycle%HISTORY])) begin
+          fail($sformatf(
+               "PPS %s, expected %s", show(from_tod(stat.pps)), show(t_hist[pps_cycle%HISTORY])));
+        end
+        pps_checks++;
+      end
+
+      if (ctrl.set)
+        pend[CMD_SET] = '{
+            active: 1,
+            issued: cur,
+            set_to: '{ctrl.set_sec, {ctrl.set_ns, 32'd0}},
+            default: 0
+        };
+      if (ctrl.step) begin
+        pend[CMD_STEP] = '{active: 1, issued: cur, default: 0};
+        pend[CMD_STEP].step_sec = ctrl.step_sec;
+        pend[CMD_STEP].step_nf = {ctrl.step_ns, 32'd0};
+      end
+      if (ctrl.slew) begin
+        pend[CMD_SLEW] = '{active: 1, issued: cur, default: 0};
+        pend[CMD_SLEW].slew = longint'($signed(ctrl.slew_frac));
+        pend[CMD_SLEW].slew_cycles = ctrl.slew_cycles;
+      end
+    end
+
+    if (rst_n && pps && !pps_last && cur >= 0) pps_cycle = cur + 1;
+    pps_last = pps;
+    if (!rst_n) pps_cycle = -1;
+    cur = rst_n ? cur + 1 : 0;
+  end
+
+  // STIMULUS
+  task automatic cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic pulse_set(input int unsigned sec, input int unsigned ns);
+    ctrl.set_sec = sec;
+    ctrl.set_ns  = ns;
+    ctrl.set     = 1'b1;
+    @(negedge clk);
+    ctrl.set = 1'b0;
+  endtask
+
+  task automatic set_inc(input logic [INC_NS_W-1:0] ns, input logic [FRAC_W-1:0] frac);
+    ctrl.inc_ns = ns;
+    ctrl.inc_frac = frac;
+    pend[CMD_INC] = '{active: 1, issued: cur, default: 0};
+    pend[CMD_INC].inc = 64'({ns, frac});
+    @(negedge clk);
+  endtask
+
+  task automatic reset_block(input int length);
+    rst_n = 1'b0;
+    ctrl = '0;
+    ctrl.inc_ns = INC_NS_DEFAULT;
+    ctrl.inc_frac = INC_FRAC_DEFAULT;
+    cycles(length);
+    rst_n = 1'b1;
+  endtask
+
+  // Raises PPS at a random point inside a cycle and drops it later.
+  task automatic pps_pulse();
+    @(posedge clk);
+    if ($urandom % 2 == 0) #0.4;
+    else #1.3;
+    pps = 1'b1;
+    cycles(3 + $urandom % 20);
+    pps = 1'b0;
+  endtask
+
+  initial begin
+    cur = -1;
+    errors = 0;
+    pps = 1'b0;
+    pps_last = 1'b0;
+    pps_cycle = -1;
+    pps_checks = 0;
+    ticks = 0;
+    latency_max = 0;
+    reset_block(4);
+    cycles(50);
+
+    // An access in the first cycle after reset, then default running
+    reset_block(3);
+    pulse_set(5, 999_999_000);
+    cycles(600);
+
+    for (int round = 0; round < 120; round++) begin
+      case ($urandom % 7)
+        0:       pulse_set($urandom, 999_999_000 + $urandom % 1000);
+        1: begin
+          ctrl.step_sec = $urandom_range(0, 4) - 2;
+          ctrl.step_ns  = $urandom % 1_000_000_000;
+          ctrl.step     = 1'b1;
+          @(negedge clk);
+          ctrl.step = 1'b0;
+        end
+        2: begin
+          // Another slew amount each time, so a restart can be told apart.
+          logic [31:0] amount;
+          do amount = $urandom; while (amount == ctrl.slew_frac);
+          ctrl.slew_frac   = amount;
+          ctrl.slew_cycles = ($urandom % 8 == 0) ? 0 : $urandom_range(1, 200);
+          if (slew_left > 0 && ctrl.slew_cycles == 0) ctrl.slew_cycles = 1;
+          ctrl.slew = 1'b1;
+          @(negedge clk);
+          ctrl.slew = 1'b0;
+        end
+        3:       set_inc(INC_NS_W'($urandom_range(1, 255)), $urandom);
+        4:       set_inc(INC_NS_DEFAULT, INC_FRAC_DEFAULT);
+        5:       pps_pulse();
+        default: pulse_set($urandom % 16, $urandom % 1_000_000_000);
+      endcase
+      cycles($urandom_range(CMD_WINDOW + 4, 300));
+      if (round % 12 == 6) begin
+        pps_pulse();
+        cycles(CMD_WINDOW);
+      end
+      if (round == 60) begin
+        // Reset in mid-run with a slew active, then a command at once
+        reset_block(2);
+        pulse_set(1, 999_990_000);
+        cycles(40);
+      end
+    end
+    cycles(40);
+
+    if (pps_checks < 5 || ticks < 20 || latency_max == 0) begin
+      fail($sformatf("too little seen: %0d PPS, %0d ticks", pps_checks, ticks));
+    end
+    $display(
+        "tb_tod: %0d cycles, %0d PPS captures, %0d second ticks, command latency %0d, %0d errors",
+        cur, pps_checks, ticks, latency_max, errors);
+    if (errors != 0) $fatal(1, "tb_tod FAILED");
+    $display("tb_tod PASSED");
+    $display("RESULT: PASS");
+    $finish;
+  end
+
+endmodule
