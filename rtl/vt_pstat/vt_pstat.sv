@@ -6,13 +6,236 @@ module vt_pstat
     input  logic     i_rst_n,
     input  tx_evt_t  i_tx_evt,
     input  logic     i_tx_nofit,
-    input  logic     i_stat_valid [2],
-    input  rx_rec_t  i_stat_rec   [2],
+    input  logic     i_stat_valid[2],
+    input  rx_rec_t  i_stat_rec  [2],
     input  logic     i_sec_tick,
     input  logic     i_snapshot,
     input  logic     i_clear,
+    // The window is read-only, so write data is never used.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  win_req_t i_win_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     output win_rsp_t o_win_rsp
 );
+
+  // COUNTER INDEX
+  typedef enum logic [3:0] {
+    CNT_TX_FRAMES          = 4'd0,
+    CNT_TX_BYTES           = 4'd1,
+    CNT_TX_FCS_ERR         = 4'd2,
+    CNT_TX_SIG_NOFIT       = 4'd3,
+    CNT_RX_FRAMES          = 4'd4,
+    CNT_RX_BYTES           = 4'd5,
+    CNT_RX_FCS_ERR         = 4'd6,
+    CNT_RX_RUNT            = 4'd7,
+    CNT_RX_OVERSIZE        = 4'd8,
+    CNT_RX_CODE_ERR        = 4'd9,
+    CNT_RX_SIG_ERR         = 4'd10,
+    CNT_RX_UNTRACKED       = 4'd11,
+    CNT_TX_FRAMES_LAST_SEC = 4'd12,
+    CNT_TX_BYTES_LAST_SEC  = 4'd13,
+    CNT_RX_FRAMES_LAST_SEC = 4'd14,
+    CNT_RX_BYTES_LAST_SEC  = 4'd15
+  } cnt_index_e;
+
+  localparam int LIVE_N = 12;
+  localparam int RATE_N = 4;
+  localparam int CNT_N = LIVE_N + RATE_N;
+  localparam int INC_W = LEN_W + 1;  // two receive lengths in one cycle
+  localparam int WIN_BYTES = 8 * CNT_N;
+
+  // Counters with a per-second rate, in the order of the LAST_SEC entries.
+  localparam cnt_index_e RATE_SOURCE[RATE_N] = '{
+      CNT_TX_FRAMES,
+      CNT_TX_BYTES,
+      CNT_RX_FRAMES,
+      CNT_RX_BYTES
+  };
+
+  // INCREMENTS
+  // Events, snapshot, clear and tick are registered together, so the counters
+  // see them in one cycle.
+  logic [INC_W-1:0] inc_nxt    [LIVE_N];
+  logic [INC_W-1:0] inc_r      [LIVE_N];
+  logic             snapshot_r;
+  logic             clear_r;
+  logic             tick_r;
+
+  function automatic logic [INC_W-1:0] count2(input logic first, input logic second);
+    return INC_W'(first) + INC_W'(second);
+  endfunction
+
+  always_comb begin
+    logic [1:0] rx_valid;
+    logic [1:0] fcs_err;
+    logic [1:0] runt;
+    logic [1:0] oversize;
+    logic [1:0] code_err;
+    logic [1:0] sig_err;
+    logic [1:0] untracked;
+    logic [INC_W-1:0] rx_len[2];
+
+    for (int lane = 0; lane < 2; lane++) begin
+      rx_valid[lane] = i_stat_valid[lane];
+      fcs_err[lane] = i_stat_valid[lane] && i_stat_rec[lane].fcs_err;
+      runt[lane] = i_stat_valid[lane] && i_stat_rec[lane].runt;
+      oversize[lane] = i_stat_valid[lane] && i_stat_rec[lane].oversize;
+      code_err[lane] = i_stat_valid[lane] && i_stat_rec[lane].code_err;
+      sig_err[lane] = i_stat_valid[lane] && !i_stat_rec[lane].runt &&
+          !i_stat_rec[lane].code_err && !i_stat_rec[lane].fcs_err && !i_stat_rec[lane].sig_ok;
+      untracked[lane] = i_stat_valid[lane] && i_stat_rec[lane].sig_ok &&
+          (i_stat_rec[lane].stream >= SIG_SID_W'(RX_STREAMS));
+      rx_len[lane] = i_stat_valid[lane] ? INC_W'(i_stat_rec[lane].len) : '0;
+    end
+
+    inc_nxt[CNT_TX_FRAMES]    = INC_W'(i_tx_evt.valid);
+    inc_nxt[CNT_TX_BYTES]     = i_tx_evt.valid ? INC_W'(i_tx_evt.len) : '0;
+    inc_nxt[CNT_TX_FCS_ERR]   = INC_W'(i_tx_evt.valid && i_tx_evt.fcs_err);
+    inc_nxt[CNT_TX_SIG_NOFIT] = INC_W'(i_tx_nofit);
+    inc_nxt[CNT_RX_FRAMES]    = count2(rx_valid[0], rx_valid[1]);
+    inc_nxt[CNT_RX_BYTES]     = rx_len[0] + rx_len[1];
+    inc_nxt[CNT_RX_FCS_ERR]   = count2(fcs_err[0], fcs_err[1]);
+    inc_nxt[CNT_RX_RUNT]      = count2(runt[0], runt[1]);
+    inc_nxt[CNT_RX_OVERSIZE]  = count2(oversize[0], oversize[1]);
+    inc_nxt[CNT_RX_CODE_ERR]  = count2(code_err[0], code_err[1]);
+    inc_nxt[CNT_RX_SIG_ERR]   = count2(sig_err[0], sig_err[1]);
+    inc_nxt[CNT_RX_UNTRACKED] = count2(untracked[0], untracked[1]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int index = 0; index < LIVE_N; index++) inc_r[index] <= '0;
+      snapshot_r <= 1'b0;
+      clear_r    <= 1'b0;
+      tick_r     <= 1'b0;
+    end else begin
+      inc_r      <= inc_nxt;
+      snapshot_r <= i_snapshot;
+      clear_r    <= i_clear;
+      tick_r     <= i_sec_tick;
+    end
+  end
+
+  // LIVE COUNTERS
+  logic [63:0] live_value[LIVE_N];
+
+  for (genvar index = 0; index < LIVE_N; index++) begin : g_live
+    vt_pstat_counter #(
+        .INC_W(INC_W)
+    ) u_counter (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_inc    (inc_r[index]),
+        .i_restart(clear_r),
+        .o_value  (live_value[index])
+    );
+  end
+
+  // LAST SECOND
+  // A tick closes the current second: its count moves to the LAST_SEC value
+  // and the events of the tick cycle open the next second. A clear in the
+  // same cycle wins and zeroes both.
+  logic [63:0] second_value[RATE_N];
+  logic [63:0] last_sec_r  [RATE_N];
+
+  for (genvar rate = 0; rate < RATE_N; rate++) begin : g_rate
+    vt_pstat_counter #(
+        .INC_W(INC_W)
+    ) u_counter (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_inc    (inc_r[RATE_SOURCE[rate]]),
+        .i_restart(clear_r || tick_r),
+        .o_value  (second_value[rate])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        last_sec_r[rate] <= '0;
+      end else if (clear_r) begin
+        last_sec_r[rate] <= '0;
+      end else if (tick_r) begin
+        last_sec_r[rate] <= second_value[rate];
+      end
+    end
+  end
+
+  // SNAPSHOT
+  // Every counter is copied as of the same cycle, before a clear or a tick of
+  // that cycle.
+  logic [63:0] snap_r[CNT_N];
+
+  always_ff @(posedge i_clk) begin
+    for (int index = 0; index < CNT_N; index++) begin
+      if (!i_rst_n) begin
+        snap_r[index] <= '0;
+      end else if (snapshot_r) begin
+        snap_r[index] <= (index < LIVE_N) ? live_value[index] : last_sec_r[index-LIVE_N];
+      end
+    end
+  end
+
+  // WINDOW
+  // Counter i reads at byte 8i (bits 31:0) and 8i+4 (bits 63:32). Writes and
+  // addresses past the last counter answer with an error. The read waits one
+  // cycle after the request, so a request in the cycle after a SNAPSHOT still
+  // reads the new copy.
+  logic                     busy_r;
+  logic                     ack_r;
+  logic                     err_r;
+  logic [             31:0] rdata_r;
+  logic                     win_start;
+  logic                     win_hit;
+  logic [$clog2(CNT_N)-1:0] win_index;
+
+  assign win_start = i_win_req.valid && !busy_r && !ack_r;
+  assign win_index = i_win_req.addr[3+:$clog2(CNT_N)];
+  assign win_hit = !i_win_req.we && (i_win_req.addr < WIN_AW'(WIN_BYTES)) &&
+      (i_win_req.addr[1:0] == 2'b00);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r  <= 1'b0;
+      ack_r   <= 1'b0;
+      err_r   <= 1'b0;
+      rdata_r <= '0;
+    end else begin
+      busy_r <= win_start;
+      ack_r  <= busy_r;
+      if (busy_r) begin
+        err_r <= !win_hit;
+        rdata_r <= !win_hit ? '0 : i_win_req.addr[2] ? snap_r[win_index][63:32] :
+            snap_r[win_index][31:0];
+      end
+    end
+  end
+
+  assign o_win_rsp.ack   = ack_r;
+  assign o_win_rsp.err   = err_r;
+  assign o_win_rsp.rdata = rdata_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r |-> $past(i_win_req.valid))
+  else $error("vt_pstat: acknowledge without a request");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_r |=> !ack_r)
+  else $error("vt_pstat: acknowledge longer than one cycle");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) win_start |=> ##1 ack_r)
+  else $error("vt_pstat: request not answered in two cycles");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> i_win_req.valid)
+  else $error("vt_pstat: request dropped before its acknowledge");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {
+        i_tx_evt.valid,
+        i_tx_nofit,
+        i_stat_valid[0],
+        i_stat_valid[1],
+        i_snapshot,
+        i_clear,
+        i_sec_tick
+      }
+  ))
+  else $error("vt_pstat: unknown event strobe");
+`endif
 
 endmodule
