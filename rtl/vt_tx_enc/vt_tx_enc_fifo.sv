@@ -1,0 +1,278 @@
+// Store-and-forward frame FIFO feeding 256-bit halves to the launch stage.
+module vt_tx_enc_fifo
+  import vt_pkg::*;
+  import vt_tx_enc_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_beat_valid,
+    input  beat_t                    i_beat,
+    input  frame_info_t              i_info,
+    output logic                     o_beat_ready,
+    output logic        [       4:0] o_half_count,
+    output logic        [HALF_W-1:0] o_half_first,
+    output logic        [HALF_W-1:0] o_half_second,
+    input  logic        [       1:0] i_half_pop,
+    output logic                     o_info_valid,
+    output enc_info_t                o_info,
+    input  logic                     i_info_pop,
+    output logic                     o_frame_ready
+);
+
+  localparam int BANK_DEPTH = ROW_N / 2;
+  localparam int BANK_AW = $clog2(BANK_DEPTH);
+  localparam int STAGE_N = 2;
+  localparam int HQ_PTR_W = $clog2(HALF_QUEUE_N);
+  localparam int HQ_CNT_W = HQ_PTR_W + 1;
+  localparam int INFO_CNT_W = $clog2(INFO_QUEUE_N + 1);
+  localparam int COMPLETE_W = ROW_PTR_W;
+
+  // INPUT ROW
+  fifo_row_t in_row;
+
+  always_comb begin
+    in_row                        = '0;
+    in_row.data                   = i_beat.data;
+    in_row.meta.sop               = i_beat.sop;
+    in_row.meta.eop               = i_beat.eop;
+    in_row.meta.nbytes            = i_beat.nbytes;
+    in_row.meta.info.key          = i_info.desc.key;
+    in_row.meta.info.len          = i_info.desc.len;
+    in_row.meta.info.fcs_err      = i_info.fcs_err;
+    in_row.meta.info.sig_valid    = i_info.sig_valid;
+    in_row.meta.info.sig_pos      = i_info.sig_pos;
+    in_row.meta.info.sig_crc_part = i_info.sig_crc_part;
+  end
+
+  // POINTERS AND STAGING
+  // A write waits in staging while the read uses its bank. Reads run on
+  // consecutive rows and so alternate banks, which bounds the wait to one
+  // cycle.
+  fifo_row_t                  stage_row_r                                   [     STAGE_N];
+  fifo_row_t                  stage_row_nxt                                 [     STAGE_N];
+  logic      [           1:0] stage_cnt_r;
+  logic      [           1:0] stage_cnt_nxt;
+  logic      [ ROW_PTR_W-1:0] accept_ptr_r;  // rows accepted
+  logic      [ ROW_PTR_W-1:0] accept_ptr_nxt;
+  logic      [ ROW_PTR_W-1:0] commit_ptr_r;  // rows written to the banks
+  logic      [ ROW_PTR_W-1:0] commit_ptr_nxt;
+  logic      [ ROW_PTR_W-1:0] read_ptr_r;  // rows read out
+  logic      [ ROW_PTR_W-1:0] read_ptr_nxt;
+  logic      [COMPLETE_W-1:0] complete_r;  // stored frames not yet launched
+  logic      [COMPLETE_W-1:0] complete_nxt;
+  logic                       ready_r;
+  logic                       ready_nxt;
+  logic                       accept;
+  logic                       commit;
+  logic                       read_en;
+  logic                       read_bank;
+  logic                       write_bank;
+  logic      [ ROW_PTR_W-1:0] used_nxt;
+
+  // READ PIPELINE
+  logic                       read1_valid_r;
+  logic                       read1_bank_r;
+  logic                       read2_valid_r;
+  fifo_row_t                  read2_row_r;
+  fifo_row_t                  bank_rdata                                    [           2];
+  logic      [           1:0] push_halves;
+  logic      [  HQ_CNT_W-1:0] in_flight;
+  logic      [INFO_CNT_W-1:0] info_count;
+  logic                       info_push_ready;
+  logic                       credit_ok;
+
+  // HALF QUEUE
+  logic      [    HALF_W-1:0] half_mem                                      [HALF_QUEUE_N];
+  logic      [  HQ_PTR_W-1:0] half_head_r;
+  logic      [  HQ_CNT_W-1:0] half_count_r;
+  logic      [  HQ_PTR_W-1:0] half_tail;
+
+  assign accept = i_beat_valid && o_beat_ready;
+  assign in_flight = HQ_CNT_W'(2 * (int'(read1_valid_r) + int'(read2_valid_r)));
+  assign credit_ok = (int'(half_count_r) + int'(in_flight) + 2 <= HALF_QUEUE_N) &&
+      (int'(info_count) + int'(read1_valid_r) + int'(read2_valid_r) + 1 <= INFO_QUEUE_N);
+  assign read_en = (read_ptr_r != commit_ptr_r) && credit_ok;
+  assign read_bank = read_ptr_r[0];
+  assign write_bank = commit_ptr_r[0];
+  assign commit = (stage_cnt_r != '0) && !(read_en && (read_bank == write_bank));
+
+  always_comb begin
+    stage_row_nxt  = stage_row_r;
+    stage_cnt_nxt  = stage_cnt_r;
+    accept_ptr_nxt = accept_ptr_r;
+    commit_ptr_nxt = commit_ptr_r;
+    read_ptr_nxt   = read_ptr_r;
+    complete_nxt   = complete_r;
+
+    if (commit) begin
+      stage_row_nxt[0] = stage_row_r[1];
+      stage_cnt_nxt    = stage_cnt_nxt - 2'd1;
+      commit_ptr_nxt   = commit_ptr_r + 1'b1;
+    end
+
+    if (accept) begin
+      stage_row_nxt[stage_cnt_nxt[0]] = in_row;
+      stage_cnt_nxt                   = stage_cnt_nxt + 2'd1;
+      accept_ptr_nxt                  = accept_ptr_r + 1'b1;
+    end
+
+    if (read_en) begin
+      read_ptr_nxt = read_ptr_r + 1'b1;
+    end
+
+    if (commit && stage_row_r[0].meta.eop) begin
+      complete_nxt = complete_nxt + 1'b1;
+    end
+
+    if (i_info_pop) begin
+      complete_nxt = complete_nxt - 1'b1;
+    end
+
+    used_nxt  = accept_ptr_nxt - read_ptr_nxt;
+    ready_nxt = (int'(used_nxt) < ROW_N) && (stage_cnt_nxt < 2'(STAGE_N));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_cnt_r  <= '0;
+      accept_ptr_r <= '0;
+      commit_ptr_r <= '0;
+      read_ptr_r   <= '0;
+      complete_r   <= '0;
+      ready_r      <= 1'b1;
+    end else begin
+      stage_cnt_r  <= stage_cnt_nxt;
+      accept_ptr_r <= accept_ptr_nxt;
+      commit_ptr_r <= commit_ptr_nxt;
+      read_ptr_r   <= read_ptr_nxt;
+      complete_r   <= complete_nxt;
+      ready_r      <= ready_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_row_r <= stage_row_nxt;
+  end
+
+  // No beat is taken in a reset cycle, because the sender sees ready low.
+  assign o_beat_ready  = ready_r && i_rst_n;
+  assign o_frame_ready = (complete_r != '0);
+
+  // BANKS
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    logic               bank_en;
+    logic               bank_we;
+    logic [BANK_AW-1:0] bank_addr;
+    logic [  ROW_W-1:0] bank_out;
+
+    assign bank_we   = commit && (write_bank == 1'(bank));
+    assign bank_en   = bank_we || (read_en && (read_bank == 1'(bank)));
+    assign bank_addr = bank_we ? commit_ptr_r[BANK_AW:1] : read_ptr_r[BANK_AW:1];
+
+    vt_ram_1p #(
+        .WIDTH(ROW_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (bank_en),
+        .i_we   (bank_we),
+        .i_addr (bank_addr),
+        .i_wdata(stage_row_r[0]),
+        .o_rdata(bank_out)
+    );
+
+    assign bank_rdata[bank] = bank_out;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read1_valid_r <= 1'b0;
+      read2_valid_r <= 1'b0;
+    end else begin
+      read1_valid_r <= read_en;
+      read2_valid_r <= read1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read1_bank_r <= read_bank;
+    if (read1_valid_r) begin
+      read2_row_r <= bank_rdata[read1_bank_r];
+    end
+  end
+
+  // HALF QUEUE
+  assign push_halves = !read2_valid_r ? 2'd0 : (read2_row_r.meta.nbytes > 7'(HALF_BYTES)) ? 2'd2 :
+      2'd1;
+  assign half_tail = half_head_r + HQ_PTR_W'(half_count_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_head_r  <= '0;
+      half_count_r <= '0;
+    end else begin
+      half_head_r  <= half_head_r + HQ_PTR_W'(i_half_pop);
+      half_count_r <= half_count_r + HQ_CNT_W'(push_halves) - HQ_CNT_W'(i_half_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push_halves != 2'd0) begin
+      half_mem[half_tail] <= read2_row_r.data[HALF_W-1:0];
+    end
+    if (push_halves == 2'd2) begin
+      half_mem[half_tail+1'b1] <= read2_row_r.data[BEAT_W-1:HALF_W];
+    end
+  end
+
+  assign o_half_count  = 5'(half_count_r);
+  assign o_half_first  = half_mem[half_head_r];
+  assign o_half_second = half_mem[half_head_r+1'b1];
+
+  // FRAME INFO QUEUE
+  vt_fifo #(
+      .WIDTH(INFO_W),
+      .DEPTH(INFO_QUEUE_N)
+  ) u_info_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(read2_valid_r && read2_row_r.meta.sop),
+      .o_ready(info_push_ready),
+      .i_data (read2_row_r.meta.info),
+      .o_valid(o_info_valid),
+      .i_ready(i_info_pop),
+      .o_data (o_info),
+      .o_count(info_count)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> (stage_cnt_r < 2'(STAGE_N)))
+  else $error("vt_tx_enc_fifo: staging overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |->
+      (int'(ROW_PTR_W'(accept_ptr_r - read_ptr_r)) < ROW_N))
+  else $error("vt_tx_enc_fifo: row overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(half_count_r) + int'(push_halves) <= HALF_QUEUE_N))
+  else $error("vt_tx_enc_fifo: half queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (int'(i_half_pop) <= int'(half_count_r)))
+  else $error("vt_tx_enc_fifo: half queue underflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (read2_valid_r && read2_row_r.meta.sop) |-> info_push_ready)
+  else $error("vt_tx_enc_fifo: info queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_info_pop |-> (o_info_valid &&
+      o_frame_ready))
+  else $error("vt_tx_enc_fifo: launch of a frame not stored whole");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat_valid && !o_beat_ready |=> i_beat_valid && $stable(
+      i_beat
+  ) && (!i_beat.sop || $stable(
+      i_info
+  )))
+  else $error("vt_tx_enc_fifo: beat changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> (i_beat.nbytes != '0) && (i_beat.eop || (i_beat.nbytes == 7'(BEAT_BYTES))))
+  else $error("vt_tx_enc_fifo: malformed beat");
+`endif
+
+endmodule

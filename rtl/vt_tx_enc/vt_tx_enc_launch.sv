@@ -1,0 +1,493 @@
+// Launch gate, port rule with deficit idle count, and column placement.
+module vt_tx_enc_launch
+  import vt_pkg::*;
+  import vt_tx_enc_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  stime_t                    i_stime,
+    input  logic         [       7:0] i_ipg,
+    input  logic         [       4:0] i_half_count,
+    input  logic         [HALF_W-1:0] i_half_first,
+    input  logic         [HALF_W-1:0] i_half_second,
+    output logic         [       1:0] o_half_pop,
+    input  logic                      i_info_valid,
+    input  enc_info_t                 i_info,
+    output logic                      o_info_pop,
+    input  logic                      i_frame_ready,
+    output placed_word_t              o_word
+);
+
+  localparam int DIC_W = 4;  // one spare bit so the bound check can fail
+  localparam int CAND_CNT_W = 10;
+  localparam logic [CAND_CNT_W-1:0] CAND_WORD_SKIP = CAND_CNT_W'(2);
+  localparam int KEY_LEAD_BYTES = WORD_BYTES * (LAUNCH_LEAD + 2);
+  localparam stime_t KEY_LEAD = stime_t'(KEY_LEAD_BYTES);
+  localparam int PREAMBLE_LAST = PREAMBLE_BYTES - 1;
+  localparam int HALF_SHIFT = $clog2(HALF_BYTES);
+  localparam logic signed [SIG_OFF_W-1:0] SIG_GONE = -SIG_OFF_W'(SIG_BYTES);
+  localparam logic signed [SIG_OFF_W-1:0] WORD_SPAN = SIG_OFF_W'(WORD_BYTES);
+
+  // DECISION STAGE
+
+  // Open frame
+  logic                    cur_act_r;
+  logic                    cur_act_nxt;
+  logic   [     REM_W-1:0] cur_rem_r;  // wire bytes left, terminate included
+  logic   [     REM_W-1:0] cur_rem_nxt;
+  logic   [HALF_CNT_W-1:0] cur_halves_r;  // halves not yet taken
+  logic   [HALF_CNT_W-1:0] cur_halves_nxt;
+  logic   [           1:0] cur_col_r;  // start column
+  logic   [           1:0] cur_col_nxt;
+  logic                    cur_slot_r;
+  logic                    cur_slot_nxt;
+  logic                    cur_sof_r;  // data starts in the next word
+  logic                    cur_sof_nxt;
+  logic                    slot_r;
+  logic                    slot_nxt;
+
+  // Port rule
+  logic                    prev_r;  // a previous frame exists
+  logic                    prev_nxt;
+  logic                    cand_calc_r;  // candidate computed this cycle
+  logic                    cand_calc_nxt;
+  logic   [CAND_CNT_W-1:0] cand_cnt_r;  // words to the candidate word
+  logic   [CAND_CNT_W-1:0] cand_cnt_nxt;
+  logic   [           1:0] cand_col_r;
+  logic   [           1:0] cand_col_nxt;
+  logic                    cand_past_r;
+  logic                    cand_past_nxt;
+  logic   [     DIC_W-1:0] dic_cand_r;  // DIC if the frame starts at the candidate
+  logic   [     DIC_W-1:0] dic_cand_nxt;
+  logic   [     DIC_W-1:0] dic_r;
+  logic   [     DIC_W-1:0] dic_nxt;
+  logic   [           1:0] last_col_r;  // start column of the last launch
+  logic   [     LEN_W-1:0] last_len_r;
+
+  // Key status of the head frame for the next word
+  stime_t                  key_base_r;
+  stime_t                  key_diff;
+  logic                    key_valid_r;
+  logic                    key_valid_nxt;
+  logic                    key_future_r;
+  logic                    key_future_nxt;
+  logic   [           1:0] key_col_r;
+  logic   [           1:0] key_col_nxt;
+  logic   [           2:0] key_ceil;
+
+  // Decision
+  logic                    cur_pop;
+  logic                    cand_allow;
+  logic   [           1:0] cand_min_col;
+  logic                    key_allow;
+  logic                    launch;
+  logic   [           1:0] start_col;
+  logic                    at_cand;
+  logic   [HALF_CNT_W-1:0] new_halves;
+
+  // Candidate arithmetic
+  logic   [     REM_W-1:0] end_rel;
+  logic   [     REM_W-1:0] gap_rel;
+  logic   [           2:0] gap_frac;
+  logic   [     REM_W-1:0] cand_rel;
+  logic   [       DIC_W:0] dic_sum;
+  logic   [       DIC_W:0] dic_pad;
+  logic   [           7:0] ipg_eff;
+
+  // Decision register
+  typedef struct packed {
+    logic       cur_valid;
+    logic [5:0] cur_rem;
+    logic [1:0] cur_col;
+    logic       cur_pop;
+    logic       cur_slot;
+    logic       cur_sof;
+    logic       new_valid;
+    logic [1:0] new_col;
+    logic       new_slot;
+    enc_info_t  new_info;
+  } decision_t;
+
+  decision_t              dec_nxt;
+  decision_t              dec_r;
+  logic      [HALF_W-1:0] dec_first_r;
+  logic      [HALF_W-1:0] dec_second_r;
+
+  // CANDIDATE STATUS
+  assign cur_pop = cur_act_r && (cur_halves_r != '0);
+  assign cand_allow = !cand_calc_r && (!prev_r || cand_past_r || (cand_cnt_r == '0));
+  assign cand_min_col = (prev_r && !cand_past_r) ? cand_col_r : 2'd0;
+  assign key_allow = key_valid_r && !key_future_r;
+  assign launch = cand_allow && key_allow && i_info_valid && i_frame_ready;
+  assign start_col = (key_col_r > cand_min_col) ? key_col_r : cand_min_col;
+  assign at_cand = prev_r && !cand_past_r && (start_col == cand_col_r);
+  assign new_halves = HALF_CNT_W'((i_info.len - LEN_W'(FCS_BYTES) + LEN_W'(HALF_BYTES - 1)) >>
+                                  HALF_SHIFT);
+
+  // PORT RULE
+  // The candidate is worked out in the cycle after a launch, relative to the
+  // launch word. The next frame cannot start before the second word after it.
+  assign ipg_eff = (i_ipg < 8'(PORT_IPG_MIN)) ? 8'(PORT_IPG_MIN) : i_ipg;
+  assign end_rel = REM_W'(COL_BYTES * int'(last_col_r) + PREAMBLE_BYTES) + REM_W'(last_len_r);
+  assign gap_rel = end_rel + REM_W'(ipg_eff);
+  assign gap_frac = gap_rel[2:0];
+  assign dic_sum = {1'b0, dic_r} + (DIC_W + 1)'(gap_frac);
+  assign dic_pad = (DIC_W + 1)'(COL_BYTES) - (DIC_W + 1)'(gap_frac);
+
+  always_comb begin
+    cand_rel     = gap_rel;
+    dic_cand_nxt = dic_r;
+    if (gap_frac == '0) begin
+      cand_rel     = gap_rel;
+      dic_cand_nxt = dic_r;
+    end else if (dic_sum <= (DIC_W + 1)'(DIC_MAX)) begin
+      cand_rel     = {gap_rel[REM_W-1:3], 3'b000};
+      dic_cand_nxt = dic_sum[DIC_W-1:0];
+    end else begin
+      cand_rel     = {gap_rel[REM_W-1:3], 3'b000} + REM_W'(COL_BYTES);
+      dic_cand_nxt = ({1'b0, dic_r} > dic_pad) ? DIC_W'({1'b0, dic_r} - dic_pad) : '0;
+    end
+  end
+
+  // KEY STATUS
+  // The head's key is compared one cycle early against the time of the next
+  // word, so the decision itself only looks at registered flags.
+  assign key_diff = i_info.key - key_base_r;
+  assign key_ceil = 3'((6'(key_diff[4:0]) + 6'd7) >> 3);
+
+  always_comb begin
+    key_valid_nxt  = i_info_valid && !launch;
+    key_future_nxt = 1'b0;
+    key_col_nxt    = 2'd0;
+    if (key_diff[STIME_W-1] || (key_diff == '0)) begin
+      key_col_nxt = 2'd0;
+    end else if ((key_diff[STIME_W-1:5] != '0) || key_ceil[2]) begin
+      key_future_nxt = 1'b1;
+    end else begin
+      key_col_nxt = key_ceil[1:0];
+    end
+  end
+
+  // NEXT STATE
+  always_comb begin
+    cur_act_nxt    = cur_act_r;
+    cur_rem_nxt    = cur_rem_r;
+    cur_halves_nxt = cur_halves_r;
+    cur_col_nxt    = cur_col_r;
+    cur_slot_nxt   = cur_slot_r;
+    cur_sof_nxt    = 1'b0;
+    slot_nxt       = slot_r;
+    prev_nxt       = prev_r;
+    cand_calc_nxt  = 1'b0;
+    cand_cnt_nxt   = cand_cnt_r;
+    cand_col_nxt   = cand_col_r;
+    cand_past_nxt  = cand_past_r;
+    dic_nxt        = dic_r;
+
+    if (cur_act_r) begin
+      if (cur_rem_r <= REM_W'(WORD_BYTES)) begin
+        cur_act_nxt = 1'b0;
+      end
+      cur_rem_nxt    = cur_rem_r - REM_W'(WORD_BYTES);
+      cur_halves_nxt = cur_halves_r - HALF_CNT_W'(cur_pop);
+    end
+
+    if (cand_calc_r) begin
+      prev_nxt      = 1'b1;
+      cand_cnt_nxt  = CAND_CNT_W'(cand_rel >> 5) - CAND_WORD_SKIP;
+      cand_col_nxt  = cand_rel[4:3];
+      cand_past_nxt = 1'b0;
+    end else if (prev_r && !cand_past_r) begin
+      if (cand_cnt_r == '0) begin
+        cand_past_nxt = 1'b1;
+      end else begin
+        cand_cnt_nxt = cand_cnt_r - 1'b1;
+      end
+    end
+
+    if (launch) begin
+      cur_act_nxt = 1'b1;
+      cur_rem_nxt    = REM_W'(i_info.len) + REM_W'(PREAMBLE_BYTES + 1 - WORD_BYTES) +
+          REM_W'(COL_BYTES * int'(start_col));
+      cur_halves_nxt = new_halves - HALF_CNT_W'(start_col != 2'd3);
+      cur_col_nxt = start_col;
+      cur_slot_nxt = slot_r;
+      cur_sof_nxt = (start_col == 2'd3);
+      slot_nxt = !slot_r;
+      cand_calc_nxt = 1'b1;
+      dic_nxt = at_cand ? dic_cand_r : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_act_r    <= 1'b0;
+      cur_rem_r    <= '0;
+      cur_halves_r <= '0;
+      cur_col_r    <= '0;
+      cur_slot_r   <= 1'b0;
+      cur_sof_r    <= 1'b0;
+      slot_r       <= 1'b0;
+      prev_r       <= 1'b0;
+      cand_calc_r  <= 1'b0;
+      cand_cnt_r   <= '0;
+      cand_col_r   <= '0;
+      cand_past_r  <= 1'b0;
+      dic_cand_r   <= '0;
+      dic_r        <= '0;
+      last_col_r   <= '0;
+      last_len_r   <= '0;
+      key_valid_r  <= 1'b0;
+      key_future_r <= 1'b0;
+      key_col_r    <= '0;
+      key_base_r   <= '0;
+    end else begin
+      cur_act_r    <= cur_act_nxt;
+      cur_rem_r    <= cur_rem_nxt;
+      cur_halves_r <= cur_halves_nxt;
+      cur_col_r    <= cur_col_nxt;
+      cur_slot_r   <= cur_slot_nxt;
+      cur_sof_r    <= cur_sof_nxt;
+      slot_r       <= slot_nxt;
+      prev_r       <= prev_nxt;
+      cand_calc_r  <= cand_calc_nxt;
+      cand_cnt_r   <= cand_cnt_nxt;
+      cand_col_r   <= cand_col_nxt;
+      cand_past_r  <= cand_past_nxt;
+      if (cand_calc_r) begin
+        dic_cand_r <= dic_cand_nxt;
+      end
+      dic_r <= dic_nxt;
+      if (launch) begin
+        last_col_r <= start_col;
+        last_len_r <= i_info.len;
+      end
+      key_valid_r  <= key_valid_nxt;
+      key_future_r <= key_future_nxt;
+      key_col_r    <= key_col_nxt;
+      key_base_r   <= i_stime + KEY_LEAD;
+    end
+  end
+
+  assign o_half_pop = 2'(cur_pop) + 2'(launch && (start_col != 2'd3));
+  assign o_info_pop = launch;
+
+  // DECISION REGISTER
+  always_comb begin
+    dec_nxt           = '0;
+    dec_nxt.cur_valid = cur_act_r;
+    dec_nxt.cur_rem   = (cur_rem_r > REM_W'(63)) ? 6'd63 : cur_rem_r[5:0];
+    dec_nxt.cur_col   = cur_col_r;
+    dec_nxt.cur_pop   = cur_pop;
+    dec_nxt.cur_slot  = cur_slot_r;
+    dec_nxt.cur_sof   = cur_sof_r;
+    dec_nxt.new_valid = launch;
+    dec_nxt.new_col   = start_col;
+    dec_nxt.new_slot  = slot_r;
+    dec_nxt.new_info  = i_info;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_r <= '0;
+    end else begin
+      dec_r <= dec_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dec_first_r  <= i_half_first;
+    dec_second_r <= i_half_second;
+  end
+
+  // PLACEMENT STAGE
+
+  logic         [   HALF_W-1:0] prev_half_r;
+  logic         [   HALF_W-1:0] prev_half_nxt;
+  logic         [   HALF_W-1:0] new_half;
+  logic         [          4:0] cur_shift;  // lane of the open frame's next data byte
+  logic         [          5:0] new_shift;
+  logic                         sig_act_r                                             [SLOT_N];
+  logic                         sig_act_nxt                                           [SLOT_N];
+  logic signed  [SIG_OFF_W-1:0] sig_off_r                                             [SLOT_N];
+  logic signed  [SIG_OFF_W-1:0] sig_off_nxt                                           [SLOT_N];
+  logic                         fcs_err_r                                             [SLOT_N];
+  logic                         fcs_err_nxt                                           [SLOT_N];
+  logic signed  [SIG_OFF_W-1:0] new_sig_off;
+  placed_word_t                 place_nxt;
+  logic         [   MII_DW-1:0] lane_data;
+  logic         [   MII_CW-1:0] lane_ctrl;
+  placed_word_t                 place_r;
+
+  assign cur_shift = 5'({dec_r.cur_col + 2'd1, 3'b000});
+  assign new_shift = 6'(COL_BYTES * int'(dec_r.new_col) + COL_BYTES);
+  assign new_half = dec_r.cur_pop ? dec_second_r : dec_first_r;
+  assign new_sig_off = SIG_OFF_W'(new_shift) + SIG_OFF_W'(dec_r.new_info.sig_pos);
+
+  // LANES
+  always_comb begin
+    logic [5:0] from_end;
+    logic [5:0] new_lane;
+    logic [4:0] cur_byte;  // byte of the open frame's halves, modulo a half
+    logic [4:0] new_byte;
+
+    lane_data = idle_word().data;
+    lane_ctrl = '1;
+
+    for (int lane = 0; lane < WORD_BYTES; lane++) begin
+      from_end = dec_r.cur_rem - 6'(lane) - 6'd1;
+      new_lane = 6'(lane) - 6'(COL_BYTES * int'(dec_r.new_col));
+      cur_byte = 5'(lane) - cur_shift;
+      new_byte = 5'(6'(lane) - new_shift);
+      if (dec_r.cur_valid && (6'(lane) < dec_r.cur_rem)) begin
+        if (from_end == '0) begin
+          lane_data[8*lane+:8] = CC_TERM;
+        end else if (from_end <= 6'(FCS_BYTES)) begin
+          lane_data[8*lane+:8] = 8'h00;
+          lane_ctrl[lane]      = 1'b0;
+        end else if (5'(lane) < cur_shift) begin
+          lane_data[8*lane+:8] = prev_half_r[8*cur_byte+:8];
+          lane_ctrl[lane]      = 1'b0;
+        end else begin
+          lane_data[8*lane+:8] = dec_first_r[8*cur_byte+:8];
+          lane_ctrl[lane]      = 1'b0;
+        end
+      end else if (dec_r.new_valid && (lane >= COL_BYTES * int'(dec_r.new_col))) begin
+        if (new_lane == '0) begin
+          lane_data[8*lane+:8] = CC_START;
+        end else if (new_lane < 6'(PREAMBLE_LAST)) begin
+          lane_data[8*lane+:8] = PREAMBLE_BYTE;
+          lane_ctrl[lane]      = 1'b0;
+        end else if (new_lane == 6'(PREAMBLE_LAST)) begin
+          lane_data[8*lane+:8] = SFD_BYTE;
+          lane_ctrl[lane]      = 1'b0;
+        end else begin
+          lane_data[8*lane+:8] = new_half[8*new_byte+:8];
+          lane_ctrl[lane]      = 1'b0;
+        end
+      end
+    end
+  end
+
+  // NOTES AND SLOT STATE
+  always_comb begin
+    logic signed [SIG_OFF_W-1:0] off;
+
+    off            = '0;
+    place_nxt      = '0;
+    place_nxt.data = lane_data;
+    place_nxt.ctrl = lane_ctrl;
+    prev_half_nxt  = prev_half_r;
+    for (int slot = 0; slot < SLOT_N; slot++) begin
+      sig_act_nxt[slot] = sig_act_r[slot];
+      sig_off_nxt[slot] = sig_off_r[slot];
+      fcs_err_nxt[slot] = fcs_err_r[slot];
+      place_nxt.slot[slot] = '0;
+    end
+
+    // Open frame
+    if (dec_r.cur_valid) begin
+      off = sig_off_r[dec_r.cur_slot];
+      place_nxt.slot[dec_r.cur_slot].crc_valid = (dec_r.cur_rem >= 6'(FCS_BYTES + 2));
+      place_nxt.slot[dec_r.cur_slot].sof = dec_r.cur_sof;
+      place_nxt.slot[dec_r.cur_slot].first = '0;
+      place_nxt.slot[dec_r.cur_slot].eof = (dec_r.cur_rem >= 6'(FCS_BYTES + 2)) &&
+          (dec_r.cur_rem <= 6'(WORD_BYTES + FCS_BYTES + 1));
+      place_nxt.slot[dec_r.cur_slot].last = 5'(dec_r.cur_rem - 6'(FCS_BYTES + 2));
+      place_nxt.slot[dec_r.cur_slot].sig_here = sig_act_r[dec_r.cur_slot] &&
+          (off > SIG_GONE) && (off < WORD_SPAN);
+      place_nxt.slot[dec_r.cur_slot].sig_off = LANE_OFF_W'(off);
+      sig_off_nxt[dec_r.cur_slot] = off - WORD_SPAN;
+      if (off - WORD_SPAN <= SIG_GONE) begin
+        sig_act_nxt[dec_r.cur_slot] = 1'b0;
+      end
+      place_nxt.fcs_valid = (dec_r.cur_rem >= 6'd2) &&
+          (dec_r.cur_rem <= 6'(WORD_BYTES + FCS_BYTES));
+      place_nxt.fcs_rem = dec_r.cur_rem;
+      place_nxt.fcs_slot = dec_r.cur_slot;
+      place_nxt.fcs_err = fcs_err_r[dec_r.cur_slot];
+      if (dec_r.cur_pop) begin
+        prev_half_nxt = dec_first_r;
+      end
+    end
+
+    // Starting frame
+    if (dec_r.new_valid) begin
+      place_nxt.slot[dec_r.new_slot].crc_valid = (dec_r.new_col != 2'd3);
+      place_nxt.slot[dec_r.new_slot].sof = 1'b1;
+      place_nxt.slot[dec_r.new_slot].first = 5'(new_shift);
+      place_nxt.slot[dec_r.new_slot].sig_here = dec_r.new_info.sig_valid &&
+          (new_sig_off < WORD_SPAN);
+      place_nxt.slot[dec_r.new_slot].sig_off = LANE_OFF_W'(new_sig_off);
+      place_nxt.slot[dec_r.new_slot].ts_take = 1'b1;
+      place_nxt.slot[dec_r.new_slot].ts_col = dec_r.new_col;
+      place_nxt.slot[dec_r.new_slot].sig_part = dec_r.new_info.sig_crc_part;
+      sig_act_nxt[dec_r.new_slot] = dec_r.new_info.sig_valid;
+      sig_off_nxt[dec_r.new_slot] = new_sig_off - WORD_SPAN;
+      fcs_err_nxt[dec_r.new_slot] = dec_r.new_info.fcs_err;
+      place_nxt.evt.valid = 1'b1;
+      place_nxt.evt.len = dec_r.new_info.len;
+      place_nxt.evt.fcs_err = dec_r.new_info.fcs_err;
+      if (dec_r.new_col != 2'd3) begin
+        prev_half_nxt = new_half;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      place_r <= idle_word();
+      for (int slot = 0; slot < SLOT_N; slot++) begin
+        sig_act_r[slot] <= 1'b0;
+        sig_off_r[slot] <= '0;
+        fcs_err_r[slot] <= 1'b0;
+      end
+    end else begin
+      place_r <= place_nxt;
+      for (int slot = 0; slot < SLOT_N; slot++) begin
+        sig_act_r[slot] <= sig_act_nxt[slot];
+        sig_off_r[slot] <= sig_off_nxt[slot];
+        fcs_err_r[slot] <= fcs_err_nxt[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    prev_half_r <= prev_half_nxt;
+  end
+
+  assign o_word = place_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic   halves_ok;
+  stime_t launch_pos;
+  stime_t launch_late;
+
+  assign launch_pos  = key_base_r - stime_t'(WORD_BYTES) + stime_t'(COL_BYTES * int'(start_col));
+  assign launch_late = launch_pos - i_info.key;
+
+  // The sop row brings two halves and the frame's info in one push, so the
+  // first two halves of the head frame are always there with its info.
+  assign halves_ok   = (int'(i_half_count) - int'(cur_pop)) >= 2;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dic_r <= DIC_W'(DIC_MAX))
+  else $error("vt_tx_enc_launch: DIC out of range");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> !launch_late[STIME_W-1])
+  else $error("vt_tx_enc_launch: frame launched before its key");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch && cur_act_r |->
+      (int'(cur_rem_r) <= COL_BYTES * int'(start_col)))
+  else $error("vt_tx_enc_launch: start inside the open frame");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> halves_ok)
+  else $error("vt_tx_enc_launch: launch without its first halves");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cur_pop |-> (i_half_count != '0))
+  else $error("vt_tx_enc_launch: half underrun");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |->
+      (i_info.len >= LEN_W'(FRAME_MIN)) && (i_info.len <= LEN_W'(FRAME_MAX)))
+  else $error("vt_tx_enc_launch: frame length out of range");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cur_act_r && (cur_rem_r <=
+      REM_W'(WORD_BYTES)) |-> (cur_halves_r <= HALF_CNT_W'(1)))
+  else $error("vt_tx_enc_launch: frame ended with halves left");
+`endif
+
+endmodule
