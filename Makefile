@@ -9,7 +9,7 @@ include tools/tools.mk
 
 UNIT_DIRS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/*.f)))))
 TOP_LIST := dv/tests/tests.list
-TOP_TESTS := $(shell test -f $(TOP_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' $(TOP_LIST))
+TOP_TESTS := $(shell test -f $(TOP_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "." $$2}' $(TOP_LIST))
 KNOWN_FAIL := $(shell test -f dv/tests/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/tests/known_failures.list)
 TOP_C := $(wildcard dv/tb/*.c)
 
@@ -49,10 +49,12 @@ $(BUILD)/results/unit_%:
 $(BUILD)/results/top_%:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs $(BUILD)/run/top_$*
 	@echo "run top_$*"
-	@dv/bin/run_test $@ $(BUILD)/logs/top_$*.log \
-	  $(SIM) -f dv/tb/tb_top.f $(TOP_C) $(SIM_DPI_LIBS) +OUTDIR=$(BUILD)/run/top_$* \
-	  $(SIM_TOP) tb_top $(SIM_SEED) $$(awk '$$1=="$*" {print $$2}' $(TOP_LIST)) \
-	  +TEST=$* $$(awk '$$1=="$*" {for (i = 3; i <= NF; i++) printf "%s ", $$i}' $(TOP_LIST))
+	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); \
+	  args=$$(awk -v n=$$name -v s=$$seed '$$1==n && $$2==s {for (i = 3; i <= NF; i++) printf "%s ", $$i}' $(TOP_LIST)); \
+	  init=""; case " $$args " in *" +RANDOM_INIT "*) init="$(call SIM_RANDOM_INIT,$$seed,$(TOP))";; esac; \
+	  dv/bin/run_test $@ $(BUILD)/logs/top_$*.log \
+	    $(SIM) -f dv/tb/tb_top.f $(TOP_C) $(SIM_DPI_LIBS) $(SIM_TOP) tb_top $(SIM_SEED) $$seed $$init \
+	    +TEST=$$name +OUTDIR=$(BUILD)/run/top_$* $$args
 
 clean:
 	rm -rf $(BUILD)

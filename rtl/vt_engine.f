@@ -1,12 +1,32 @@
 rtl/common/vt_pkg.sv
+rtl/common/vt_crc32_pkg.sv
+rtl/common/vt_ram_macro.sv
+rtl/common/vt_ram_1p.sv
+rtl/common/vt_ram_1r1w.sv
+rtl/common/vt_fifo.sv
+rtl/common/vt_sync.sv
+rtl/common/vt_crc32_256.sv
+rtl/vt_regs/vt_regs_tbl.sv
 rtl/vt_regs/vt_regs.sv
+rtl/vt_tod/vt_tod_col.sv
 rtl/vt_tod/vt_tod.sv
+rtl/vt_sched/vt_sched_pkg.sv
+rtl/vt_sched/vt_sched_queue.sv
 rtl/vt_sched/vt_sched.sv
+rtl/vt_fbld/vt_fbld_pkg.sv
+rtl/vt_fbld/vt_fbld_cfg.sv
+rtl/vt_fbld/vt_fbld_beat.sv
 rtl/vt_fbld/vt_fbld.sv
 rtl/vt_sig_ins/vt_sig_ins.sv
+rtl/vt_tx_enc/vt_tx_enc_pkg.sv
+rtl/vt_tx_enc/vt_tx_enc_fifo.sv
+rtl/vt_tx_enc/vt_tx_enc_launch.sv
 rtl/vt_tx_enc/vt_tx_enc.sv
+rtl/vt_rx_dec/vt_rx_dec_delin.sv
+rtl/vt_rx_dec/vt_rx_dec_sig.sv
 rtl/vt_rx_dec/vt_rx_dec.sv
 rtl/vt_seq_an/vt_seq_an.sv
 rtl/vt_lat/vt_lat.sv
+rtl/vt_pstat/vt_pstat_counter.sv
 rtl/vt_pstat/vt_pstat.sv
 rtl/vt_engine/vt_engine.sv
