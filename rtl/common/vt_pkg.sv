@@ -241,6 +241,10 @@ package vt_pkg;
   } tx_evt_t;
 
   // RECEIVE RECORD
+  // Frames cut by a start or a control character can end in every column of
+  // one word, so the port counters take up to one record per column plus one.
+  localparam int STAT_LANES = COL_N + 1;
+
   typedef struct packed {
     logic [LEN_W-1:0]     len;  // saturates at 16383
     logic [15:0]          gap;  // bytes from terminate to start, saturating

@@ -79,8 +79,8 @@ module vt_engine
   an_cfg_t an_cfg;
   logic rx_state_clear;
   logic rx_cnt_clear;
-  logic stat_valid[2];
-  rx_rec_t stat_rec[2];
+  logic stat_valid[STAT_LANES];
+  rx_rec_t stat_rec[STAT_LANES];
   logic rec_valid;
   rx_rec_t rec;
   seq_verdict_t seq_verdict;

@@ -6,8 +6,8 @@ module vt_pstat
     input  logic     i_rst_n,
     input  tx_evt_t  i_tx_evt,
     input  logic     i_tx_nofit,
-    input  logic     i_stat_valid[2],
-    input  rx_rec_t  i_stat_rec  [2],
+    input  logic     i_stat_valid[STAT_LANES],
+    input  rx_rec_t  i_stat_rec  [STAT_LANES],
     input  logic     i_sec_tick,
     input  logic     i_snapshot,
     input  logic     i_clear,
@@ -41,7 +41,7 @@ module vt_pstat
   localparam int LIVE_N = 12;
   localparam int RATE_N = 4;
   localparam int CNT_N = LIVE_N + RATE_N;
-  localparam int INC_W = LEN_W + 1;  // two receive lengths in one cycle
+  localparam int INC_W = LEN_W + 3;  // every receive lane's length in one cycle
   localparam int WIN_BYTES = 8 * CNT_N;
 
   // Counters with a per-second rate, in the order of the LAST_SEC entries.
@@ -61,21 +61,25 @@ module vt_pstat
   logic             clear_r;
   logic             tick_r;
 
-  function automatic logic [INC_W-1:0] count2(input logic first, input logic second);
-    return INC_W'(first) + INC_W'(second);
+  function automatic logic [INC_W-1:0] count_lanes(input logic [STAT_LANES-1:0] flags);
+    logic [INC_W-1:0] count;
+    count = '0;
+    for (int lane = 0; lane < STAT_LANES; lane++) count += INC_W'(flags[lane]);
+    return count;
   endfunction
 
   always_comb begin
-    logic [1:0] rx_valid;
-    logic [1:0] fcs_err;
-    logic [1:0] runt;
-    logic [1:0] oversize;
-    logic [1:0] code_err;
-    logic [1:0] sig_err;
-    logic [1:0] untracked;
-    logic [INC_W-1:0] rx_len[2];
+    logic [STAT_LANES-1:0] rx_valid;
+    logic [STAT_LANES-1:0] fcs_err;
+    logic [STAT_LANES-1:0] runt;
+    logic [STAT_LANES-1:0] oversize;
+    logic [STAT_LANES-1:0] code_err;
+    logic [STAT_LANES-1:0] sig_err;
+    logic [STAT_LANES-1:0] untracked;
+    logic [INC_W-1:0] rx_bytes;
 
-    for (int lane = 0; lane < 2; lane++) begin
+    rx_bytes = '0;
+    for (int lane = 0; lane < STAT_LANES; lane++) begin
       rx_valid[lane] = i_stat_valid[lane];
       fcs_err[lane] = i_stat_valid[lane] && i_stat_rec[lane].fcs_err;
       runt[lane] = i_stat_valid[lane] && i_stat_rec[lane].runt;
@@ -85,21 +89,21 @@ module vt_pstat
           !i_stat_rec[lane].code_err && !i_stat_rec[lane].fcs_err && !i_stat_rec[lane].sig_ok;
       untracked[lane] = i_stat_valid[lane] && i_stat_rec[lane].sig_ok &&
           (i_stat_rec[lane].stream >= SIG_SID_W'(RX_STREAMS));
-      rx_len[lane] = i_stat_valid[lane] ? INC_W'(i_stat_rec[lane].len) : '0;
+      rx_bytes += i_stat_valid[lane] ? INC_W'(i_stat_rec[lane].len) : '0;
     end
 
     inc_nxt[CNT_TX_FRAMES]    = INC_W'(i_tx_evt.valid);
     inc_nxt[CNT_TX_BYTES]     = i_tx_evt.valid ? INC_W'(i_tx_evt.len) : '0;
     inc_nxt[CNT_TX_FCS_ERR]   = INC_W'(i_tx_evt.valid && i_tx_evt.fcs_err);
     inc_nxt[CNT_TX_SIG_NOFIT] = INC_W'(i_tx_nofit);
-    inc_nxt[CNT_RX_FRAMES]    = count2(rx_valid[0], rx_valid[1]);
-    inc_nxt[CNT_RX_BYTES]     = rx_len[0] + rx_len[1];
-    inc_nxt[CNT_RX_FCS_ERR]   = count2(fcs_err[0], fcs_err[1]);
-    inc_nxt[CNT_RX_RUNT]      = count2(runt[0], runt[1]);
-    inc_nxt[CNT_RX_OVERSIZE]  = count2(oversize[0], oversize[1]);
-    inc_nxt[CNT_RX_CODE_ERR]  = count2(code_err[0], code_err[1]);
-    inc_nxt[CNT_RX_SIG_ERR]   = count2(sig_err[0], sig_err[1]);
-    inc_nxt[CNT_RX_UNTRACKED] = count2(untracked[0], untracked[1]);
+    inc_nxt[CNT_RX_FRAMES]    = count_lanes(rx_valid);
+    inc_nxt[CNT_RX_BYTES]     = rx_bytes;
+    inc_nxt[CNT_RX_FCS_ERR]   = count_lanes(fcs_err);
+    inc_nxt[CNT_RX_RUNT]      = count_lanes(runt);
+    inc_nxt[CNT_RX_OVERSIZE]  = count_lanes(oversize);
+    inc_nxt[CNT_RX_CODE_ERR]  = count_lanes(code_err);
+    inc_nxt[CNT_RX_SIG_ERR]   = count_lanes(sig_err);
+    inc_nxt[CNT_RX_UNTRACKED] = count_lanes(untracked);
   end
 
   always_ff @(posedge i_clk) begin
@@ -230,6 +234,9 @@ module vt_pstat
         i_tx_nofit,
         i_stat_valid[0],
         i_stat_valid[1],
+        i_stat_valid[2],
+        i_stat_valid[3],
+        i_stat_valid[4],
         i_snapshot,
         i_clear,
         i_sec_tick

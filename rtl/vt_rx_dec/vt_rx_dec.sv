@@ -12,8 +12,8 @@ module vt_rx_dec
     // The first sequence belongs to the sequence analyzer.
     input  an_cfg_t              i_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                 o_stat_valid[    2],
-    output rx_rec_t              o_stat_rec  [    2],
+    output logic                 o_stat_valid[STAT_LANES],
+    output rx_rec_t              o_stat_rec  [STAT_LANES],
     output logic                 o_rec_valid,
     output rx_rec_t              o_rec
 );
@@ -21,7 +21,7 @@ module vt_rx_dec
   localparam int POS_W = 6;
   localparam int GAP_W = 16;
   localparam int ENG_N = 2;
-  localparam int LANE_N = 2;  // size of the port record lanes
+  localparam int LANE_N = STAT_LANES;  // size of the port record lanes
   localparam int SIG_LAT = 4;  // end stage to signature result
   // Results are joined DELAY cycles after the end stage. A frame whose FCS
   // engine got its end one word early has its result one cycle older.
@@ -295,10 +295,11 @@ module vt_rx_dec
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat_valid[1] |-> o_stat_valid[0])
-  else $error("vt_rx_dec: lane 1 record without lane 0");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stat_valid[1] |-> o_stat_rec[1].runt)
-  else $error("vt_rx_dec: second record of a word is not a runt");
+  for (genvar lane = 1; lane < LANE_N; lane++) begin : g_later_lane
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_stat_valid[lane] |-> o_stat_valid[lane-1] && o_stat_rec[lane].runt)
+    else $error("vt_rx_dec: later record of a word without the earlier one, or not a runt");
+  end
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid |-> o_stat_valid[0] && !o_rec.runt && o_rec == o_stat_rec[0])
   else $error("vt_rx_dec: analyzer record differs from its port record");
   for (genvar lane = 0; lane < LANE_N; lane++) begin : g_lane_check
@@ -318,7 +319,7 @@ module vt_rx_dec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_word_valid |-> ##SIG_LAT sig_valid)
   else $error("vt_rx_dec: signature result latency");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !end_dropped)
-  else $error("vt_rx_dec: more than two frames ended in one word");
+  else $error("vt_rx_dec: more frame ends in one word than record lanes");
 `endif
 
 endmodule

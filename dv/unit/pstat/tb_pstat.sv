@@ -11,8 +11,8 @@ module tb_pstat;
   logic     rst_n;
   tx_evt_t  tx_evt;
   logic     tx_nofit;
-  logic     stat_valid[2];
-  rx_rec_t  stat_rec  [2];
+  logic     stat_valid[STAT_LANES];
+  rx_rec_t  stat_rec  [STAT_LANES];
   logic     sec_tick;
   logic     snapshot;
   logic     clear;
@@ -81,7 +81,7 @@ module tb_pstat;
       add[2] = tx_evt.fcs_err;
     end
     add[3] = tx_nofit;
-    for (int lane = 0; lane < 2; lane++) begin
+    for (int lane = 0; lane < STAT_LANES; lane++) begin
       if (stat_valid[lane]) begin
         rx_rec_t rec;
         rec = stat_rec[lane];
@@ -136,7 +136,7 @@ module tb_pstat;
     tx_evt.len = traffic_max ? LEN_W'(FRAME_MAX) : LEN_W'($urandom_range(FRAME_MIN, FRAME_MAX));
     tx_evt.fcs_err = ($urandom % 8 == 0);
     tx_nofit = ($urandom % 100) < traffic_pct / 4;
-    for (int lane = 0; lane < 2; lane++) begin
+    for (int lane = 0; lane < STAT_LANES; lane++) begin
       stat_valid[lane] = ($urandom % 100) < traffic_pct;
       stat_rec[lane]   = random_rec();
     end
@@ -281,7 +281,7 @@ module tb_pstat;
     pulse(clear);
     pulse(sec_tick);
     for (int cycle = 0; cycle < 140_000; cycle++) begin
-      if (!carry_snap && live[5] > 64'hFFFF_FFFF && live[5][31:0] < 32'(2 * 16383)) begin
+      if (!carry_snap && live[5] > 64'hFFFF_FFFF && live[5][31:0] < 32'(2 * STAT_LANES * 16383)) begin
         pulse(snapshot);
         snapshots++;
         carry_snap = 1'b1;

@@ -16,8 +16,8 @@ module tb_rx_dec;
   logic    [MII_CW-1:0] mii_ctrl;
   rx_ts_t               col_ts    [COL_N];
   an_cfg_t              cfg;
-  logic                 stat_valid[    2];
-  rx_rec_t              stat_rec  [    2];
+  logic                 stat_valid[STAT_LANES];
+  rx_rec_t              stat_rec  [STAT_LANES];
   logic                 rec_valid;
   rx_rec_t              rec;
 
@@ -340,7 +340,7 @@ module tb_rx_dec;
 
   task automatic check_outputs();
     expect_t expect_item;
-    for (int lane = 0; lane < 2; lane++) begin
+    for (int lane = 0; lane < STAT_LANES; lane++) begin
       if (stat_valid[lane] === 1'b1) begin
         seen_stat++;
         if (model.stat_q.size() == 0) begin
@@ -439,9 +439,7 @@ module tb_rx_dec;
     gen.cfg.sig_offset = 6'($urandom % 64);
     phase_traffic(200);
     phase_runts(100);
-    if ($test$plusargs("dense")) begin
-      phase_dense();
-    end
+    phase_dense();
     gen.to_word();
     gen.flush();
     $display("tb_rx_dec: %0d words of stimulus", gen.words.size());
