@@ -136,7 +136,11 @@ fraction units).
 
 A command takes effect in one cycle, no later than 16 cycles after its write
 response, at the same cycle for the host view and both stamps. A change of
-``TOD_INC_*`` takes effect in the same way.
+``TOD_INC_*`` takes effect in the same way. SLEW takes ``TOD_SLEW_FRAC`` and
+``TOD_SLEW_CYCLES`` as they are when the command is written. When SET and
+STEP are written together, SET acts and STEP is dropped. ``TOD_SET_NS`` and
+``TOD_STEP_NS`` must be below 10^9, and a slew must not make the increment
+negative. Other values give an undefined time.
 
 PPS capture
 ~~~~~~~~~~~
@@ -235,8 +239,11 @@ fixed-gap stream of 64-byte frames with ``GAP = 12`` has keys 0, 84, 168, 252,
 ... and starts at 0, 88, 168, 256, 336, 424, ...
 
 When the port is free, a frame starts at its key rounded up to a column, so the
-launch error is below 8 bytes (0.64 ns) and never negative. A write to
-``PORT_IPG`` applies to frames placed after its response.
+launch error is below 8 bytes (0.64 ns) and never negative. A frame that is
+not yet complete in the transmit FIFO when it could start (the port is
+overbooked) starts at the first column at which it is complete, and ``D``
+becomes 0. A write to ``PORT_IPG`` applies to every frame that starts more
+than 32 cycles after its response.
 
 Frame contents
 ~~~~~~~~~~~~~~
@@ -424,9 +431,12 @@ Port counters
 
 Port counters are 64 bits and wrap. The host reads them from a snapshot taken
 by the SNAPSHOT command, which copies every counter as of one cycle. PORT_CLEAR
-zeroes the live counters. A SNAPSHOT and a PORT_CLEAR in one write snapshot
-the values before the clear. Only the whole-block reset and PORT_CLEAR clear
-them.
+zeroes the live counters, the last-second values and the running second.
+Events in the cycle of a SNAPSHOT are counted after it, and events in the cycle
+of a PORT_CLEAR are counted after the clear. A SNAPSHOT and a PORT_CLEAR in
+one write snapshot the values before the clear. Events in the cycle of a second
+tick count toward the new second. Only the whole-block reset and PORT_CLEAR
+clear the counters.
 
 .. list-table::
    :header-rows: 1
