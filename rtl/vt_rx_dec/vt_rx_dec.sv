@@ -7,7 +7,7 @@ module vt_rx_dec
     input  logic                 i_rst_n,
     input  logic    [MII_DW-1:0] i_mii_data,
     input  logic    [MII_CW-1:0] i_mii_ctrl,
-    input  rx_ts_t               i_col_ts    [COL_N],
+    input  rx_ts_t               i_col_ts    [     COL_N],
     // verilator lint_off UNUSEDSIGNAL
     // The first sequence belongs to the sequence analyzer.
     input  an_cfg_t              i_cfg,

@@ -29,6 +29,14 @@ module vt_rx_dec_sig
   localparam int START_BASE = (HIST_WORDS - 1) * WORD_BYTES - SIG_BYTES - FCS_BYTES;
   localparam logic [31:0] RESIDUE_RAW = ~CRC32_RESIDUE;
 
+  // The signature CRC is evaluated in matrix form, which gives each bit one
+  // balanced XOR tree. The serial form synthesizes into XOR chains that take
+  // most of the cycle.
+  localparam logic [31:0] SIG_CRC_INIT = crc32_apply_state(
+      crc32_zero_matrix(SIG_BYTES), CRC32_INIT
+  );
+  localparam crc32_dmat_t SIG_CRC_DATA = crc32_data_matrix(SIG_BYTES);
+
   // WORD HISTORY
   logic [MII_DW-1:0] hist_r[HIST_WORDS-1];
 
@@ -105,7 +113,7 @@ module vt_rx_dec_sig
   end
 
   always_ff @(posedge i_clk) begin
-    crc_raw_r <= crc32_next_n(CRC32_INIT, CRC_DATA_W'(sig_r), SIG_BYTES);
+    crc_raw_r <= SIG_CRC_INIT ^ crc32_apply_data(SIG_CRC_DATA, CRC_DATA_W'(sig_r));
     magic_r <= {sig_byte(sig_r, 14), sig_byte(sig_r, 15)} == SIG_MAGIC;
     crc_tx_ts_r.sec <= {
       sig_byte(sig_r, 0), sig_byte(sig_r, 1), sig_byte(sig_r, 2), sig_byte(sig_r, 3)

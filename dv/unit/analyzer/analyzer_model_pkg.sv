@@ -18,6 +18,7 @@ package analyzer_model_pkg;
   class seq_model;
     logic [SEQ_W-1:0] first_seq;
     logic [SEQ_W-1:0] expected[RX_STREAMS];
+    bit fresh[RX_STREAMS];  // no record since the last state clear
     logic [63:0] window[RX_STREAMS];
     int unsigned fill[RX_STREAMS];
     count_t in_order[RX_STREAMS];
@@ -34,6 +35,7 @@ package analyzer_model_pkg;
     function void state_clear();
       for (int s = 0; s < RX_STREAMS; s++) begin
         expected[s] = first_seq;
+        fresh[s] = 1'b1;
         window[s] = '1;
         fill[s] = int'(WINDOW_SIZE);
         in_order[s] = '0;
@@ -74,6 +76,11 @@ package analyzer_model_pkg;
       end
 
       s = int'(rec.stream);
+      // X takes the first sequence in force when the first record arrives.
+      if (fresh[s]) begin
+        expected[s] = first_seq;
+        fresh[s] = 1'b0;
+      end
       d = int'(rec.seq - expected[s]);
       if (d >= 0) begin
         verdict.cls = SEQ_IN_ORDER;
@@ -118,7 +125,7 @@ package analyzer_model_pkg;
         default: count = '0;
       endcase
       case (word)
-        0: return expected[s];
+        0: return fresh[s] ? first_seq : expected[s];
         1: return window[s][31:0];
         2: return window[s][63:32];
         3: return 32'(fill[s]);

@@ -444,6 +444,54 @@ module tb_analyzer;
     expect_word(12, 4, 32'd1);
     expect_word(12, 1, 32'hFFFF_FFFF);
 
+    // First sequence changed after a state clear: X takes the value in force
+    // when the first record of the stream arrives
+    cfg.first_seq = 32'd7;
+    seq_ref.first_seq = 32'd7;
+    drive(1'b0, '0, 1'b1, 1'b0);
+    idle(2);
+    cfg.first_seq = 32'd500;
+    seq_ref.first_seq = 32'd500;
+    drive(1'b1, make_record(14, 32'd500), 1'b0, 1'b0);
+    drain();
+    expect_word(14, 0, 32'd501);
+    expect_word(14, 4, 32'd1);
+    expect_word(14, 6, 32'd0);
+    expect_word(15, 0, 32'd500);
+
+    // Latency at the top of the range: 2^32 - 1 ns and 255/256 is valid,
+    // 2^32 ns is not, and a borrow can bring a five-second difference back
+    value = make_record(16, 32'd600);
+    value.tx_ts.sec = 32'd1000;
+    value.tx_ts.ns = 32'd0;
+    value.rx_ts.sec = 32'd1004;
+    value.rx_ts.ns = 32'd294_967_295;
+    value.rx_ts.frac = 8'hFF;
+    drive(1'b1, value, 1'b0, 1'b0);
+    value.seq = 32'd601;
+    value.rx_ts.ns = 32'd294_967_296;
+    value.rx_ts.frac = 8'h00;
+    drive(1'b1, value, 1'b0, 1'b0);
+    value.seq = 32'd602;
+    value.tx_ts.ns = 32'd999_999_999;
+    value.rx_ts.sec = 32'd1005;
+    value.rx_ts.ns = 32'd294_967_294;
+    value.rx_ts.frac = 8'h01;
+    drive(1'b1, value, 1'b0, 1'b0);
+    drain();
+    expect_word(16, 16, 32'd2);
+    expect_word(16, 17, 32'h0001_0000);
+    expect_word(16, 18, 32'hFFFF_FF01);
+    expect_word(16, 19, 32'h0000_00FF);
+    expect_word(16, 20, 32'hFFFF_FFFF);
+    expect_word(16, 21, 32'h0000_00FF);
+    expect_word(16, 22, 32'hFFFF_FF00);
+    expect_word(16, 23, 32'h0000_01FF);
+    expect_word(16, 24, 32'hFFFF_FF01);
+    expect_word(16, 25, 32'h0000_00FF);
+    expect_word(16, 26, 32'h0000_00FE);
+    expect_word(16, 28, 32'h0000_00FE);
+
     // Errors: a write and a word of the other unit
     begin
       logic [31:0] data;

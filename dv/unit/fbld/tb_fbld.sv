@@ -9,6 +9,9 @@ module tb_fbld;
   localparam int TPL_USED_ROWS = 300;  // rows that stream templates may use
   localparam int SCRATCH_ROW = 1500;  // rows the host rewrites under traffic
   localparam int TPL_ROW_COUNT = 2048;
+  localparam int TPL_TOP_ROWS = 8;  // last rows, loaded for a template that wraps
+  localparam int TPL_TOP_ROW = TPL_ROW_COUNT - TPL_TOP_ROWS;
+  localparam int TPL_LOAD_WORDS = (TPL_USED_ROWS + TPL_TOP_ROWS) * 16;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int WIN_WAIT_MAX = 4;
 
@@ -17,6 +20,7 @@ module tb_fbld;
     bit          sig_en;
     bit          sig_from_end;
     bit          prbs;
+    bit          payload_high;  // PAYLOAD codes 2 and 3, which act as 0
     bit          fcs_err;
     int unsigned tpl_base;
     int unsigned tpl_len;
@@ -128,6 +132,7 @@ module tb_fbld;
   int unsigned sig_written;
   int unsigned straddled;
   int unsigned one_byte_tail;
+  int unsigned tpl_wraps;
   int unsigned win_reads;
   int unsigned win_writes;
   bit [31:0] next_seq[TX_STREAMS];
@@ -166,7 +171,7 @@ module tb_fbld;
     for (int word = 0; word < 16; word++) begin
       row[32*word+:32] = $urandom;
     end
-    row[4:0] = {cfg.fcs_err, 1'b0, cfg.prbs, cfg.sig_from_end, cfg.sig_en};
+    row[4:0] = {cfg.fcs_err, cfg.payload_high, cfg.prbs, cfg.sig_from_end, cfg.sig_en};
     row[32+:11] = 11'(cfg.tpl_base);
     row[64+:14] = 14'(cfg.tpl_len);
     row[96+:14] = 14'(cfg.sig_offset);
@@ -179,6 +184,7 @@ module tb_fbld;
     cfg.sig_en = ($urandom % 100) < 75;
     cfg.sig_from_end = 1'($urandom % 2);
     cfg.prbs = 1'($urandom % 2);
+    cfg.payload_high = ($urandom % 8) == 0;
     cfg.fcs_err = ($urandom % 100) < 20;
     case ($urandom % 5)
       0: cfg.tpl_len = 0;
@@ -222,11 +228,14 @@ module tb_fbld;
 
     // Template, then payload
     tpl_len = (int'(cfg.tpl_len) < body) ? int'(cfg.tpl_len) : body;
+    if (64 * cfg.tpl_base + tpl_len > TPL_BYTES) begin
+      tpl_wraps++;
+    end
     state = (cfg.prbs_seed == 0) ? 31'h7FFF_FFFF : cfg.prbs_seed;
     for (int index = 0; index < body; index++) begin
       if (index < tpl_len) begin
-        item.data[index] = tpl_mem[64*cfg.tpl_base+index];
-      end else if (!cfg.prbs) begin
+        item.data[index] = tpl_mem[(64*cfg.tpl_base+index)%TPL_BYTES];
+      end else if (!cfg.prbs || cfg.payload_high) begin
         item.data[index] = 8'(index);
       end else begin
         byte unsigned value;
@@ -444,10 +453,11 @@ module tb_fbld;
         fail("template window took more than 4 cycles");
       end
     end else if (win_mode == 1) begin
-      if (load_word < TPL_USED_ROWS * 16) begin
+      if (load_word < TPL_LOAD_WORDS) begin
         win_req.valid <= 1'b1;
         win_req.we <= 1'b1;
-        win_req.addr <= WIN_AW'(4 * load_word);
+        win_req.addr <= WIN_AW'(4 * ((load_word < TPL_USED_ROWS * 16) ? load_word :
+                                     load_word - TPL_USED_ROWS * 16 + TPL_TOP_ROW * 16));
         win_req.wdata <= $urandom;
         win_wait <= 1;
         load_word++;
@@ -456,7 +466,7 @@ module tb_fbld;
       bit write;
       int unsigned row;
       write = 1'($urandom % 2);
-      row = (write || win_scratch_only) ? urange(SCRATCH_ROW, TPL_ROW_COUNT - 1) :
+      row = (write || win_scratch_only) ? urange(SCRATCH_ROW, TPL_TOP_ROW - 1) :
           urange(0, TPL_ROW_COUNT - 1);
       win_req.valid <= 1'b1;
       win_req.we <= write;
@@ -667,11 +677,17 @@ module tb_fbld;
     len_kind = 0;
   endtask
 
-  // Special streams: a signature that ends one byte into the next beat, one
+  // Special streams: a template that wraps at the end of the template memory
+  // with PAYLOAD 3, a signature that ends one byte into the next beat, one
   // that fills a beat exactly, one that ends at the FCS, and a PRBS stream
   // with a template tail of every size.
   task automatic special_streams();
     for (int bank = 0; bank < 2; bank++) begin
+      cfg_tbl[bank][249] = random_cfg();
+      cfg_tbl[bank][249].tpl_base = TPL_ROW_COUNT - 2;
+      cfg_tbl[bank][249].tpl_len = urange(129, 9300);
+      cfg_tbl[bank][249].prbs = 1'b1;
+      cfg_tbl[bank][249].payload_high = 1'b1;
       cfg_tbl[bank][250] = random_cfg();
       cfg_tbl[bank][250].sig_en = 1;
       cfg_tbl[bank][250].sig_from_end = 0;
@@ -717,6 +733,7 @@ module tb_fbld;
     sig_written = 0;
     straddled = 0;
     one_byte_tail = 0;
+    tpl_wraps = 0;
     win_reads = 0;
     win_writes = 0;
     for (int index = 0; index < TPL_BYTES; index++) begin
@@ -742,7 +759,7 @@ module tb_fbld;
     // Template load, then readback while idle
     $display("phase template load, cycle %0d", cycle);
     win_mode = 1;
-    while (load_word < TPL_USED_ROWS * 16 || win_req.valid) @(posedge clk);
+    while (load_word < TPL_LOAD_WORDS || win_req.valid) @(posedge clk);
     win_scratch_only = 1'b0;
     win_mode = 2;
     win_pct = 50;
@@ -763,7 +780,7 @@ module tb_fbld;
     ready_pct = 80;
     desc_pct  = 100;
     gnt_pct   = 75;
-    stream_lo = 250;
+    stream_lo = 249;
     stream_hi = 255;
     run_traffic("signature corners", 1500);
     stream_lo = 0;
@@ -800,11 +817,12 @@ module tb_fbld;
 
     $display("frames %0d, signatures %0d (straddling %0d, one byte over %0d), misfits %0d/%0d",
              frames_out, sig_written, straddled, one_byte_tail, nofit_seen, nofit_exp);
-    $display("window reads %0d, writes %0d", win_reads, win_writes);
+    $display("window reads %0d, writes %0d, templates across the wrap %0d", win_reads, win_writes,
+             tpl_wraps);
     if (nofit_seen != nofit_exp) begin
       fail("misfit count mismatch");
     end
-    if (straddled == 0 || one_byte_tail == 0 || nofit_exp == 0) begin
+    if (straddled == 0 || one_byte_tail == 0 || nofit_exp == 0 || tpl_wraps == 0) begin
       fail("a signature corner was not reached");
     end
     if (errors == 0) begin

@@ -14,7 +14,7 @@ module tb_rx_dec;
   logic                 rst_n;
   logic    [MII_DW-1:0] mii_data;
   logic    [MII_CW-1:0] mii_ctrl;
-  rx_ts_t               col_ts    [COL_N];
+  rx_ts_t               col_ts    [     COL_N];
   an_cfg_t              cfg;
   logic                 stat_valid[STAT_LANES];
   rx_rec_t              stat_rec  [STAT_LANES];
@@ -335,6 +335,51 @@ module tb_rx_dec;
     gen.flush();
   endfunction
 
+  // Starts in every column of a word, the last with a control character in
+  // its preamble: five frame ends in one word, the most a word can hold.
+  function automatic void phase_five_ends();
+    gen.idle(ISOLATE);
+    gen.to_column();
+    gen.start();
+    put_random_data(100);
+    while (gen.pos() % WORD_BYTES != 0) gen.put_data(8'($urandom));
+    repeat (COL_N - 1) gen.start();
+    gen.put_ctrl(CC_START);
+    repeat (3) gen.put_data(PREAMBLE_BYTE);
+    gen.put_ctrl(CC_ERROR);
+    gen.idle(ISOLATE);
+    gen.flush();
+  endfunction
+
+  // Settings that change next to the judging cycle. The frame of 150 bytes
+  // with its signature at offset 10 is oversize and has no good signature
+  // under the first settings, and the reverse under the second ones.
+  function automatic void phase_setting_time();
+    frame_opt_t opt;
+    int         end_word;
+    for (int change = JUDGE_LAG - 1; change <= JUDGE_LAG + 1; change++) begin
+      settle();
+      gen.cfg.max_len = 14'(100);
+      gen.cfg.sig_offset = 6'(0);
+      opt = random_opt(150);
+      opt.with_sig = 1'b1;
+      opt.sig_offset = 10;
+      opt.bad_fcs = 1'b0;
+      opt.bad_sig_crc = 1'b0;
+      opt.bad_magic = 1'b0;
+      send(opt, 0);
+      end_word = (gen.pos() - 1) / WORD_BYTES;
+      while (gen.pos() < (end_word + change) * WORD_BYTES) gen.idle(1);
+      gen.flush();
+      gen.cfg.max_len = 14'(200);
+      gen.cfg.sig_offset = 6'(10);
+    end
+    settle();
+    gen.cfg.max_len = 14'(FRAME_MAX);
+    gen.cfg.sig_offset = '0;
+    settle();
+  endfunction
+
   // DRIVER AND CHECKS
   int cycle;
 
@@ -383,7 +428,7 @@ module tb_rx_dec;
     end
   endtask
 
-  task automatic drive_word(input word_t word);
+  task automatic drive_word(input word_t word, input an_cfg_t judge_cfg);
     @(negedge clk);
     check_outputs();
     if (word.rst && (model.stat_q.size() != 0 || model.rec_q.size() != 0)) begin
@@ -397,7 +442,7 @@ module tb_rx_dec;
     for (int col = 0; col < COL_N; col++) begin
       col_ts[col] <= col_stamp(cycle - RX_STAMP_LAG, col);
     end
-    model.put_word(word, cycle);
+    model.put_word(word, cycle, judge_cfg);
     cycle++;
   endtask
 
@@ -411,6 +456,7 @@ module tb_rx_dec;
   endfunction
 
   initial begin
+    word_t wire_words[$];
     errors = 0;
     seen_stat = 0;
     seen_rec = 0;
@@ -431,6 +477,7 @@ module tb_rx_dec;
     phase_malformed(120);
     phase_signature();
     phase_oversize();
+    phase_setting_time();
     for (int variant = 0; variant < 8; variant++) begin
       phase_reset(variant);
       phase_traffic(20);
@@ -440,18 +487,24 @@ module tb_rx_dec;
     phase_traffic(200);
     phase_runts(100);
     phase_dense();
+    phase_five_ends();
     gen.to_word();
     gen.flush();
     $display("tb_rx_dec: %0d words of stimulus", gen.words.size());
 
     for (int index = 0; index < RESET_CYCLES; index++) begin
-      drive_word(idle_word(1'b1));
+      wire_words.push_back(idle_word(1'b1));
     end
     while (gen.words.size() != 0) begin
-      drive_word(gen.words.pop_front());
+      wire_words.push_back(gen.words.pop_front());
     end
     for (int index = 0; index < DRAIN_CYCLES; index++) begin
-      drive_word(idle_word(1'b0));
+      wire_words.push_back(idle_word(1'b0));
+    end
+    foreach (wire_words[index]) begin
+      drive_word(wire_words[index],
+                 wire_words[(index + JUDGE_LAG < wire_words.size()) ? index + JUDGE_LAG :
+                                   wire_words.size() - 1].cfg);
     end
 
     if (model.stat_q.size() != 0 || model.rec_q.size() != 0) begin
@@ -469,6 +522,10 @@ module tb_rx_dec;
         model.n_gap_one, model.n_two_ends);
     $display("tb_rx_dec: %0d signatures with one byte in the last word, most ends in a word %0d",
              model.n_sig_split_one, model.max_ends_in_word);
+    if (model.max_ends_in_word != STAT_LANES) begin
+      $error("no word with %0d frame ends", STAT_LANES);
+      errors++;
+    end
     foreach (OFFSET_SET[choice]) begin
       if (model.n_sig_offset_ok[OFFSET_SET[choice]] == 0) begin
         $error("no good signature seen at offset %0d", OFFSET_SET[choice]);

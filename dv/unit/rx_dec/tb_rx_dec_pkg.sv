@@ -10,6 +10,7 @@ package tb_rx_dec_pkg;
   localparam int LEN_LIMIT = 16383;
   localparam int GAP_SAT = 65535;
   localparam int PRE_BYTES = 7;  // preamble and SFD after the start
+  localparam int JUDGE_LAG = 4;  // end word to the settings that judge the frame
 
   typedef struct {
     logic [MII_DW-1:0] data;
@@ -378,10 +379,11 @@ package tb_rx_dec_pkg;
       endcase
     endfunction
 
-    // One word at the receive port in cycle word_cycle.
-    function void put_word(input word_t word, input int word_cycle);
+    // One word at the receive port in cycle word_cycle. A frame that ends in
+    // it is judged by judge_cfg, the settings in force JUDGE_LAG cycles later.
+    function void put_word(input word_t word, input int word_cycle, input an_cfg_t judge_cfg);
       cycle = word_cycle;
-      cfg   = word.cfg;
+      cfg   = judge_cfg;
       if (word.rst) begin
         reset();
         return;
