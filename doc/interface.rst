@@ -455,7 +455,7 @@ clear the counters.
      - Frames sent with a complemented FCS
    * - 3
      - TX_SIG_NOFIT
-     - Frames whose signature did not fit
+     - Frames whose signature did not fit, counted when the frame is built
    * - 4
      - RX_FRAMES
      - Delineated frames, every record
