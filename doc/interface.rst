@@ -502,9 +502,10 @@ Access rules
 
 Addresses are byte addresses. Every access is one aligned 32-bit word with all
 four write strobes set. A misaligned address, a partial strobe, an unmapped
-address or a write to a read-only location gets SLVERR and changes nothing; a
+address or a write to a read-only location gets SLVERR and changes nothing. A
 read with SLVERR returns 0. A read of a write-only location returns 0 with
-OKAY.
+OKAY. An error reported by the unit behind a window is returned as SLVERR.
+A STREAM_CMD with OP 0 or 3 is answered OKAY and does nothing.
 
 The port handles one write and one read at a time. ``o_axil_awready`` and
 ``o_axil_wready`` are low from the acceptance of a write's address or data
@@ -515,7 +516,7 @@ cycle as the last half of a write is performed after the write.
 
 Accesses to a memory window wait for the unit behind it, for at most the
 bound given with the window. While the transmit path is held in reset, the
-template window and ``STREAM_CMD`` answer SLVERR. While the receive path is
+template window and ``STREAM_CMD`` (reads too) answer SLVERR. While the receive path is
 held in reset, the result window answers SLVERR.
 
 Map
@@ -741,7 +742,8 @@ commands, so a commit never starts or stops a stream.
 
 After a commit, ``STATUS.COMMIT_BUSY`` is set until no released frame holds
 the old configuration and the new active bank has been copied into the new
-shadow. While it is set, accesses to the stream table and a further
+shadow. Every word of the table stores all 32 bits as written, whatever
+fields it defines. While COMMIT_BUSY is set, accesses to the stream table and a further
 STREAM_COMMIT wait. The wait is bounded by the time for released frames to
 leave the builder plus 1,024 cycles. The table's contents are undefined after
 the whole-block reset until written; they survive the path resets.
