@@ -1,6 +1,9 @@
 // Shared widths, codes and record types of the port engine.
 package vt_pkg;
 
+  // Every unit imports the whole package and uses a few of its constants.
+  // verilator lint_off UNUSEDPARAM
+
   // MII WORD
   localparam int MII_DW = 256;
   localparam int MII_CW = 32;
@@ -323,5 +326,7 @@ package vt_pkg;
     logic        err;
     logic [31:0] rdata;
   } win_rsp_t;
+
+  // verilator lint_on UNUSEDPARAM
 
 endpackage
