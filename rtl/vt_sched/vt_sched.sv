@@ -1,19 +1,691 @@
 // Stream scheduler: frame generation and the time-ordered launch queue.
 module vt_sched
   import vt_pkg::*;
+  import vt_sched_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  stime_t                i_stime,
-    input  stream_cmd_t           i_cmd,
-    input  logic                  i_commit,
-    input  logic                  i_gen_bank,
-    output tbl_req_t              o_tbl_req,
-    input  tbl_rsp_t              i_tbl_rsp,
-    output logic                  o_desc_valid,
-    output tx_desc_t              o_desc,
-    input  logic                  i_desc_ready,
-    output logic [TX_STREAMS-1:0] o_running
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  stime_t                       i_stime,
+    input  stream_cmd_t                  i_cmd,
+    output logic                         o_cmd_ready,
+    input  logic                         i_commit,
+    input  logic                         i_gen_bank,
+    output tbl_req_t                     o_tbl_req,
+    input  tbl_rsp_t                     i_tbl_rsp,
+    output logic                         o_desc_valid,
+    output tx_desc_t                     o_desc,
+    input  logic                         i_desc_ready,
+    output logic        [TX_STREAMS-1:0] o_running
 );
+
+  localparam int CMD_DEPTH = 8;
+  localparam int OUT_DEPTH = 4;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam logic [TX_SID_W-1:0] LAST_STREAM = TX_SID_W'(TX_STREAMS - 1);
+  localparam stime_t WINDOW_NEXT = STIME_W'(LOOKAHEAD_BYTES + WORD_BYTES);
+
+  typedef enum logic [1:0] {
+    REFRESH_NONE,
+    REFRESH_IDLE,
+    REFRESH_FRESH,
+    REFRESH_ADVANCE
+  } refresh_e;
+
+  // PER-STREAM STATE
+  logic [TX_STREAMS-1:0] running_r;
+  logic [TX_STREAMS-1:0] running_nxt;
+  logic [TX_STREAMS-1:0] stale_r;  // cached configuration not yet read from the active bank
+  logic [TX_STREAMS-1:0] stale_nxt;
+  logic [TX_STREAMS-1:0] startable_r;
+  logic [TX_STREAMS-1:0] startable_nxt;
+  logic [TX_STREAMS-1:0] gen_done_r;  // the last frame of the repeat count is generated
+  logic [TX_STREAMS-1:0] gen_done_nxt;
+  logic [1:0] need_r[TX_STREAMS];  // free pending slots
+  logic [1:0] need_nxt[TX_STREAMS];
+  logic [1:0] queued_r[TX_STREAMS];  // live queue entries
+  logic [1:0] queued_nxt[TX_STREAMS];
+  gen_state_t gen_r[TX_STREAMS];
+  gen_state_t gen_nxt[TX_STREAMS];
+  commit_state_t com_r[TX_STREAMS];
+  commit_state_t com_nxt[TX_STREAMS];
+
+  // COMMAND QUEUE
+  logic cmd_head_valid;
+  cmd_t cmd_head;
+  logic cmd_pop;
+
+  vt_sched_cmd #(
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_stime(i_stime),
+      .i_cmd  (i_cmd),
+      .o_valid(cmd_head_valid),
+      .o_cmd  (cmd_head),
+      .i_ready(cmd_pop),
+      .o_accept(o_cmd_ready)
+  );
+
+  // COMMAND EXECUTION
+  // A start of every stream acts on all streams in one cycle when no running
+  // stream would stay as it is. Otherwise it walks the streams one per cycle.
+  // Release waits while a start is queued, so a start acts at its arrival.
+  logic [TX_SID_W-1:0] all_ptr_r;
+  logic [TX_SID_W-1:0] all_ptr_nxt;
+  logic [TX_SID_W-1:0] cmd_stream;
+  logic                cmd_is_start;
+  logic                cmd_is_stop;
+  logic                cmd_go;
+  logic                start_apply;
+  logic                start_all_now;
+  logic                stop_apply;
+  logic                start_wait;
+  logic                kill_valid;
+  logic                kill_all;
+  logic [TX_SID_W-1:0] kill_stream;
+
+  always_comb begin
+    cmd_stream = cmd_head.all ? all_ptr_r : cmd_head.stream;
+    cmd_is_start = (cmd_head.op == SCMD_START);
+    cmd_is_stop = (cmd_head.op == SCMD_STOP);
+    cmd_go       = cmd_head_valid && !i_commit && (cmd_is_stop ||
+        (cmd_is_start && !stale_r[cmd_stream]) || (!cmd_is_start && !cmd_is_stop));
+    start_all_now = cmd_head_valid && !i_commit && cmd_is_start && cmd_head.all &&
+        (all_ptr_r == '0) && (stale_r == '0) && ((running_r & ~startable_r) == '0);
+    start_apply = (cmd_go && cmd_is_start && startable_r[cmd_stream]) || start_all_now;
+    stop_apply = cmd_go && cmd_is_stop;
+    // A start acts at its arrival, so release waits while one is queued.
+    start_wait = cmd_head_valid && cmd_is_start;
+
+    all_ptr_nxt = all_ptr_r;
+    cmd_pop = cmd_go || start_all_now;
+    if (cmd_go && cmd_is_start && cmd_head.all && !start_all_now) begin
+      all_ptr_nxt = all_ptr_r + 1'b1;
+      cmd_pop     = (all_ptr_r == LAST_STREAM);
+    end
+
+    kill_valid  = i_commit || start_apply || stop_apply;
+    kill_all    = i_commit || (stop_apply && cmd_head.all) || start_all_now;
+    kill_stream = cmd_stream;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      all_ptr_r <= '0;
+    end else begin
+      all_ptr_r <= all_ptr_nxt;
+    end
+  end
+
+  // TABLE REFRESH
+  // After a reset and after every commit, every row of the active bank is
+  // read into the configuration cache. A running stream is regenerated from
+  // its committed state when its row arrives.
+  logic          [TX_SID_W-1:0] rsp_row;
+  logic                         rsp_accept;
+  cfg_t                         rsp_cfg;
+  commit_state_t                rsp_com;
+  refresh_e                     rsp_action;
+  logic          [     ACC_W:0] rsp_rate;
+  logic                         rsp_valid;
+
+  vt_sched_sweep u_sweep (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_restart  (i_commit),
+      .o_tbl_req  (o_tbl_req),
+      .i_gnt      (i_tbl_rsp.gnt),
+      .i_rvalid   (i_tbl_rsp.rvalid),
+      .o_rsp_valid(rsp_valid),
+      .o_rsp_row  (rsp_row)
+  );
+
+  always_comb begin
+    rsp_accept = rsp_valid && (i_tbl_rsp.bank == i_gen_bank) && stale_r[rsp_row] && !i_commit;
+    rsp_cfg    = cfg_from_row(i_tbl_rsp.rdata);
+    rsp_com    = com_r[rsp_row];
+    rsp_rate   = rate_step('0, rsp_cfg.period_rem, rsp_cfg.period_den);
+    if (!running_r[rsp_row]) begin
+      rsp_action = REFRESH_NONE;
+    end else if ((rsp_cfg.repeat_count != '0) && (rsp_com.released >= rsp_cfg.repeat_count)) begin
+      rsp_action = REFRESH_IDLE;
+    end else if (!rsp_com.any) begin
+      rsp_action = REFRESH_FRESH;
+    end else begin
+      rsp_action = REFRESH_ADVANCE;
+    end
+  end
+
+  // Regeneration stage after the row arrives.
+  logic                      regen_valid_r;
+  logic       [TX_SID_W-1:0] regen_row_r;
+  refresh_e                  regen_action_r;
+  stime_t                    regen_key_r;
+  logic       [   LEN_W-1:0] regen_len_raw_r;
+  logic       [   SEQ_W-1:0] regen_seq_r;
+  logic       [ COUNT_W-1:0] regen_released_r;
+  step_cfg_t                 regen_cfg_r;
+  logic                      regen_carry_r;
+  logic       [   ACC_W-1:0] regen_acc_r;
+  logic                      regen_apply;
+  gen_state_t                regen_gen;
+  logic       [   LEN_W-1:0] regen_len;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      regen_valid_r <= 1'b0;
+    end else begin
+      regen_valid_r <= rsp_accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    regen_row_r      <= rsp_row;
+    regen_action_r   <= rsp_action;
+    regen_key_r      <= rsp_com.key;
+    regen_len_raw_r  <= rsp_com.len_raw;
+    regen_seq_r      <= rsp_com.seq;
+    regen_released_r <= rsp_com.released;
+    regen_cfg_r      <= step_cfg(rsp_cfg);
+    regen_carry_r    <= rsp_rate[ACC_W];
+    regen_acc_r      <= rsp_rate[ACC_W-1:0];
+  end
+
+  always_comb begin
+    regen_apply = regen_valid_r && !i_commit;
+    regen_len   = clamp_len(regen_len_raw_r);
+    if (regen_action_r == REFRESH_FRESH) begin
+      regen_gen       = '0;
+      regen_gen.fresh = 1'b1;
+      regen_gen.key   = regen_key_r;
+    end else begin
+      regen_gen = advance(
+        regen_cfg_r,
+        regen_key_r,
+        regen_len,
+        regen_len_raw_r,
+        regen_seq_r,
+        regen_carry_r,
+        regen_acc_r,
+        regen_released_r - 1'b1
+      );
+    end
+  end
+
+  // CONFIGURATION CACHE
+  logic [    TX_SID_W-1:0] pick_stream;
+  logic                    pick_valid;
+  logic [$bits(cfg_t)-1:0] cfg_rdata;
+
+  vt_ram_1r1w #(
+      .WIDTH($bits(cfg_t)),
+      .DEPTH(TX_STREAMS)
+  ) u_cfg_ram (
+      .i_clk  (i_clk),
+      .i_we   (rsp_accept),
+      .i_waddr(rsp_row),
+      .i_wdata(rsp_cfg),
+      .i_re   (pick_valid),
+      .i_raddr(pick_stream),
+      .o_rdata(cfg_rdata)
+  );
+
+  // LAUNCH QUEUE
+  entry_t queue_cand;
+  logic   ins_valid_r;
+  entry_t ins_entry_r;
+  pend_t  ins_pend_r;
+  logic   ins_apply;
+  logic   pop;
+  logic   head_valid;
+  entry_t head;
+
+  vt_sched_queue u_queue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cand       (queue_cand),
+      .i_ins_valid  (ins_apply),
+      .i_ins        (ins_entry_r),
+      .i_pop        (pop),
+      .i_kill_valid (kill_valid),
+      .i_kill_all   (kill_all),
+      .i_kill_stream(kill_stream),
+      .o_head_valid (head_valid),
+      .o_head       (head)
+  );
+
+  // GENERATOR STAGE REGISTERS
+  logic                          g2_valid_r;
+  logic      [     TX_SID_W-1:0] g2_stream_r;
+  stime_t                        g2_key_r;
+  logic      [        LEN_W-1:0] g2_len_raw_r;
+  logic      [        SEQ_W-1:0] g2_seq_r;
+  logic                          g2_carry_r;
+  logic      [        ACC_W-1:0] g2_acc_r;
+  logic      [      COUNT_W-1:0] g2_index_r;
+  logic                          g2_last_r;
+  step_cfg_t                     g2_cfg_r;
+
+  // RELEASE
+  // A running stream with no frame in the queue and more to generate may
+  // still put a frame ahead of the head. Its next key before the clamp bounds
+  // that frame from below, so the head is released only if it goes before
+  // that bound. Until a commit has regenerated the stream, the bound is its
+  // last released key. A frame in the insert stage has already advanced the
+  // stream state and is compared by itself.
+  stime_t                        window_r;
+  logic      [   TX_STREAMS-1:0] starving;
+  logic      [   TX_STREAMS-1:0] blocking;
+  stime_t                        floor_key;
+  logic                          ahead_of_gen;
+  logic                          in_window;
+  logic                          out_space;
+  logic      [  OUT_COUNT_W-1:0] out_count;
+  logic                          rel_valid_r;
+  stime_t                        rel_key_r;
+  logic      [     TX_SID_W-1:0] rel_stream_r;
+  logic                          rel_bank_r;
+  logic      [$bits(pend_t)-1:0] pend_rdata;
+  pend_t                         rel_pend;
+  tx_desc_t                      rel_desc;
+  logic                          out_ready;
+  logic                          out_valid;
+
+  always_ff @(posedge i_clk) begin
+    window_r <= i_stime + WINDOW_NEXT;
+  end
+
+  always_comb begin
+    for (int s = 0; s < TX_STREAMS; s++) begin
+      starving[s] = running_r[s] && !gen_done_r[s] && (queued_r[s] == '0) &&
+          !(ins_valid_r && (ins_entry_r.stream == TX_SID_W'(s)));
+      floor_key = stale_r[s] ? com_r[s].key : gen_r[s].key;
+      blocking[s] = starving[s] && !entry_before(head.key, head.stream, floor_key, TX_SID_W'(s));
+    end
+    ahead_of_gen = !ins_valid_r || (ins_entry_r.stream == head.stream) ||
+        entry_before(head.key, head.stream, ins_entry_r.key, ins_entry_r.stream);
+    in_window = !key_earlier(window_r, head.key);
+    out_space = (32'(out_count) + 32'(rel_valid_r)) < OUT_DEPTH;
+    pop = i_rst_n && head_valid && in_window && out_space && (blocking == '0) &&
+        ahead_of_gen && !kill_valid && !start_wait;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_valid_r <= 1'b0;
+    end else begin
+      rel_valid_r <= pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rel_key_r    <= head.key;
+    rel_stream_r <= head.stream;
+    rel_bank_r  <= i_gen_bank;
+  end
+
+  always_comb begin
+    rel_pend          = pend_t'(pend_rdata);
+    rel_desc.stream   = rel_stream_r;
+    rel_desc.bank     = rel_bank_r;
+    rel_desc.seq      = rel_pend.seq;
+    rel_desc.len      = rel_pend.len;
+    rel_desc.key      = rel_key_r;
+    rel_desc.abs_time = 1'b0;
+    rel_desc.tod_key  = '0;
+  end
+
+  vt_ram_1r1w #(
+      .WIDTH($bits(pend_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_pend_ram (
+      .i_clk  (i_clk),
+      .i_we   (ins_apply),
+      .i_waddr({ins_entry_r.stream, ins_entry_r.slot}),
+      .i_wdata(ins_pend_r),
+      .i_re   (pop),
+      .i_raddr({head.stream, head.slot}),
+      .o_rdata(pend_rdata)
+  );
+
+  vt_fifo #(
+      .WIDTH($bits(tx_desc_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rel_valid_r),
+      .o_ready(out_ready),
+      .i_data (rel_desc),
+      .o_valid(out_valid),
+      .i_ready(i_desc_ready),
+      .o_data (o_desc),
+      .o_count(out_count)
+  );
+
+  // A synchronous reset empties the queue at its first edge, so the output is
+  // gated to show nothing valid in that cycle.
+  assign o_desc_valid = out_valid && i_rst_n;
+
+  // PICK
+  // A release hands its stream straight to the generator, so the frame after
+  // next of that stream is in the queue four cycles after the release.
+  // Other work comes from a picker one cycle ahead, streams with nothing
+  // pending first. A stream is never picked in two consecutive cycles, because
+  // its state is written back two cycles after the pick.
+  logic                  g1_valid_r;
+  logic [  TX_SID_W-1:0] g1_stream_r;
+  logic                  pre_valid_r;
+  logic [  TX_SID_W-1:0] pre_stream_r;
+  logic                  pre_valid_nxt;
+  logic [  TX_SID_W-1:0] pre_stream_nxt;
+  logic [TX_STREAMS-1:0] want;
+  logic [TX_STREAMS-1:0] want_first;
+  logic [TX_STREAMS-1:0] want_pick;
+  logic                  fast_ok;
+  logic                  slow_ok;
+  logic                  defer_ok;
+  logic                  defer_valid_r;
+  logic [  TX_SID_W-1:0] defer_stream_r;
+
+  logic [TX_STREAMS-1:0] can_generate;
+
+  assign can_generate = running_r & ~stale_r & ~gen_done_r;
+
+  always_comb begin
+    for (int s = 0; s < TX_STREAMS; s++) begin
+      want[s] = running_r[s] && !stale_r[s] && !gen_done_r[s] && (need_r[s] != '0) &&
+          !(pre_valid_r && (pre_stream_r == TX_SID_W'(s))) &&
+          !(g1_valid_r && (g1_stream_r == TX_SID_W'(s)));
+      want_first[s] = want[s] && (need_r[s] == 2'd2);
+    end
+    want_pick      = (want_first != '0) ? want_first : want;
+    pre_valid_nxt  = (want_pick != '0);
+    pre_stream_nxt = '0;
+    for (int s = TX_STREAMS - 1; s >= 0; s--) begin
+      if (want_pick[s]) begin
+        pre_stream_nxt = TX_SID_W'(s);
+      end
+    end
+
+    fast_ok = pop && can_generate[head.stream] && !(g1_valid_r && (g1_stream_r == head.stream));
+    defer_ok = defer_valid_r && can_generate[defer_stream_r] && (need_r[defer_stream_r] != '0) &&
+        !(g1_valid_r && (g1_stream_r == defer_stream_r));
+    slow_ok = pre_valid_r && can_generate[pre_stream_r] && (need_r[pre_stream_r] != '0) &&
+        !(g1_valid_r && (g1_stream_r == pre_stream_r));
+    if (fast_ok) begin
+      pick_stream = head.stream;
+    end else if (defer_ok) begin
+      pick_stream = defer_stream_r;
+    end else begin
+      pick_stream = pre_stream_r;
+    end
+    pick_valid = i_rst_n && (fast_ok || defer_ok || slow_ok) && !(kill_valid && (kill_all || (pick_stream == kill_stream)));
+  end
+
+  // A release that meets its own stream in the first stage is handed over
+  // one cycle later instead of waiting for the picker.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pre_valid_r    <= 1'b0;
+      pre_stream_r   <= '0;
+      g1_valid_r     <= 1'b0;
+      g1_stream_r    <= '0;
+      defer_valid_r  <= 1'b0;
+      defer_stream_r <= '0;
+    end else begin
+      pre_valid_r    <= pre_valid_nxt;
+      pre_stream_r   <= pre_stream_nxt;
+      g1_valid_r     <= pick_valid;
+      g1_stream_r    <= pick_stream;
+      defer_valid_r  <= pop && !fast_ok;
+      defer_stream_r <= head.stream;
+    end
+  end
+
+  // GENERATE, FIRST STAGE
+  // Clamp, length, sequence and the rate remainder step.
+  cfg_t                   g1_cfg;
+  gen_state_t             g1_gen;
+  stime_t                 g1_key;
+  logic       [LEN_W-1:0] g1_len_raw;
+  logic       [  ACC_W:0] g1_rate;
+  logic                   g1_exhausted;
+  logic                   g1_last;
+
+  always_comb begin
+    g1_cfg       = cfg_t'(cfg_rdata);
+    g1_gen       = gen_r[g1_stream_r];
+    g1_key       = key_earlier(g1_gen.key, i_stime) ? i_stime : g1_gen.key;
+    g1_len_raw   = g1_gen.fresh ? g1_cfg.len_a : g1_gen.len_raw;
+    g1_rate      = rate_step(g1_gen.fresh ? '0 : g1_gen.acc, g1_cfg.period_rem, g1_cfg.period_den);
+    g1_exhausted = (g1_cfg.repeat_count != '0) && (g1_gen.index >= g1_cfg.repeat_count);
+    g1_last      = (g1_cfg.repeat_count != '0) && ((g1_gen.index + 1'b1) == g1_cfg.repeat_count);
+  end
+
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      g2_valid_r <= 1'b0;
+    end else begin
+      g2_valid_r <= g1_valid_r && !g1_exhausted && !(kill_valid && (kill_all || (g1_stream_r == kill_stream)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    g2_stream_r  <= g1_stream_r;
+    g2_key_r     <= g1_key;
+    g2_len_raw_r <= g1_len_raw;
+    g2_seq_r     <= g1_gen.fresh ? g1_cfg.first_seq : g1_gen.seq;
+    g2_carry_r   <= g1_rate[ACC_W];
+    g2_acc_r     <= g1_rate[ACC_W-1:0];
+    g2_index_r   <= g1_gen.index;
+    g2_last_r    <= g1_last;
+    g2_cfg_r     <= step_cfg(g1_cfg);
+  end
+
+  // GENERATE, SECOND STAGE
+  // Next key and length, and the broadcast compare of this frame.
+  logic       [LEN_W-1:0] g2_len;
+  logic                   g2_apply;
+  gen_state_t             g2_next;
+  pend_t                  g2_pend;
+
+  always_comb begin
+    g2_len = clamp_len(g2_len_raw_r);
+    g2_apply = g2_valid_r && !(kill_valid && (kill_all || (g2_stream_r == kill_stream)));
+    g2_next = advance(g2_cfg_r, g2_key_r, g2_len, g2_len_raw_r, g2_seq_r, g2_carry_r, g2_acc_r,
+                      g2_index_r);
+
+    queue_cand.key = g2_key_r;
+    queue_cand.stream = g2_stream_r;
+    queue_cand.slot = g2_index_r[0];
+
+    g2_pend.seq = g2_seq_r;
+    g2_pend.len = g2_len;
+    g2_pend.len_raw = g2_len_raw_r;
+    g2_pend.index = g2_index_r;
+    g2_pend.last = g2_last_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ins_valid_r <= 1'b0;
+    end else begin
+      ins_valid_r <= g2_apply;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ins_entry_r <= queue_cand;
+    ins_pend_r  <= g2_pend;
+  end
+
+  assign ins_apply = i_rst_n && ins_valid_r && !(kill_valid && (kill_all || (ins_entry_r.stream == kill_stream)));
+
+  // STREAM STATE UPDATE
+  // Pipeline events first, then commands, then a commit, which win in that
+  // order when they meet on one stream.
+  always_comb begin
+    running_nxt   = running_r;
+    stale_nxt     = stale_r;
+    startable_nxt = startable_r;
+    gen_done_nxt  = gen_done_r;
+    need_nxt      = need_r;
+    queued_nxt    = queued_r;
+    gen_nxt       = gen_r;
+    com_nxt       = com_r;
+
+    if (pop) begin
+      need_nxt[head.stream]   = need_nxt[head.stream] + 1'b1;
+      queued_nxt[head.stream] = queued_nxt[head.stream] - 1'b1;
+    end
+
+    if (pick_valid) begin
+      need_nxt[pick_stream] = need_nxt[pick_stream] - 1'b1;
+    end
+
+    if (ins_apply) begin
+      queued_nxt[ins_entry_r.stream] = queued_nxt[ins_entry_r.stream] + 1'b1;
+      if (ins_pend_r.last) begin
+        gen_done_nxt[ins_entry_r.stream] = 1'b1;
+      end
+    end
+
+    if (g2_apply) begin
+      gen_nxt[g2_stream_r] = g2_next;
+    end
+
+    if (rel_valid_r) begin
+      com_nxt[rel_stream_r].any      = 1'b1;
+      com_nxt[rel_stream_r].key      = rel_key_r;
+      com_nxt[rel_stream_r].len_raw  = rel_pend.len_raw;
+      com_nxt[rel_stream_r].seq      = rel_pend.seq;
+      com_nxt[rel_stream_r].released = rel_pend.index + 1'b1;
+      if (rel_pend.last) begin
+        running_nxt[rel_stream_r] = 1'b0;
+      end
+    end
+
+    if (rsp_accept) begin
+      startable_nxt[rsp_row] = row_startable(i_tbl_rsp.rdata);
+    end
+
+    if (regen_apply) begin
+      stale_nxt[regen_row_r] = 1'b0;
+      if (regen_action_r == REFRESH_IDLE) begin
+        running_nxt[regen_row_r] = 1'b0;
+      end
+      if ((regen_action_r == REFRESH_FRESH) || (regen_action_r == REFRESH_ADVANCE)) begin
+        gen_nxt[regen_row_r] = regen_gen;
+      end
+    end
+
+    if (stop_apply) begin
+      for (int s = 0; s < TX_STREAMS; s++) begin
+        if (cmd_head.all || (cmd_stream == TX_SID_W'(s))) begin
+          running_nxt[s] = 1'b0;
+          need_nxt[s]    = '0;
+          queued_nxt[s]  = '0;
+        end
+      end
+    end
+
+    if (start_apply) begin
+      for (int s = 0; s < TX_STREAMS; s++) begin
+        if (start_all_now ? startable_r[s] : (cmd_stream == TX_SID_W'(s))) begin
+          running_nxt[s]   = 1'b1;
+          gen_done_nxt[s]  = 1'b0;
+          need_nxt[s]      = 2'd2;
+          queued_nxt[s]    = '0;
+          gen_nxt[s]       = '0;
+          gen_nxt[s].fresh = 1'b1;
+          gen_nxt[s].key   = cmd_head.first_key;
+          com_nxt[s]       = '0;
+          com_nxt[s].key   = cmd_head.first_key;
+        end
+      end
+    end
+
+    if (i_commit) begin
+      stale_nxt    = '1;
+      gen_done_nxt = '0;
+      for (int s = 0; s < TX_STREAMS; s++) begin
+        need_nxt[s]   = 2'd2;
+        queued_nxt[s] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r   <= '0;
+      stale_r     <= '1;
+      startable_r <= '0;
+      gen_done_r  <= '0;
+      for (int s = 0; s < TX_STREAMS; s++) begin
+        need_r[s]   <= '0;
+        queued_r[s] <= '0;
+      end
+    end else begin
+      running_r   <= running_nxt;
+      stale_r     <= stale_nxt;
+      startable_r <= startable_nxt;
+      gen_done_r  <= gen_done_nxt;
+      need_r      <= need_nxt;
+      queued_r    <= queued_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    gen_r <= gen_nxt;
+    com_r <= com_nxt;
+  end
+
+  assign o_running = running_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic   order_seen_r;
+  stime_t order_key_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_commit) begin
+      order_seen_r <= 1'b0;
+    end else if (pop) begin
+      order_seen_r <= 1'b1;
+    end
+    if (pop) begin
+      order_key_r <= head.key;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && order_seen_r |-> !key_earlier(
+      head.key, order_key_r
+  ))
+  else $error("vt_sched: released key earlier than the previous one");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> !key_earlier(
+      i_stime + STIME_W'(LOOKAHEAD_BYTES), head.key
+  ))
+  else $error("vt_sched: release past the lookahead");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(
+      o_desc
+  ))
+  else $error("vt_sched: descriptor changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_valid_r |-> out_ready)
+  else $error("vt_sched: descriptor queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ins_apply |->
+      (queued_r[ins_entry_r.stream] < 2'd2) || (pop && (head.stream == ins_entry_r.stream)))
+  else $error("vt_sched: third entry for one stream");
+
+  for (genvar s = 0; s < TX_STREAMS; s++) begin : g_stream
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_r[s] <= 2'd2)
+    else $error("vt_sched: stream %0d holds more than two entries", s);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queued_r[s]) + 32'(need_r[s]) <= 2)
+    else $error("vt_sched: stream %0d pending count past two", s);
+  end
+`endif
 
 endmodule

@@ -1,0 +1,10 @@
+rtl/common/vt_pkg.sv
+rtl/common/vt_ram_1p.sv
+rtl/common/vt_ram_1r1w.sv
+rtl/common/vt_fifo.sv
+rtl/vt_sched/vt_sched_pkg.sv
+rtl/vt_sched/vt_sched_cmd.sv
+rtl/vt_sched/vt_sched_sweep.sv
+rtl/vt_sched/vt_sched_queue.sv
+rtl/vt_sched/vt_sched.sv
+dv/unit/sched/tb_sched.sv

@@ -1,0 +1,925 @@
+// Unit testbench of the stream scheduler against a model of the key sequence.
+module tb_sched;
+  import vt_pkg::*;
+
+  // The model computes in 64-bit integers and masks to the field widths.
+  /* verilator lint_off WIDTHEXPAND */
+
+  localparam int STREAMS = TX_STREAMS;
+  localparam longint unsigned KEY_MASK = (64'd1 << STIME_W) - 1;
+  localparam longint unsigned SEQ_MASK = (64'd1 << SEQ_W) - 1;
+  localparam longint unsigned LOOKAHEAD = LOOKAHEAD_BYTES;
+  localparam longint unsigned START_LEAD = START_LEAD_BYTES;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  // Lead the builder and encoder are given ahead of a launch: the window of
+  // 512 cycles less 256 cycles for regenerating every stream after a commit.
+  localparam longint unsigned BUILD_LEAD = 256 * WORD_BYTES;
+
+  // CONFIGURATION RECORD
+  typedef struct {
+    bit              enable;
+    int unsigned     mode;
+    int unsigned     len_mode;
+    int unsigned     len_a;
+    int unsigned     len_b;
+    int unsigned     len_step;
+    int unsigned     gap;
+    longint unsigned period;
+    longint unsigned rem;
+    longint unsigned den;
+    longint unsigned repeat_count;
+    longint unsigned first_seq;
+  } stream_cfg_t;
+
+  function automatic logic [TBL_ROW_W-1:0] cfg_row(stream_cfg_t cfg);
+    logic [TBL_ROW_W-1:0] row;
+    row = '0;
+    row[1:0] = 2'(cfg.mode);
+    row[5:4] = 2'(cfg.len_mode);
+    row[8] = cfg.enable;
+    row[32*1+:14] = 14'(cfg.len_a);
+    row[32*2+:14] = 14'(cfg.len_b);
+    row[32*3+:14] = 14'(cfg.len_step);
+    row[32*4+:24] = 24'(cfg.gap);
+    row[32*5+:32] = 32'(cfg.period);
+    row[32*6+:16] = 16'(cfg.period >> 32);
+    row[32*7+:32] = 32'(cfg.rem);
+    row[32*8+:32] = 32'(cfg.den);
+    row[32*9+:32] = 32'(cfg.repeat_count);
+    row[32*10+:32] = 32'(cfg.first_seq);
+    // reserved words read back as written
+    row[32*11+:32] = 32'hA5A5_0000 | 32'(cfg.gap);
+    return row;
+  endfunction
+
+  function automatic stream_cfg_t idle_cfg();
+    stream_cfg_t cfg;
+    cfg.enable = 1'b0;
+    cfg.mode = 0;
+    cfg.len_mode = 0;
+    cfg.len_a = 64;
+    cfg.len_b = 64;
+    cfg.len_step = 0;
+    cfg.gap = 12;
+    cfg.period = 0;
+    cfg.rem = 0;
+    cfg.den = 0;
+    cfg.repeat_count = 0;
+    cfg.first_seq = 0;
+    return cfg;
+  endfunction
+
+  function automatic bit key_earlier(longint unsigned a, longint unsigned b);
+    return (((a - b) & KEY_MASK) >> (STIME_W - 1)) != 0;
+  endfunction
+
+  function automatic int unsigned clamp_len(int unsigned len);
+    if (len < FRAME_MIN) return FRAME_MIN;
+    if (len > FRAME_MAX) return FRAME_MAX;
+    return len;
+  endfunction
+
+  bit trace;  // +trace prints every command, commit and frame
+
+  // REFERENCE MODEL
+  // Per stream, the frame expected next, written from the transmit rules of
+  // the interface specification.
+  class stream_model;
+    stream_cfg_t     cfg;
+    bit              running;
+    bit              any;
+    longint unsigned key;
+    int unsigned     len_raw;
+    longint unsigned seq;
+    longint unsigned acc;
+    longint unsigned released;
+    longint unsigned last_key;
+    int unsigned     last_len_raw;
+    longint unsigned last_seq;
+    bit              restart_pending;
+    longint unsigned restart_key;
+    bit              stop_pending;
+    longint unsigned stop_limit;
+
+    function new();
+      cfg = idle_cfg();
+      running = 0;
+      restart_pending = 0;
+      stop_pending = 0;
+    endfunction
+
+    function bit startable();
+      return cfg.enable && (cfg.mode < 2);
+    endfunction
+
+    function void restart(longint unsigned first_key);
+      running = 1;
+      any = 0;
+      key = first_key;
+      len_raw = cfg.len_a;
+      seq = cfg.first_seq;
+      acc = 0;
+      released = 0;
+      stop_pending = 0;
+    endfunction
+
+    function int unsigned next_len_raw(int unsigned len);
+      if ((cfg.len_mode == LEN_STEPPED) && (len + cfg.len_step <= cfg.len_b)) begin
+        return len + cfg.len_step;
+      end
+      return cfg.len_a;
+    endfunction
+
+    // Key, length and sequence of the frame after a released one.
+    function void follow(longint unsigned rel_key, int unsigned rel_len_raw,
+                         longint unsigned rel_seq);
+      longint unsigned carry;
+      carry = 0;
+      if (cfg.mode == MODE_RATE) begin
+        acc = acc + cfg.rem;
+        if ((cfg.den != 0) && (acc >= cfg.den)) begin
+          acc   = acc - cfg.den;
+          carry = 1;
+        end
+        acc = acc & 64'hFFFF_FFFF;
+        key = (rel_key + cfg.period + carry) & KEY_MASK;
+      end else begin
+        key = (rel_key + 8 + clamp_len(rel_len_raw) + cfg.gap) & KEY_MASK;
+      end
+      len_raw = next_len_raw(rel_len_raw);
+      seq = (rel_seq + 1) & SEQ_MASK;
+    endfunction
+
+    function void commit(stream_cfg_t new_cfg);
+      cfg = new_cfg;
+      if (!running) return;
+      if ((cfg.repeat_count != 0) && (released >= cfg.repeat_count)) begin
+        running = 0;
+        return;
+      end
+      acc = 0;
+      if (any) begin
+        follow(last_key, last_len_raw, last_seq);
+      end else begin
+        len_raw = cfg.len_a;
+        seq = cfg.first_seq;
+      end
+    endfunction
+  endclass
+
+  class scoreboard;
+    stream_model     streams      [STREAMS];
+    stream_cfg_t     pending_cfg  [      $] [STREAMS];
+    bit              pending_bank [      $];
+    bit              bank;
+    longint unsigned frames;
+    longint unsigned clamps;
+    longint unsigned errors;
+    bit              order_valid;
+    longint unsigned order_key;
+    int unsigned     order_stream;
+    longint unsigned min_margin;
+    bit              check_margin;
+
+    function new();
+      for (int s = 0; s < STREAMS; s++) streams[s] = new();
+      bank = 0;
+      frames = 0;
+      clamps = 0;
+      errors = 0;
+      order_valid = 0;
+      min_margin = 64'hFFFF_FFFF;
+      check_margin = 0;
+    endfunction
+
+    function void fail(string msg);
+      errors++;
+      $error("scoreboard: %s", msg);
+    endfunction
+
+    function void reset_all();
+      for (int s = 0; s < STREAMS; s++) begin
+        streams[s].running = 0;
+        streams[s].restart_pending = 0;
+        streams[s].stop_pending = 0;
+      end
+      order_valid = 0;
+    endfunction
+
+    function void apply_commit();
+      for (int s = 0; s < STREAMS; s++) begin
+        // a restart ahead of the commit has taken effect by now
+        if (streams[s].restart_pending) begin
+          streams[s].restart_pending = 0;
+          streams[s].restart(streams[s].restart_key);
+        end
+        streams[s].commit(pending_cfg[0][s]);
+      end
+      bank = pending_bank[0];
+      void'(pending_cfg.pop_front());
+      void'(pending_bank.pop_front());
+      order_valid = 0;
+    endfunction
+
+    function void on_start(int unsigned stream, longint unsigned first_key);
+      if (streams[stream].startable()) begin
+        streams[stream].restart_pending = 1;
+        streams[stream].restart_key = first_key;
+      end
+    endfunction
+
+    function void on_stop(int unsigned stream, longint unsigned now);
+      // an earlier start has taken effect, and its first frames may still come
+      if (streams[stream].restart_pending) begin
+        streams[stream].restart_pending = 0;
+        streams[stream].restart(streams[stream].restart_key);
+      end
+      if (streams[stream].running) begin
+        streams[stream].stop_pending = 1;
+        streams[stream].stop_limit = (now + LOOKAHEAD + 32 * 16) & KEY_MASK;
+        streams[stream].running = 0;
+      end
+    endfunction
+
+    function void on_desc(tx_desc_t desc, longint unsigned now);
+      stream_model     m;
+      longint unsigned key;
+      longint unsigned margin;
+      bit              continuation;
+      m   = streams[desc.stream];
+      key = desc.key;
+
+      while ((pending_bank.size() != 0) && (desc.bank == pending_bank[0])) begin
+        apply_commit();
+      end
+      if (desc.bank != bank) begin
+        fail($sformatf("stream %0d frame from bank %0d, expected %0d", desc.stream, desc.bank, bank
+             ));
+      end
+
+      if (m.restart_pending && !key_earlier(key, m.restart_key)) begin
+        m.restart_pending = 0;
+        m.restart(m.restart_key);
+        // the new sequence may restart below the last released key
+        order_valid = 0;
+      end
+
+      continuation = m.stop_pending && !key_earlier(m.stop_limit, key);
+      if (!m.running && !continuation) begin
+        fail($sformatf("frame of idle stream %0d key %0d seq %0d", desc.stream, key, desc.seq));
+        return;
+      end
+
+      if (order_valid && (key_earlier(
+              key, order_key
+          ) || ((key == order_key) && (desc.stream < order_stream)))) begin
+        fail($sformatf(
+             "order: stream %0d key %0d after stream %0d key %0d",
+             desc.stream,
+             key,
+             order_stream,
+             order_key
+             ));
+      end
+      order_valid = 1;
+      order_key = key;
+      order_stream = desc.stream;
+
+      if (key_earlier((now + LOOKAHEAD) & KEY_MASK, key)) begin
+        fail($sformatf("stream %0d key %0d past the lookahead at %0d", desc.stream, key, now));
+      end
+
+      if (desc.seq != 32'(m.seq)) begin
+        fail($sformatf("stream %0d seq %0d expected %0d", desc.stream, desc.seq, m.seq));
+      end
+      if (desc.len != 14'(clamp_len(m.len_raw))) begin
+        fail($sformatf(
+             "stream %0d seq %0d len %0d expected %0d",
+             desc.stream,
+             desc.seq,
+             desc.len,
+             clamp_len(
+                 m.len_raw
+             )
+             ));
+      end
+      if (key != m.key) begin
+        if (key_earlier(m.key, key) && !key_earlier(now, key)) begin
+          clamps++;
+        end else begin
+          fail($sformatf(
+               "stream %0d seq %0d key %0d expected %0d", desc.stream, desc.seq, key, m.key));
+        end
+      end
+
+      if (trace && check_margin && (key_earlier(key, now + 8192))) begin
+        $display("late: stream %0d seq %0d key %0d now %0d", desc.stream, desc.seq, key, now);
+      end
+      if (check_margin) begin
+        margin = (key - now) & KEY_MASK;
+        if (key_earlier(key, now)) margin = 0;
+        if (margin < min_margin) min_margin = margin;
+      end
+
+      m.any = 1;
+      m.last_key = key;
+      m.last_len_raw = m.len_raw;
+      m.last_seq = m.seq;
+      m.released++;
+      m.follow(key, m.len_raw, m.seq);
+      if ((m.cfg.repeat_count != 0) && (m.released == m.cfg.repeat_count)) begin
+        m.running = 0;
+      end
+      frames++;
+    endfunction
+  endclass
+
+  // DUT
+  logic                         clk;
+  logic                         rst_n;
+  stime_t                       stime;
+  stream_cmd_t                  cmd;
+  logic                         commit;
+  logic                         gen_bank;
+  tbl_req_t                     tbl_req;
+  tbl_rsp_t                     tbl_rsp;
+  logic                         desc_valid;
+  tx_desc_t                     desc;
+  logic                         desc_ready;
+  logic        [TX_STREAMS-1:0] running;
+
+  vt_sched u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_stime     (stime),
+      .i_cmd       (cmd),
+      .o_cmd_ready (),
+      .i_commit    (commit),
+      .i_gen_bank  (gen_bank),
+      .o_tbl_req   (tbl_req),
+      .i_tbl_rsp   (tbl_rsp),
+      .o_desc_valid(desc_valid),
+      .o_desc      (desc),
+      .i_desc_ready(desc_ready),
+      .o_running   (running)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // TESTBENCH STATE
+  scoreboard                       sb;
+  logic            [TBL_ROW_W-1:0] table_rows        [      2] [STREAMS];
+  stream_cfg_t                     shadow_cfg        [STREAMS];
+  longint unsigned                 cycle;
+  longint unsigned                 stime_count;
+  int unsigned                     ready_percent;
+  int unsigned                     grant_percent;
+  bit                              grant_one_in_four;
+  longint unsigned                 rsp_due           [      $];
+  logic            [ TX_SID_W-1:0] rsp_row_q         [      $];
+  bit                              rsp_bank_q        [      $];
+  longint unsigned                 desc_cycles       [      $];
+  bit                              cmd_request;
+  stream_cmd_t                     cmd_next;
+  bit                              commit_request;
+  int unsigned                     quiet_cycles;
+  longint unsigned                 commit_cycle;
+  bit                              hold_reset;
+  bit                              whole_reset;
+
+  // CYCLE DRIVER
+  // Inputs change on the falling edge. A descriptor is counted when valid and
+  // ready meet at the next rising edge.
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+
+    rst_n = !hold_reset;
+    if (hold_reset && whole_reset) begin
+      stime_count = 0;
+    end else begin
+      stime_count++;
+    end
+    stime  = STIME_W'(stime_count * WORD_BYTES);
+
+    // commit
+    commit = 1'b0;
+    if (commit_request) begin
+      commit_request = 0;
+      commit = 1'b1;
+      gen_bank = !gen_bank;
+      for (int s = 0; s < STREAMS; s++) begin
+        table_rows[gen_bank][s] = cfg_row(shadow_cfg[s]);
+      end
+      sb.pending_cfg.push_back(shadow_cfg);
+      sb.pending_bank.push_back(gen_bank);
+      commit_cycle = cycle;
+      quiet_cycles = 0;
+      if (trace) $display("%0d: commit to bank %0d", cycle, gen_bank);
+    end
+
+    // table read port
+    tbl_rsp = '0;
+    if ((rsp_due.size() != 0) && (rsp_due[0] == cycle)) begin
+      tbl_rsp.rvalid = 1'b1;
+      tbl_rsp.bank   = rsp_bank_q[0];
+      tbl_rsp.rdata  = table_rows[rsp_bank_q[0]][rsp_row_q[0]];
+      void'(rsp_due.pop_front());
+      void'(rsp_row_q.pop_front());
+      void'(rsp_bank_q.pop_front());
+    end
+    if (grant_one_in_four) begin
+      tbl_rsp.gnt = (cycle % 4) != 0;
+    end else begin
+      tbl_rsp.gnt = ($urandom_range(99) < grant_percent);
+    end
+
+    // stream command
+    cmd = '0;
+    if (cmd_request) begin
+      cmd_request = 0;
+      cmd = cmd_next;
+      cmd.valid = 1'b1;
+      if (trace)
+        $display(
+            "%0d: command op %0d all %0d stream %0d start key %0d stime %0d",
+            cycle,
+            cmd_next.op,
+            cmd_next.all,
+            cmd_next.stream,
+            cmd_next.start_key,
+            stime
+        );
+      for (int s = 0; s < STREAMS; s++) begin
+        if (cmd_next.all || (cmd_next.stream == TX_SID_W'(s))) begin
+          if (cmd_next.op == SCMD_START) begin
+            sb.on_start(s, key_earlier(cmd_next.start_key, stime + START_LEAD
+                        ) ? (stime + START_LEAD) & KEY_MASK : cmd_next.start_key);
+          end else if (cmd_next.op == SCMD_STOP) begin
+            sb.on_stop(s, stime);
+          end
+        end
+      end
+    end
+
+    // descriptor sink
+    desc_ready = ($urandom_range(99) < ready_percent);
+    if (!rst_n) begin
+    end else if (desc_valid && desc_ready) begin
+      if (trace)
+        $display(
+            "%0d: frame stream %0d seq %0d len %0d key %0d stime %0d",
+            cycle,
+            desc.stream,
+            desc.seq,
+            desc.len,
+            desc.key,
+            stime
+        );
+      sb.on_desc(desc, stime);
+      desc_cycles.push_back(cycle);
+    end
+
+    // a commit is settled once the descriptors released before it are out
+    if (desc_valid) begin
+      quiet_cycles = 0;
+    end else begin
+      quiet_cycles++;
+    end
+    if ((sb.pending_bank.size() != 0) && (quiet_cycles >= 8) && (cycle >= commit_cycle + 8)) begin
+      sb.apply_commit();
+    end
+  end
+
+  // A grant is taken at the rising edge, as the scheduler samples it.
+  always @(posedge clk) begin
+    if (!rst_n && desc_valid) sb.fail("descriptor valid during reset");
+    if (rst_n && tbl_req.req && tbl_rsp.gnt) begin
+      rsp_due.push_back(cycle + TBL_RD_LAT);
+      rsp_row_q.push_back(tbl_req.row);
+      rsp_bank_q.push_back(gen_bank);
+    end
+  end
+
+  // STIMULUS TASKS
+  // The stimulus thread acts just after the driver on each falling edge.
+  task automatic tick();
+    @(negedge clk);
+    #1;
+  endtask
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) tick();
+  endtask
+
+  task automatic send_cmd(stream_op_e op, bit all, int unsigned stream, longint unsigned start_key);
+    while (sb.pending_bank.size() != 0) tick();
+    cmd_next = '0;
+    cmd_next.op = op;
+    cmd_next.all = all;
+    cmd_next.stream = TX_SID_W'(stream);
+    cmd_next.start_key = STIME_W'(start_key);
+    cmd_request = 1;
+    tick();
+    wait_cycles(4);
+  endtask
+
+  task automatic do_commit();
+    while (sb.pending_bank.size() != 0) tick();
+    commit_request = 1;
+    tick();
+    while (sb.pending_bank.size() != 0) tick();
+  endtask
+
+  task automatic wait_refresh();
+    wait_cycles(4);
+    while (tbl_req.req) tick();
+    wait_cycles(4);
+  endtask
+
+  task automatic apply_reset(bit whole, int unsigned cycles);
+    whole_reset = whole;
+    hold_reset  = 1;
+    tick();
+    sb.reset_all();
+    wait_cycles(cycles);
+    rsp_due.delete();
+    rsp_row_q.delete();
+    rsp_bank_q.delete();
+    sb.pending_cfg.delete();
+    sb.pending_bank.delete();
+  endtask
+
+  task automatic wait_idle(int unsigned limit);
+    int unsigned waited;
+    bit          busy;
+    waited = 0;
+    busy   = 1;
+    while (busy && (waited < limit)) begin
+      tick();
+      waited++;
+      busy = 0;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (sb.streams[s].running || sb.streams[s].restart_pending) busy = 1;
+      end
+    end
+    if (busy) sb.fail($sformatf("streams still running after %0d cycles", limit));
+  endtask
+
+  task automatic stop_all();
+    send_cmd(SCMD_STOP, 1, 0, 0);
+    wait_cycles(40);
+    if (running != '0) sb.fail($sformatf("streams running after a stop of every stream"));
+    for (int s = 0; s < STREAMS; s++) begin
+      sb.streams[s].stop_pending = 0;
+    end
+  endtask
+
+  function automatic real release_interval(int unsigned first, int unsigned last);
+    if (desc_cycles.size() <= last) return 1.0e9;
+    return real'(desc_cycles[last] - desc_cycles[first]) / real'(last - first);
+  endfunction
+
+  function automatic stream_cfg_t random_cfg();
+    stream_cfg_t cfg;
+    cfg = idle_cfg();
+    cfg.enable = ($urandom_range(99) < 92);
+    cfg.mode = ($urandom_range(99) < 6) ? 2 + $urandom_range(1) : $urandom_range(1);
+    cfg.len_mode = $urandom_range(3);
+    cfg.len_a = ($urandom_range(9) == 0) ? $urandom_range(80) : 40 + $urandom_range(1500);
+    cfg.len_b = ($urandom_range(9) == 0) ? 9000 + $urandom_range(1000) :
+        cfg.len_a + $urandom_range(600);
+    cfg.len_step = $urandom_range(200);
+    cfg.gap = 200 + $urandom_range(4000);
+    cfg.period = 1500 + $urandom_range(9000);
+    cfg.den = ($urandom_range(3) == 0) ? 0 : 1 + $urandom_range(1000);
+    cfg.rem = (cfg.den == 0) ? $urandom_range(50) : $urandom_range(32'(cfg.den) - 1);
+    cfg.repeat_count = ($urandom_range(2) == 0) ? 0 : 1 + $urandom_range(60);
+    cfg.first_seq = ($urandom_range(3) == 0) ? 32'hFFFF_FFF0 + $urandom_range(15) : $urandom;
+    return cfg;
+  endfunction
+
+  // TESTS
+  int unsigned     first_desc;
+  real             interval;
+  longint unsigned frames_before;
+  string           test_name;
+
+  task automatic clear_cfg();
+    for (int s = 0; s < STREAMS; s++) shadow_cfg[s] = idle_cfg();
+  endtask
+
+  // 64-byte frames at a 12-byte gap, one release every 2.625 cycles. Each
+  // frame must leave within eight cycles of entering the window.
+  task automatic test_line_rate();
+    clear_cfg();
+    shadow_cfg[0].enable = 1;
+    shadow_cfg[0].len_a = 64;
+    shadow_cfg[0].gap = 12;
+    do_commit();
+    wait_refresh();
+    frames_before   = sb.frames;
+    sb.check_margin = 1;
+    sb.min_margin   = 64'hFFFF_FFFF;
+    send_cmd(SCMD_START, 0, 0, 0);
+    while (sb.frames < frames_before + 20000) tick();
+    sb.check_margin = 0;
+    $display("line rate: %0d frames, least lead at release %0d bytes (window %0d), clamps %0d",
+             sb.frames - frames_before, sb.min_margin, LOOKAHEAD, sb.clamps);
+    if (sb.min_margin + 8 * WORD_BYTES < LOOKAHEAD) sb.fail("line rate: release fell behind");
+    if (sb.clamps != 0) sb.fail("line rate: clamped keys");
+    stop_all();
+  endtask
+
+  // Keys closer than the release rate, so the queue always has work. One
+  // stream alone and 64 streams must both reach one release per two cycles.
+  task automatic test_capacity();
+    clear_cfg();
+    shadow_cfg[1].enable = 1;
+    shadow_cfg[1].mode = MODE_RATE;
+    shadow_cfg[1].period = 8;
+    shadow_cfg[1].repeat_count = 3000;
+    do_commit();
+    wait_refresh();
+    first_desc = desc_cycles.size();
+    send_cmd(SCMD_START, 0, 1, 0);
+    wait_idle(20000);
+    interval = release_interval(first_desc + 100, first_desc + 2900);
+    $display("capacity, one stream: %0.3f cycles per release", interval);
+    if (interval > 2.0)
+      sb.fail($sformatf("capacity, one stream: %0.3f cycles per release", interval));
+    wait_cycles(20);
+    if (running[1]) sb.fail("stream 1 running after its repeat count");
+
+    clear_cfg();
+    for (int s = 0; s < 64; s++) begin
+      shadow_cfg[s].enable = 1;
+      shadow_cfg[s].mode = MODE_RATE;
+      shadow_cfg[s].period = 64;
+      shadow_cfg[s].repeat_count = 100;
+    end
+    do_commit();
+    wait_refresh();
+    first_desc = desc_cycles.size();
+    send_cmd(SCMD_START, 1, 0, 0);
+    wait_idle(40000);
+    interval = release_interval(first_desc + 200, first_desc + 6200);
+    $display("capacity, 64 streams: %0.3f cycles per release", interval);
+    if (interval > 2.0)
+      sb.fail($sformatf("capacity, 64 streams: %0.3f cycles per release", interval));
+    stop_all();
+  endtask
+
+  // Stream 9 every 40 bytes, faster than the generator loop, and stream 3
+  // every 72 bytes keyed between its frames.
+  task automatic test_fast_rate();
+    clear_cfg();
+    shadow_cfg[9].enable = 1;
+    shadow_cfg[9].mode = MODE_RATE;
+    shadow_cfg[9].period = 40;
+    shadow_cfg[9].rem = 1;
+    shadow_cfg[9].den = 3;
+    shadow_cfg[9].repeat_count = 400;
+    shadow_cfg[3].enable = 1;
+    shadow_cfg[3].len_a = 64;
+    shadow_cfg[3].gap = 0;
+    shadow_cfg[3].repeat_count = 220;
+    do_commit();
+    wait_refresh();
+    send_cmd(SCMD_START, 1, 0, stime + 40000);
+    wait_idle(20000);
+    $display("fast rate stream: %0d frames, %0d clamped", sb.frames, sb.clamps);
+  endtask
+
+  // Every stream runs, the port is loaded to about a third, and each commit
+  // must regenerate every stream while leaving the builder its lead.
+  task automatic test_commit256();
+    clear_cfg();
+    for (int s = 0; s < STREAMS; s++) begin
+      shadow_cfg[s].enable = 1;
+      shadow_cfg[s].mode = MODE_RATE;
+      shadow_cfg[s].period = 24000 + $urandom_range(1000);
+      shadow_cfg[s].den = 7;
+      shadow_cfg[s].rem = $urandom_range(6);
+      shadow_cfg[s].first_seq = $urandom;
+    end
+    do_commit();
+    wait_refresh();
+    for (int s = 0; s < STREAMS; s++) begin
+      send_cmd(SCMD_START, 0, s, stime + START_LEAD + $urandom_range(25000));
+    end
+    wait_cycles(3000);
+    for (int round = 0; round < 4; round++) begin
+      grant_one_in_four = (round >= 2);
+      for (int s = 0; s < STREAMS; s++) begin
+        shadow_cfg[s].period = 23000 + $urandom_range(3000);
+        if (((s + round) % 3) == 0) begin
+          shadow_cfg[s].mode  = MODE_FIXED_GAP;
+          shadow_cfg[s].len_a = 64 + $urandom_range(1000);
+          shadow_cfg[s].gap   = 22000;
+        end else begin
+          shadow_cfg[s].mode = MODE_RATE;
+        end
+      end
+      sb.check_margin = 1;
+      sb.min_margin   = 64'hFFFF_FFFF;
+      do_commit();
+      wait_cycles(3000);
+      sb.check_margin = 0;
+      $display("commit with 256 streams, grant %s: least lead at release %0d bytes",
+               grant_one_in_four ? "three in four" : "every cycle", sb.min_margin);
+      if (sb.min_margin < BUILD_LEAD) begin
+        sb.fail($sformatf(
+                "commit with 256 streams: lead %0d below %0d bytes", sb.min_margin, BUILD_LEAD));
+      end
+    end
+    grant_one_in_four = 0;
+    stop_all();
+  endtask
+
+  // Stop and restart single streams under traffic, then restart every stream
+  // while its old frames lie far ahead.
+  task automatic test_restart();
+    clear_cfg();
+    for (int s = 0; s < STREAMS; s++) begin
+      shadow_cfg[s].enable = 1;
+      shadow_cfg[s].mode = ((s % 2) == 0) ? MODE_RATE : MODE_FIXED_GAP;
+      shadow_cfg[s].period = 30000 + $urandom_range(1000);
+      shadow_cfg[s].len_a = 64 + $urandom_range(1400);
+      shadow_cfg[s].gap = 25000 + $urandom_range(4000);
+      shadow_cfg[s].first_seq = $urandom;
+    end
+    do_commit();
+    wait_refresh();
+    send_cmd(SCMD_START, 1, 0, 0);
+    wait_cycles(2000);
+    for (int s = 0; s < STREAMS; s += 17) begin
+      send_cmd(SCMD_STOP, 0, s, 0);
+      send_cmd(SCMD_START, 0, s, 0);
+    end
+    wait_cycles(2000);
+    send_cmd(SCMD_START, 1, 0, stime + 64'd4_000_000_000);
+    wait_cycles(600);
+    frames_before   = sb.frames;
+    sb.check_margin = 1;
+    sb.min_margin   = 64'hFFFF_FFFF;
+    send_cmd(SCMD_START, 1, 0, 0);
+    wait_cycles(1400);
+    sb.check_margin = 0;
+    $display("restart of 256 streams with keys far ahead: %0d frames, least lead %0d bytes",
+             sb.frames - frames_before, sb.min_margin);
+    for (int s = 0; s < STREAMS; s++) begin
+      if (sb.streams[s].restart_pending) sb.fail($sformatf("restart: stream %0d sent nothing", s));
+    end
+    if (sb.min_margin == 0) sb.fail("restart: a first frame left at or after its key");
+    stop_all();
+  endtask
+
+  // Random configurations on 24 streams with random commands, commits,
+  // backpressure and grant gaps.
+  task automatic test_random();
+    for (int round = 0; round < 6; round++) begin
+      ready_percent = 50 + $urandom_range(50);
+      grant_percent = 60 + $urandom_range(40);
+      clear_cfg();
+      for (int index = 0; index < 24; index++) begin
+        shadow_cfg[(round*37+index*11)%STREAMS] = random_cfg();
+      end
+      do_commit();
+      wait_refresh();
+      send_cmd(SCMD_START, 1, 0, stime + $urandom_range(30000));
+      wait_cycles(300);
+      for (int step = 0; step < 60; step++) begin
+        int unsigned choice;
+        int unsigned stream;
+        wait_cycles($urandom_range(300));
+        choice = $urandom_range(99);
+        stream = (round * 37 + $urandom_range(23) * 11) % STREAMS;
+        if (choice < 30) begin
+          send_cmd(SCMD_STOP, 0, stream, 0);
+        end else if (choice < 70) begin
+          send_cmd(SCMD_START, 0, stream, ($urandom_range(1) != 0) ? stime + $urandom_range(40000
+                   ) : 0);
+        end else if (choice < 85) begin
+          shadow_cfg[stream] = random_cfg();
+          shadow_cfg[stream].enable = 1;
+          do_commit();
+        end else if (choice < 90) begin
+          // second commit inside the regeneration of the first
+          do_commit();
+          do_commit();
+        end else begin
+          ready_percent = ($urandom_range(3) == 0) ? 5 : 50 + $urandom_range(50);
+        end
+      end
+      ready_percent = 100;
+      wait_cycles(3000);
+      $display("random round %0d: %0d frames, %0d clamps, errors %0d", round, sb.frames, sb.clamps,
+               sb.errors);
+      stop_all();
+    end
+    grant_percent = 100;
+  endtask
+
+  // Transmit-path reset and whole-block reset in mid-traffic, each followed by
+  // a command in the first cycle after the reset.
+  task automatic test_reset();
+    clear_cfg();
+    for (int s = 0; s < 8; s++) begin
+      shadow_cfg[s].enable = 1;
+      shadow_cfg[s].len_a = 64 + 100 * s;
+      shadow_cfg[s].gap = 300;
+    end
+    do_commit();
+    wait_refresh();
+    send_cmd(SCMD_START, 1, 0, 0);
+    wait_cycles(1500);
+    apply_reset(0, 7);
+    hold_reset = 0;
+    cmd_next = '0;
+    cmd_next.op = SCMD_START;
+    cmd_next.stream = 2;
+    cmd_request = 1;
+    tick();
+    if (running != '0) sb.fail("streams running right after a transmit reset");
+    wait_refresh();
+    wait_cycles(1500);
+    if (running != 256'd4) sb.fail("after a transmit reset only stream 2 should run");
+    stop_all();
+
+    send_cmd(SCMD_START, 1, 0, 0);
+    wait_cycles(1200);
+    apply_reset(1, 5);
+    hold_reset = 0;
+    cmd_next = '0;
+    cmd_next.op = SCMD_START;
+    cmd_next.all = 1;
+    cmd_request = 1;
+    tick();
+    wait_refresh();
+    wait_cycles(1500);
+    if (running[7:0] != 8'hFF) sb.fail("after a reset every enabled stream should run");
+    stop_all();
+  endtask
+
+  initial begin
+    sb = new();
+    trace = $test$plusargs("trace");
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    cycle = 0;
+    stime_count = 0;
+    ready_percent = 100;
+    grant_percent = 100;
+    grant_one_in_four = 0;
+    cmd_request = 0;
+    commit_request = 0;
+    quiet_cycles = 0;
+    commit_cycle = 0;
+    gen_bank = 1'b0;
+    hold_reset = 1;
+    whole_reset = 1;
+    rst_n = 1'b0;
+    cmd = '0;
+    commit = 1'b0;
+    tbl_rsp = '0;
+    desc_ready = 1'b0;
+    stime = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      shadow_cfg[s] = idle_cfg();
+      table_rows[0][s] = cfg_row(shadow_cfg[s]);
+      table_rows[1][s] = cfg_row(shadow_cfg[s]);
+    end
+    wait_cycles(5);
+    hold_reset = 0;
+    tick();
+    wait_refresh();
+
+    case (test_name)
+      "all": begin
+        test_line_rate();
+        test_capacity();
+        test_fast_rate();
+        test_restart();
+        test_random();
+        test_reset();
+        test_commit256();
+      end
+      "line_rate": test_line_rate();
+      "capacity": test_capacity();
+      "fast_rate": test_fast_rate();
+      "commit256": test_commit256();
+      "restart": test_restart();
+      "random": test_random();
+      "reset": test_reset();
+      default: sb.fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("test %s: frames %0d, clamped keys %0d, errors %0d", test_name, sb.frames, sb.clamps,
+             sb.errors);
+    if (sb.errors != 0) $fatal(1, "errors: %0d", sb.errors);
+    $display("RESULT: PASS");
+    $finish;
+  end
+
+endmodule

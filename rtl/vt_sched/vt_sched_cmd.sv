@@ -1,0 +1,79 @@
+// Stream command queue, with the first key of a start fixed at arrival.
+module vt_sched_cmd
+  import vt_pkg::*;
+  import vt_sched_pkg::*;
+#(
+    parameter int DEPTH = 8
+) (
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  stime_t      i_stime,
+    input  stream_cmd_t i_cmd,
+    output logic        o_valid,
+    output cmd_t        o_cmd,
+    input  logic        i_ready,
+    output logic        o_accept
+);
+
+  // ARRIVAL
+  // One cycle adds the lead and one compares it with the host key.
+  logic                      in_valid_r;
+  stream_op_e                in_op_r;
+  logic                      in_all_r;
+  logic       [TX_SID_W-1:0] in_stream_r;
+  stime_t                    in_key_r;
+  stime_t                    in_lead_r;
+  cmd_t                      push;
+  logic                      fifo_ready;
+  logic [$clog2(DEPTH + 1)-1:0] fill;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_cmd.valid && (i_cmd.op != SCMD_NONE);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_op_r     <= i_cmd.op;
+    in_all_r    <= i_cmd.all;
+    in_stream_r <= i_cmd.stream;
+    in_key_r    <= i_cmd.start_key;
+    in_lead_r   <= i_stime + STIME_W'(START_LEAD_BYTES);
+  end
+
+  always_comb begin
+    push.op        = in_op_r;
+    push.all       = in_all_r;
+    push.stream    = in_stream_r;
+    push.first_key = key_earlier(in_key_r, in_lead_r) ? in_lead_r : in_key_r;
+  end
+
+  // QUEUE
+  vt_fifo #(
+      .WIDTH($bits(cmd_t)),
+      .DEPTH(DEPTH)
+  ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(in_valid_r),
+      .o_ready(fifo_ready),
+      .i_data (push),
+      .o_valid(o_valid),
+      .i_ready(i_ready),
+      .o_data (o_cmd),
+      .o_count(fill)
+  );
+
+  // The host port holds a STREAM_CMD write while this is low. Two commands can
+  // still be on their way here when it falls, so it falls two entries early.
+  assign o_accept = (fill < $bits(fill)'(DEPTH - 2));
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> fifo_ready)
+  else $error("vt_sched_cmd: stream command queue overflow");
+`endif
+
+endmodule

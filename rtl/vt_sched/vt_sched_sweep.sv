@@ -1,0 +1,63 @@
+// Table sweep that reads every generator row of the active bank in turn.
+module vt_sched_sweep
+  import vt_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_restart,
+    output tbl_req_t                o_tbl_req,
+    input  logic                    i_gnt,
+    input  logic                    i_rvalid,
+    output logic                    o_rsp_valid,
+    output logic     [TX_SID_W-1:0] o_rsp_row
+);
+
+  localparam logic [TX_SID_W-1:0] LAST_ROW = TX_SID_W'(TX_STREAMS - 1);
+
+  logic                  active_r;
+  logic [  TX_SID_W-1:0] row_r;
+  logic                  granted;
+  logic [TBL_RD_LAT-1:0] track_valid_r;
+  logic [  TX_SID_W-1:0] track_row_r   [TBL_RD_LAT];
+
+  // REQUEST
+  assign o_tbl_req.req  = active_r && i_rst_n;
+  assign o_tbl_req.row  = row_r;
+  assign o_tbl_req.bank = 1'b0;
+  assign granted        = o_tbl_req.req && i_gnt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r      <= 1'b1;
+      row_r         <= '0;
+      track_valid_r <= '0;
+    end else begin
+      if (i_restart) begin
+        active_r <= 1'b1;
+        row_r    <= '0;
+      end else if (granted) begin
+        active_r <= (row_r != LAST_ROW);
+        row_r    <= row_r + 1'b1;
+      end
+      track_valid_r <= {track_valid_r[TBL_RD_LAT-2:0], granted};
+    end
+  end
+
+  // READ DATA TRACKING
+  always_ff @(posedge i_clk) begin
+    track_row_r[0] <= row_r;
+    for (int stage = 1; stage < TBL_RD_LAT; stage++) begin
+      track_row_r[stage] <= track_row_r[stage-1];
+    end
+  end
+
+  assign o_rsp_valid = i_rst_n && i_rvalid && track_valid_r[TBL_RD_LAT-1];
+  assign o_rsp_row   = track_row_r[TBL_RD_LAT-1];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid == track_valid_r[TBL_RD_LAT-1])
+  else $error("vt_sched_sweep: table read data out of step with the grant");
+`endif
+
+endmodule
