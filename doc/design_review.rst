@@ -159,6 +159,8 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
        than a lookahead sized for the builder alone, so a frame due at 460 ns
        launches about 195 ns late.
      - High
-     - The lookahead is 16,384 bytes (512 cycles), which covers the
-       regeneration of every stream, and the transmit FIFO holds 32 KiB.
+     - The lookahead is 24,576 bytes (768 cycles), which covers the table
+       reads of every stream (up to 341 cycles while the bank copy runs) and
+       the catch-up of the frames that fell due meanwhile. The transmit FIFO
+       holds 32 KiB.
      - ``unit_sched``

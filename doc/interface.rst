@@ -171,8 +171,10 @@ time.
 A start command on a stream whose ``ENABLE`` bit is set in the active bank
 (re)starts it: pending frames are removed, ``j`` restarts at 0 and the first
 key is the host's ``START_KEY``, or the schedule time at which the command
-takes effect plus ``START_LEAD_BYTES`` (20,480), whichever is later. A start of
-a stream without ``ENABLE``, or in mode 2 or 3, is ignored. A stop command makes
+takes effect plus ``START_LEAD_BYTES`` (28,672), whichever is later. A start of
+a stream without ``ENABLE``, or in mode 2 or 3, is ignored. A ``STREAM_CMD``
+write waits while the scheduler holds six commands that it has not yet acted
+on. A stop command makes
 the stream idle and removes its frames that are not yet released. Released
 frames are always sent.
 
@@ -202,7 +204,9 @@ carries 12.5e9 bytes per second.
 Lengths follow the length mode: fixed (``len_j = LEN_A``) or stepped
 (``len_0 = LEN_A``, then ``len_j + LEN_STEP``, back to ``LEN_A`` once it would
 exceed ``LEN_B``). Random and weighted lengths are reserved and act as fixed.
-Lengths below 64 act as 64 and lengths above 9,216 act as 9,216.
+Stepping works on the programmed values, and each frame's length is then
+limited to 64 to 9,216. ``PERIOD_REM`` must be below ``PERIOD_DEN``. A commit
+that puts a running stream in mode 2 or 3 makes it run as fixed gap.
 
 A key is never earlier than the schedule time at which its frame is generated.
 This clamp only acts on a stream that has fallen behind (the port was

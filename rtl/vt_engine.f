@@ -12,6 +12,8 @@ rtl/vt_regs/vt_regs.sv
 rtl/vt_tod/vt_tod_col.sv
 rtl/vt_tod/vt_tod.sv
 rtl/vt_sched/vt_sched_pkg.sv
+rtl/vt_sched/vt_sched_cmd.sv
+rtl/vt_sched/vt_sched_sweep.sv
 rtl/vt_sched/vt_sched_queue.sv
 rtl/vt_sched/vt_sched.sv
 rtl/vt_fbld/vt_fbld_pkg.sv

@@ -87,8 +87,8 @@ package vt_pkg;
   // Scheduler lookahead. A frame is released once its key is at most
   // LOOKAHEAD_BYTES past the current schedule time. A start command places the
   // first key no earlier than START_LEAD_BYTES ahead.
-  localparam int LOOKAHEAD_BYTES = 16384;
-  localparam int START_LEAD_BYTES = 20480;
+  localparam int LOOKAHEAD_BYTES = 24576;
+  localparam int START_LEAD_BYTES = 28672;
 
   // STREAM TABLE
   // One stream row is 32 words. Words 0 to 15 are read by the scheduler,

@@ -47,6 +47,7 @@ module vt_engine
 
   // SCHEDULER AND TABLES
   stream_cmd_t stream_cmd;
+  logic stream_cmd_ready;
   logic commit;
   logic gen_bank;
   logic [TX_STREAMS-1:0] stream_running;
@@ -123,6 +124,7 @@ module vt_engine
       .o_tod_ctrl      (tod_ctrl),
       .i_tod_stat      (tod_stat),
       .o_stream_cmd    (stream_cmd),
+      .i_stream_cmd_ready(stream_cmd_ready),
       .o_commit        (commit),
       .o_gen_bank      (gen_bank),
       .i_stream_running(stream_running),
@@ -169,6 +171,7 @@ module vt_engine
       .i_rst_n     (tx_rst_n),
       .i_stime     (stime),
       .i_cmd       (stream_cmd),
+      .o_cmd_ready (stream_cmd_ready),
       .i_commit    (commit),
       .i_gen_bank  (gen_bank),
       .o_tbl_req   (gen_tbl_req),

@@ -36,6 +36,7 @@ module vt_regs
     input  tod_stat_t                    i_tod_stat,
     // SCHEDULER
     output stream_cmd_t                  o_stream_cmd,
+    input  logic                         i_stream_cmd_ready,
     output logic                         o_commit,
     output logic                         o_gen_bank,
     input  logic        [TX_STREAMS-1:0] i_stream_running,
@@ -255,6 +256,7 @@ module vt_regs
   logic                     exec;
   logic                     commit_wait;
   logic                     csr_go;
+  logic                     cmd_wait;
   logic                     tbl_host_en;
   logic        [DATA_W-1:0] csr_rdata;
   logic        [DATA_W-1:0] win_rdata;
@@ -461,7 +463,9 @@ module vt_regs
   // ENGINE
   assign exec = (state_r == ENG_EXEC) && !err_r;
   assign commit_wait = (reg_r == REG_CMD) && op_wdata_r[CMD_STREAM_COMMIT] && commit_busy;
-  assign csr_go = exec && (area_r == AREA_CSR) && !(op_we_r && commit_wait);
+  // A stream command waits while the scheduler's command queue is full.
+  assign cmd_wait = (reg_r == REG_STREAM_CMD) && !i_stream_cmd_ready;
+  assign csr_go = exec && (area_r == AREA_CSR) && !(op_we_r && (commit_wait || cmd_wait));
   assign tbl_host_en = exec && (area_r == AREA_TBL) && !commit_busy;
 
   always_comb begin

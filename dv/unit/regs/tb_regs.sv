@@ -108,6 +108,7 @@ module tb_regs;
       .o_tod_ctrl      (tod_ctrl),
       .i_tod_stat      (tod_stat),
       .o_stream_cmd    (stream_cmd),
+      .i_stream_cmd_ready(1'b1),
       .o_commit        (commit),
       .o_gen_bank      (gen_bank),
       .i_stream_running(stream_running),
