@@ -84,7 +84,9 @@ module vt_engine
   rx_rec_t stat_rec[STAT_LANES];
   logic rec_valid;
   rx_rec_t rec;
-  seq_verdict_t seq_verdict;
+  // verilator lint_off UNUSEDSIGNAL
+  seq_verdict_t seq_verdict;  // for capture triggers, not built yet
+  // verilator lint_on UNUSEDSIGNAL
   win_req_t seq_win_req;
   win_rsp_t seq_win_rsp;
   win_req_t lat_win_req;
