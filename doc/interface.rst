@@ -83,8 +83,9 @@ Time
 Cycle numbering
 ~~~~~~~~~~~~~~~
 
-Cycle 0 is the last cycle in which ``i_rst_n`` is sampled low. Cycle ``n``
-follows ``n`` rising edges later. "The word at the transmit port in cycle
+Cycle 0 is the clock period that begins with the last rising edge at which
+``i_rst_n`` is sampled low, so registers hold their reset values during it.
+Cycle ``n`` begins ``n`` rising edges later. "The word at the transmit port in cycle
 ``n``" is the value of ``o_tx_mii_*`` during cycle ``n``. "The word at the
 receive port in cycle ``n``" is the value of ``i_rx_mii_*`` sampled at the end
 of cycle ``n``.
@@ -402,7 +403,8 @@ newest.
 An RX_STATE_CLEAR (and a reset of the receive path) puts every stream in its
 initial state: ``X = AN_FIRST_SEQ``, ``W`` all ones, ``A = 64``, counters zero.
 ``X`` takes the AN_FIRST_SEQ in force when the stream's first record after the
-clear is accepted. An RX_COUNT_CLEAR zeroes the counters and sets ``A = 0``,
+clear is accepted. Until then, a read of ``X`` returns the AN_FIRST_SEQ in
+force at the time of the read. An RX_COUNT_CLEAR zeroes the counters and sets ``A = 0``,
 keeping ``X`` and ``W``. Both act on all streams in one cycle. A record
 accepted in the same cycle as a clear is counted before it, and a record
 accepted in a later cycle sees the cleared state. When both clears come in one
