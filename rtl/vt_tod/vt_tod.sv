@@ -284,6 +284,7 @@ module vt_tod
         .QUARTER_W(QUARTER_W)
     ) u_tx_col (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_time   (norm_r.time_),
         .i_quarter(norm_r.quarter),
         .o_sec    (o_tx_col_ts[col].sec),
@@ -297,6 +298,7 @@ module vt_tod
         .QUARTER_W(QUARTER_W)
     ) u_rx_col (
         .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_time   (line_r[RX_DEPTH].time_),
         .i_quarter(line_r[RX_DEPTH].quarter),
         .o_sec    (o_rx_col_ts[col].sec),

@@ -7,6 +7,7 @@ module vt_tod_col
     parameter int QUARTER_W = 39
 ) (
     input  logic                 i_clk,
+    input  logic                 i_rst_n,    // assertions only
     input  tod_t                 i_time,
     input  logic [QUARTER_W-1:0] i_quarter,  // quarter increment, fraction units
     output logic [    SEC_W-1:0] o_sec,
@@ -96,9 +97,13 @@ module vt_tod_col
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) !$isunknown(i_time.ns) |-> i_time.ns < NS_PER_SEC)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      i_time.ns
+  ) |-> i_time.ns < NS_PER_SEC)
   else $error("vt_tod_col: nanoseconds not normalized");
-  assert property (@(posedge i_clk) !$isunknown(ns_b_r) |=> ns_c_r < NS_PER_SEC)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      ns_b_r
+  ) |=> ns_c_r < NS_PER_SEC)
   else $error("vt_tod_col: column nanoseconds out of range");
 `endif
 
