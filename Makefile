@@ -13,7 +13,9 @@ TOP_TESTS := $(shell test -f $(TOP_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print 
 KNOWN_FAIL := $(shell test -f dv/tests/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/tests/known_failures.list)
 TOP_C := $(wildcard dv/tb/*.c)
 
-RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS))
+PCAP_TEST := all_streams.1
+RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS)) \
+  $(BUILD)/results/pcap_$(PCAP_TEST)
 
 .PHONY: all lint test elab clean tests_run
 
@@ -55,6 +57,13 @@ $(BUILD)/results/top_%:
 	  dv/bin/run_test $@ $(BUILD)/logs/top_$*.log \
 	    $(SIM) -f dv/tb/tb_top.f $(TOP_C) $(SIM_DPI_LIBS) $(SIM_TOP) tb_top $(SIM_SEED) $$seed $$init \
 	    +TEST=$$name +OUTDIR=$(BUILD)/run/top_$* $$args
+
+# Frames of one top-level test written to pcap and dissected by tshark.
+$(BUILD)/results/pcap_%: $(BUILD)/results/top_%
+	@echo "run pcap_$*"
+	@dv/bin/run_test $@ $(BUILD)/logs/pcap_$*.log \
+	  python3 dv/scripts/pcap_check.py $(BUILD)/run/top_$*/$(basename $*).pcap \
+	  $(BUILD)/run/top_$*/$(basename $*).list dv/tests/cases/templates.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,439 @@
+// Transaction-level reference model of the engine.
+
+// STREAM CONFIGURATION
+class tb_stream_cfg;
+  bit [31:0] word[32];
+
+  function tb_stream_cfg copy();
+    tb_stream_cfg other = new();
+    other.word = word;
+    return other;
+  endfunction
+
+  function int mode();
+    return int'(word[W_GEN_CTRL][1:0]);
+  endfunction
+  function int len_mode();
+    return int'(word[W_GEN_CTRL][5:4]);
+  endfunction
+  function bit enable();
+    return word[W_GEN_CTRL][8];
+  endfunction
+  function int len_a();
+    return int'(word[W_LEN_A][13:0]);
+  endfunction
+  function int len_b();
+    return int'(word[W_LEN_B][13:0]);
+  endfunction
+  function int len_step();
+    return int'(word[W_LEN_STEP][13:0]);
+  endfunction
+  function longint unsigned gap();
+    return 64'(word[W_GAP][23:0]);
+  endfunction
+  function longint unsigned period();
+    return {16'd0, word[W_PERIOD_HI][15:0], word[W_PERIOD_LO]};
+  endfunction
+  function bit sig_en();
+    return word[W_BLD_CTRL][0];
+  endfunction
+  function bit sig_from_end();
+    return word[W_BLD_CTRL][1];
+  endfunction
+  function int payload();
+    return int'(word[W_BLD_CTRL][3:2]);
+  endfunction
+  function bit fcs_err();
+    return word[W_BLD_CTRL][4];
+  endfunction
+  function int tpl_base();
+    return int'(word[W_TPL_BASE][10:0]);
+  endfunction
+  function int tpl_len();
+    return int'(word[W_TPL_LEN][13:0]);
+  endfunction
+  function int sig_offset();
+    return int'(word[W_SIG_OFFSET][13:0]);
+  endfunction
+
+  function void set_fixed_gap(int length, int gap_bytes);
+    word[W_GEN_CTRL] = 32'h100;
+    word[W_LEN_A] = length;
+    word[W_LEN_B] = length;
+    word[W_GAP] = gap_bytes;
+  endfunction
+
+  function void set_rate(longint unsigned period_bytes, int unsigned remainder,
+                         int unsigned denominator, int length);
+    word[W_GEN_CTRL] = 32'h101;
+    word[W_LEN_A] = length;
+    word[W_LEN_B] = length;
+    word[W_PERIOD_LO] = period_bytes[31:0];
+    word[W_PERIOD_HI] = {16'd0, period_bytes[47:32]};
+    word[W_PERIOD_REM] = remainder;
+    word[W_PERIOD_DEN] = denominator;
+  endfunction
+
+  // Frames per second as the specification programs them
+  function void set_frame_rate(longint unsigned fps, int length);
+    longint unsigned wire_bytes = 64'd12_500_000_000;
+    set_rate(wire_bytes / fps, 32'(wire_bytes % fps), 32'(fps), length);
+  endfunction
+
+  function void set_builder(bit signature, bit from_end, int payload_kind, int tpl_base_units,
+                            int tpl_length, int offset, bit [30:0] seed, bit fcs_error = 0);
+    word[W_BLD_CTRL] = {27'd0, fcs_error, 2'(payload_kind), from_end, signature};
+    word[W_TPL_BASE] = tpl_base_units;
+    word[W_TPL_LEN] = tpl_length;
+    word[W_SIG_OFFSET] = offset;
+    word[W_PRBS_SEED] = {1'b0, seed};
+  endfunction
+endclass
+
+// EXPECTED TRANSMIT FRAME
+class tb_tx_desc;
+  int stream;
+  int unsigned index;
+  bit [31:0] seq;
+  int len;
+  longint unsigned key;
+  bit floating;  // first key still unknown: taken from the first frame that is seen
+  tb_stream_cfg cfg;
+endclass
+
+// OBSERVED FRAME ON A WIRE
+class tb_frame;
+  tb_bytes_t data;
+  longint unsigned start;  // schedule time of the start character
+  longint unsigned cycle;
+  int column;
+  bit aborted;
+  int gap;
+  // channel bookkeeping
+  bit corrupted;
+  bit code_error;  // ended by an error character instead of a terminate
+  bit duplicated;
+  bit reordered;
+  int tx_index;
+
+  function tb_frame copy();
+    tb_frame other = new();
+    other.data = data;
+    other.start = start;
+    other.cycle = cycle;
+    other.column = column;
+    other.aborted = aborted;
+    other.gap = gap;
+    other.corrupted = corrupted;
+    other.code_error = code_error;
+    other.duplicated = duplicated;
+    other.reordered = reordered;
+    other.tx_index = tx_index;
+    return other;
+  endfunction
+endclass
+
+// PER-STREAM ANALYZER STATE
+class tb_rx_state;
+  bit [31:0] expected;
+  bit [63:0] window;
+  int fill;
+  bit [47:0] in_order;
+  bit [47:0] lost;
+  bit [47:0] reordered;
+  bit [47:0] duplicate;
+  bit [47:0] late;
+  bit [47:0] count;
+  bit [15:0] range_err;
+  bit [39:0] lat_min;
+  bit [39:0] lat_max;
+  bit [63:0] lat_sum;
+  bit [39:0] lat_last;
+  bit has_last;
+  bit [39:0] pdv_min;
+  bit [39:0] pdv_max;
+  bit [63:0] pdv_sum;
+  bit touched;
+
+  function void state_clear(bit [31:0] first_seq);
+    expected = first_seq;
+    window = '1;
+    fill = 64;
+    has_last = 0;
+    lat_last = 0;
+    count_clear();
+    fill = 64;
+    touched = 0;
+  endfunction
+
+  function void count_clear();
+    in_order = 0;
+    lost = 0;
+    reordered = 0;
+    duplicate = 0;
+    late = 0;
+    count = 0;
+    range_err = 0;
+    lat_min = '1;
+    lat_max = 0;
+    lat_sum = 0;
+    pdv_min = '1;
+    pdv_max = 0;
+    pdv_sum = 0;
+    fill = 0;
+  endfunction
+endclass
+
+class tb_model;
+  tb_tod_model tod;
+  tb_stream_cfg cfg[NUM_TX_STREAMS];
+  byte unsigned template_mem[TEMPLATE_BYTES];
+  int port_ipg;
+
+  // analyzer configuration (active copy)
+  bit [31:0] an_first_seq;
+  int an_max_len;
+  int an_sig_offset;
+
+  tb_rx_state rx_state[NUM_RX_STREAMS];
+  int unsigned rollover_frames;  // tracked frames whose stamps lie in different seconds
+  int unsigned sig_split_one;  // good signatures with one byte in the next receive word
+  bit [63:0] counter[PC_COUNT];
+
+  function new(tb_tod_model tod);
+    this.tod = tod;
+    for (int s = 0; s < NUM_TX_STREAMS; s++) cfg[s] = new();
+    for (int s = 0; s < NUM_RX_STREAMS; s++) rx_state[s] = new();
+    whole_reset();
+  endfunction
+
+  function void whole_reset();
+    port_ipg = 12;
+    an_first_seq = 0;
+    an_max_len = 9216;
+    an_sig_offset = 0;
+    foreach (counter[i]) counter[i] = 0;
+    rx_state_clear();
+    tod.reset();
+  endfunction
+
+  function void rx_state_clear();
+    for (int s = 0; s < NUM_RX_STREAMS; s++) rx_state[s].state_clear(an_first_seq);
+  endfunction
+
+  function void rx_count_clear();
+    for (int s = 0; s < NUM_RX_STREAMS; s++) rx_state[s].count_clear();
+  endfunction
+
+  // KEYS AND LENGTHS
+  static function int clamp_len(int length);
+    if (length < MIN_LEN) return MIN_LEN;
+    if (length > MAX_LEN) return MAX_LEN;
+    return length;
+  endfunction
+
+  // Frames j = 0 .. count-1 of one stream from its first key, the clamp assumed idle
+  function void plan_stream(int stream, longint unsigned first_key, int count,
+                            ref tb_tx_desc plan[$], input int unsigned first_index = 0);
+    tb_stream_cfg c = cfg[stream].copy();
+    longint unsigned key = first_key;
+    longint unsigned acc = 0;
+    int raw_len = c.len_a();
+    for (int j = 0; j < count; j++) begin
+      tb_tx_desc d = new();
+      d.stream = stream;
+      d.index = first_index + j;
+      d.seq = c.word[W_FIRST_SEQ] + 32'(first_index + j);
+      d.len = clamp_len(raw_len);
+      d.key = key & STIME_MASK;
+      d.cfg = c;
+      plan.push_back(d);
+      if (c.mode() == 0) key = key + 8 + d.len + c.gap();
+      else begin
+        key = key + c.period();
+        if (c.word[W_PERIOD_DEN] != 0) begin
+          acc = acc + c.word[W_PERIOD_REM];
+          if (acc >= c.word[W_PERIOD_DEN]) begin
+            acc = acc - c.word[W_PERIOD_DEN];
+            key = key + 1;
+          end
+        end
+      end
+      if (c.len_mode() == 1) begin
+        if (raw_len + c.len_step() > c.len_b()) raw_len = c.len_a();
+        else raw_len = raw_len + c.len_step();
+      end
+    end
+  endfunction
+
+  static function void sort_plan(ref tb_tx_desc plan[$]);
+    plan.sort() with (item.key * 1024 + longint'(item.stream));
+  endfunction
+
+  // FRAME CONTENTS
+  function int signature_pos(tb_stream_cfg c, int length);
+    if (c.sig_from_end()) return length - 24 - c.sig_offset();
+    return c.sig_offset();
+  endfunction
+
+  function bit signature_fits(tb_stream_cfg c, int length);
+    int pos = signature_pos(c, length);
+    return pos >= 0 && pos + SIGNATURE_BYTES <= length - 4;
+  endfunction
+
+  static function void put_signature(ref tb_bytes_t data, input int pos, input bit [31:0] sec,
+                                     input bit [31:0] ns, input bit [15:0] stream,
+                                     input bit [31:0] seq);
+    bit [ 31:0] crc;
+    bit [127:0] fields;
+    fields = {sec, ns, stream, seq, 16'h5654};
+    for (int i = 0; i < 16; i++) data[pos+i] = fields[127-8*i-:8];
+    crc = crc32_of(data, pos, 16);
+    for (int i = 0; i < 4; i++) data[pos+16+i] = crc[8*i+:8];
+  endfunction
+
+  static function void put_fcs(ref tb_bytes_t data, input bit invert);
+    int length = data.size();
+    bit [31:0] crc;
+    crc = crc32_of(data, 0, length - 4);
+    if (invert) crc = ~crc;
+    for (int i = 0; i < 4; i++) data[length-4+i] = crc[8*i+:8];
+  endfunction
+
+  function tb_bytes_t build_frame(tb_tx_desc d, longint unsigned start, output bit sig_fit);
+    tb_bytes_t data;
+    tb_stream_cfg c = d.cfg;
+    int length = d.len;
+    int tpl_len = c.tpl_len();
+    bit [30:0] prbs;
+    data = new[length];
+    prbs = (c.word[W_PRBS_SEED][30:0] == 0) ? '1 : c.word[W_PRBS_SEED][30:0];
+    for (int i = 0; i < length - 4; i++) begin
+      if (i < tpl_len) data[i] = template_mem[(64*c.tpl_base()+i)%TEMPLATE_BYTES];
+      else if (c.payload() == 1) begin
+        byte unsigned value = 0;
+        for (int b = 0; b < 8; b++) begin
+          bit bit_out = prbs[30] ^ prbs[27];
+          prbs = {prbs[29:0], bit_out};
+          value[b] = bit_out;
+        end
+        data[i] = value;
+      end else data[i] = 8'(i);
+    end
+    sig_fit = 1;
+    if (c.sig_en()) begin
+      sig_fit = signature_fits(c, length);
+      if (sig_fit) begin
+        bit [31:0] sec;
+        bit [31:0] ns;
+        tod.tx_stamp(start / WORD_BYTES, int'((start % WORD_BYTES) / COLUMN_BYTES), sec, ns);
+        put_signature(data, signature_pos(c, length), sec, ns, 16'(d.stream), d.seq);
+      end
+    end
+    put_fcs(data, c.fcs_err());
+    return data;
+  endfunction
+
+  // RECEIVE RECORD AND ANALYZERS
+  function void receive(tb_frame f, output bit tracked, output int stream_out);
+    int length = f.data.size();
+    bit fcs_error;
+    bit runt;
+    bit oversize;
+    bit sig_good;
+    int pos;
+    tracked = 0;
+    stream_out = -1;
+    counter[PC_RX_FRAMES]++;
+    counter[PC_RX_BYTES] += length;
+    fcs_error = !f.code_error;
+    if (length >= 4 && !f.code_error) begin
+      bit [31:0] crc = crc32_of(f.data, 0, length - 4);
+      fcs_error = crc != {f.data[length-1], f.data[length-2], f.data[length-3], f.data[length-4]};
+    end
+    runt = length < 64;
+    oversize = length > an_max_len;
+    if (f.code_error) counter[PC_RX_CODE_ERR]++;
+    if (fcs_error) counter[PC_RX_FCS_ERR]++;
+    if (runt) counter[PC_RX_RUNT]++;
+    if (oversize) counter[PC_RX_OVERSIZE]++;
+    sig_good = 0;
+    pos = length - 4 - an_sig_offset - SIGNATURE_BYTES;
+    if (!f.code_error && !fcs_error && !runt && length >= 24 + an_sig_offset) begin
+      bit [31:0] crc = crc32_of(f.data, pos, 16);
+      sig_good = f.data[pos+14] == 8'h56 && f.data[pos+15] == 8'h54 &&
+          crc == {f.data[pos+19], f.data[pos+18], f.data[pos+17], f.data[pos+16]};
+    end
+    if (length >= 64 && !f.code_error && !fcs_error && !sig_good) counter[PC_RX_SIG_ERR]++;
+    if (sig_good) begin
+      // signature across two receive words with one byte in the last
+      int last_byte = COLUMN_BYTES * f.column + 8 + pos + SIGNATURE_BYTES - 1;
+      if (last_byte % WORD_BYTES == 0) sig_split_one++;
+    end
+    if (length < 64 || !sig_good) return;
+    begin
+      int stream = {f.data[pos+8], f.data[pos+9]};
+      bit [31:0] seq = {f.data[pos+10], f.data[pos+11], f.data[pos+12], f.data[pos+13]};
+      bit [31:0] tx_sec = {f.data[pos], f.data[pos+1], f.data[pos+2], f.data[pos+3]};
+      bit [31:0] tx_ns = {f.data[pos+4], f.data[pos+5], f.data[pos+6], f.data[pos+7]};
+      if (stream >= NUM_RX_STREAMS) begin
+        counter[PC_RX_UNTRACKED]++;
+        return;
+      end
+      tracked = 1;
+      stream_out = stream;
+      if (tod.rx_stamp_ns8(f.cycle, f.column) / 256 / NS_PER_SEC != 72'(tx_sec)) rollover_frames++;
+      sequence_update(rx_state[stream], seq);
+      latency_update(rx_state[stream], tod.rx_stamp_ns8(f.cycle, f.column), tx_sec, tx_ns);
+    end
+  endfunction
+
+  static function void sequence_update(tb_rx_state st, bit [31:0] seq);
+    int signed d;
+    st.touched = 1;
+    d = int'(seq - st.expected);
+    if (d >= 0) begin
+      st.in_order++;
+      st.lost += 48'(d);
+      st.expected = seq + 1;
+      st.window = (d >= 63) ? 64'd1 : ((st.window << (d + 1)) | 64'd1);
+      st.fill = (st.fill + d + 1 > 64) ? 64 : st.fill + d + 1;
+    end else begin
+      longint i = -longint'(d) - 1;
+      if (i >= 64) st.late++;
+      else if (st.window[i]) st.duplicate++;
+      else if (i < st.fill) begin
+        st.reordered++;
+        st.window[i] = 1;
+        st.lost--;
+      end else begin
+        st.late++;
+        st.window[i] = 1;
+      end
+    end
+  endfunction
+
+  static function void latency_update(tb_rx_state st, bit [71:0] rx_ns8, bit [31:0] tx_sec,
+                                      bit [31:0] tx_ns);
+    longint signed latency;
+    bit [39:0] value;
+    latency = longint'(rx_ns8) - (longint'(tx_sec) * longint'(NS_PER_SEC) + longint'(tx_ns)) * 256;
+    if (tx_ns >= NS_PER_SEC || latency < 0 || latency >= (longint'(1) << 40)) begin
+      if (st.range_err != 16'hFFFF) st.range_err++;
+      return;
+    end
+    value = 40'(latency);
+    st.count++;
+    if (value < st.lat_min) st.lat_min = value;
+    if (value > st.lat_max) st.lat_max = value;
+    st.lat_sum += 64'(value);
+    if (st.has_last) begin
+      bit [39:0] pdv = (value > st.lat_last) ? value - st.lat_last : st.lat_last - value;
+      if (pdv < st.pdv_min) st.pdv_min = pdv;
+      if (pdv > st.pdv_max) st.pdv_max = pdv;
+      st.pdv_sum += 64'(pdv);
+    end
+    st.lat_last = value;
+    st.has_last = 1;
+  endfunction
+endclass

@@ -1,0 +1,14 @@
+// Testbench classes of the engine: bus driver, model, monitors, channel, scoreboard and tests.
+package tb_pkg;
+  `include "tb_types.svh"
+  `include "tb_report.svh"
+  `include "tb_tod.svh"
+  `include "tb_axil.svh"
+  `include "tb_regs.svh"
+  `include "tb_model.svh"
+  `include "tb_wire.svh"
+  `include "tb_scoreboard.svh"
+  `include "tb_seq_checker.svh"
+  `include "tb_env.svh"
+  `include "tb_tests.svh"
+endpackage

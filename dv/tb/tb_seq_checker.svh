@@ -1,0 +1,83 @@
+// Follows streams whose configuration changes in mid-traffic: every frame must be the next
+// sequence number of one stream, built from its old or its new configuration.
+class tb_seq_checker extends tb_frame_sink;
+  tb_model model;
+  tb_stream_cfg current[int];
+  tb_stream_cfg next_cfg[int];
+  bit [31:0] next_seq[int];
+  int frames[int];
+  int switches[int];
+  int unsigned unmatched;
+
+  function new(tb_model model);
+    this.model = model;
+  endfunction
+
+  function void expect_stream(int stream, bit [31:0] seq, tb_stream_cfg cfg);
+    current[stream] = cfg.copy();
+    if (next_cfg.exists(stream)) next_cfg.delete(stream);
+    next_seq[stream] = seq;
+    if (!frames.exists(stream)) frames[stream] = 0;
+    if (!switches.exists(stream)) switches[stream] = 0;
+  endfunction
+
+  function void new_config(int stream, tb_stream_cfg cfg);
+    next_cfg[stream] = cfg.copy();
+  endfunction
+
+  function bit frame_matches(tb_frame f, int stream, tb_stream_cfg cfg);
+    tb_tx_desc d = new();
+    tb_bytes_t want;
+    bit fit;
+    d.stream = stream;
+    d.seq = next_seq[stream];
+    d.len = tb_model::clamp_len(cfg.len_a());
+    d.cfg = cfg;
+    if (f.data.size() != d.len) return 0;
+    want = model.build_frame(d, f.start, fit);
+    foreach (want[i]) if (want[i] != f.data[i]) return 0;
+    return 1;
+  endfunction
+
+  virtual function void put(tb_frame f);
+    if (f.aborted) return;
+    foreach (current[stream]) begin
+      if (frame_matches(f, stream, current[stream])) begin
+        next_seq[stream]++;
+        frames[stream]++;
+        return;
+      end
+      if (next_cfg.exists(stream) && frame_matches(f, stream, next_cfg[stream])) begin
+        current[stream] = next_cfg[stream];
+        next_cfg.delete(stream);
+        switches[stream]++;
+        next_seq[stream]++;
+        frames[stream]++;
+        return;
+      end
+    end
+    unmatched++;
+    tb_report::error($sformatf(
+                     "[tx] frame of %0d bytes at %0d is no stream's next frame (%s)",
+                     f.data.size(),
+                     f.start,
+                     hex_bytes(
+                         f.data, f.data.size() - 24, 20
+                     )
+                     ));
+  endfunction
+
+  function void report();
+    foreach (frames[stream])
+    $display(
+        "[commit] stream %0d: %0d frames, %0d configuration switches, next sequence %0d",
+        stream,
+        frames[stream],
+        switches[stream],
+        next_seq[stream]
+    );
+    foreach (next_cfg[stream])
+    tb_report::error($sformatf(
+                     "[commit] stream %0d never switched to its committed configuration", stream));
+  endfunction
+endclass

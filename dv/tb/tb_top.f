@@ -1,0 +1,6 @@
+-f rtl/vt_engine.f
+--timescale 1ns/1ps
++incdir+dv/tb
+dv/tb/tb_if.sv
+dv/tb/tb_pkg.sv
+dv/tb/tb_top.sv
