@@ -15,7 +15,7 @@ TOP_C := $(wildcard dv/tb/*.c)
 
 PCAP_TEST := all_streams.1
 RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS)) \
-  $(BUILD)/results/pcap_$(PCAP_TEST)
+  $(BUILD)/results/pcap_$(PCAP_TEST) $(BUILD)/results/templates
 
 .PHONY: all lint test elab clean tests_run
 
@@ -64,6 +64,12 @@ $(BUILD)/results/pcap_%: $(BUILD)/results/top_%
 	@dv/bin/run_test $@ $(BUILD)/logs/pcap_$*.log \
 	  python3 dv/scripts/pcap_check.py $(BUILD)/run/top_$*/$(basename $*).pcap \
 	  $(BUILD)/run/top_$*/$(basename $*).list dv/tests/cases/templates.txt
+
+# The committed templates match their generator.
+$(BUILD)/results/templates:
+	@mkdir -p $(BUILD)/results $(BUILD)/logs
+	@echo "run templates"
+	@dv/bin/run_test $@ $(BUILD)/logs/templates.log dv/bin/check_templates $(BUILD)/run/templates
 
 clean:
 	rm -rf $(BUILD)
