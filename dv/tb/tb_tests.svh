@@ -370,6 +370,7 @@ class tb_tests;
     int stream_gap;
     int ipg;
     int effective_ipg;
+    bit [31:0] inc_frac;
     bit loop;
     if (!$value$plusargs("FRAMES=%d", frames)) frames = 100000;
     if (!$value$plusargs("LEN=%d", length)) length = 64;
@@ -380,6 +381,15 @@ class tb_tests;
     env.channel.delay_columns = 400;
     env.channel.check_exact = loop;
     setup_traffic();
+    // A port clock off its nominal rate: the increment changes, the wire does not
+    if ($value$plusargs("INC_FRAC=%h", inc_frac)) begin
+      env.regs.write(REG_TOD_INC_FRAC, inc_frac);
+      env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
+                   env.bus.last_write_resp_cycle + 16, longint'({32'd2, inc_frac}), 0);
+      env.wait_cycles(20);
+      pps_pulse();
+      check_tod_reads();
+    end
     env.set_port_ipg(ipg);
     effective_ipg = (ipg < 8) ? 8 : ipg;
     c = fixed_gap_cfg(length, stream_gap, frames);

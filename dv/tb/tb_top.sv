@@ -14,7 +14,7 @@ module tb_top;
   // CYCLE NUMBER
   // The edge that samples i_rst_n low for the last time starts cycle 0.
   always @(posedge clk) begin
-    if (!vif.rst_n) vif.cyc <= 1;
+    if (!vif.rst_n) vif.cyc <= 0;
     else vif.cyc <= vif.cyc + 1;
   end
 
