@@ -57,13 +57,13 @@ module vt_sched
   vt_sched_cmd #(
       .DEPTH(CMD_DEPTH)
   ) u_cmd (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_stime(i_stime),
-      .i_cmd  (i_cmd),
-      .o_valid(cmd_head_valid),
-      .o_cmd  (cmd_head),
-      .i_ready(cmd_pop),
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_stime (i_stime),
+      .i_cmd   (i_cmd),
+      .o_valid (cmd_head_valid),
+      .o_cmd   (cmd_head),
+      .i_ready (cmd_pop),
       .o_accept(o_cmd_ready)
   );
 
@@ -95,7 +95,6 @@ module vt_sched
         (all_ptr_r == '0) && (stale_r == '0) && ((running_r & ~startable_r) == '0);
     start_apply = (cmd_go && cmd_is_start && startable_r[cmd_stream]) || start_all_now;
     stop_apply = cmd_go && cmd_is_stop;
-    // A start acts at its arrival, so release waits while one is queued.
     start_wait = cmd_head_valid && cmd_is_start;
 
     all_ptr_nxt = all_ptr_r;
@@ -157,7 +156,7 @@ module vt_sched
     end
   end
 
-  // Regeneration stage after the row arrives.
+  // Regeneration stage
   logic                      regen_valid_r;
   logic       [TX_SID_W-1:0] regen_row_r;
   refresh_e                  regen_action_r;
@@ -445,7 +444,7 @@ module vt_sched
   end
 
   // GENERATE, FIRST STAGE
-  // Clamp, length, sequence and the rate remainder step.
+  // Clamp, length, sequence and rate remainder
   cfg_t                   g1_cfg;
   gen_state_t             g1_gen;
   stime_t                 g1_key;
@@ -486,7 +485,7 @@ module vt_sched
   end
 
   // GENERATE, SECOND STAGE
-  // Next key and length, and the broadcast compare of this frame.
+  // Next key and length, broadcast compare
   logic       [LEN_W-1:0] g2_len;
   logic                   g2_apply;
   gen_state_t             g2_next;

@@ -17,15 +17,15 @@ module vt_sched_cmd
 
   // ARRIVAL
   // One cycle adds the lead and one compares it with the host key.
-  logic                      in_valid_r;
-  stream_op_e                in_op_r;
-  logic                      in_all_r;
-  logic       [TX_SID_W-1:0] in_stream_r;
-  stime_t                    in_key_r;
-  stime_t                    in_lead_r;
-  cmd_t                      push;
-  logic                      fifo_ready;
-  logic [$clog2(DEPTH + 1)-1:0] fill;
+  logic                               in_valid_r;
+  stream_op_e                         in_op_r;
+  logic                               in_all_r;
+  logic       [         TX_SID_W-1:0] in_stream_r;
+  stime_t                             in_key_r;
+  stime_t                             in_lead_r;
+  cmd_t                               push;
+  logic                               fifo_ready;
+  logic       [$clog2(DEPTH + 1)-1:0] fill;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -68,7 +68,8 @@ module vt_sched_cmd
 
   // The host port holds a STREAM_CMD write while this is low. Two commands can
   // still be on their way here when it falls, so it falls two entries early.
-  assign o_accept = (fill < $bits(fill)'(DEPTH - 2));
+  // It is low in reset, because the arrival stage drops a command then.
+  assign o_accept = i_rst_n && (fill < $bits(fill)'(DEPTH - 2));
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -76,6 +76,34 @@ module vt_tx_enc
 
   // TIMESTAMP PATCH
   // This stage samples i_col_ts, exactly TX_STAMP_LEAD cycles before the port.
+  // The stamp term of the signature CRC is linear in the stamp, so it is
+  // formed from one constant mask per CRC bit. Each bit is then a balanced XOR
+  // tree rather than the serial chain of the bit-wise form.
+  typedef logic [31:0][63:0] stamp_mask_t;
+
+  function automatic stamp_mask_t stamp_crc_masks();
+    stamp_mask_t masks;
+    logic [31:0] column;
+    masks = '0;
+    for (int index = 0; index < 64; index++) begin
+      column = crc32_sig_ts_delta(64'(1) << index);
+      for (int row = 0; row < 32; row++) begin
+        masks[row][index] = column[row];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam stamp_mask_t STAMP_CRC_MASK = stamp_crc_masks();
+
+  function automatic logic [31:0] stamp_crc(input logic [63:0] stamp);
+    logic [31:0] crc;
+    for (int row = 0; row < 32; row++) begin
+      crc[row] = ^(stamp & STAMP_CRC_MASK[row]);
+    end
+    return crc;
+  endfunction
+
   function automatic logic [63:0] sig_ts_bytes(input ts_t ts);
     logic [63:0] bytes;
     for (int index = 0; index < 4; index++) begin
@@ -98,7 +126,7 @@ module vt_tx_enc
       sig_crc_use[slot] = sig_crc_r[slot];
       if (place_word.slot[slot].ts_take) begin
         stamp_use[slot]   = sig_ts_bytes(i_col_ts[place_word.slot[slot].ts_col]);
-        sig_crc_use[slot] = place_word.slot[slot].sig_part ^ crc32_sig_ts_delta(stamp_use[slot]);
+        sig_crc_use[slot] = place_word.slot[slot].sig_part ^ stamp_crc(stamp_use[slot]);
       end
     end
   end

@@ -19,8 +19,10 @@ module vt_tx_enc_launch
 );
 
   localparam int DIC_W = 4;  // one spare bit so the bound check can fail
-  localparam int CAND_CNT_W = 10;
-  localparam logic [CAND_CNT_W-1:0] CAND_WORD_SKIP = CAND_CNT_W'(2);
+  localparam int END_CNT_W = 11;  // signed words to the previous terminate
+  localparam int GAP_SMALL_W = 9;  // terminate lane plus the gap, rounded
+  localparam logic signed [END_CNT_W-1:0] END_FLOOR = -END_CNT_W'(16);
+  localparam logic signed [END_CNT_W-1:0] END_WORD_SKIP = END_CNT_W'(2);
   localparam int KEY_LEAD_BYTES = WORD_BYTES * (LAUNCH_LEAD + 2);
   localparam stime_t KEY_LEAD = stime_t'(KEY_LEAD_BYTES);
   localparam int PREAMBLE_LAST = PREAMBLE_BYTES - 1;
@@ -31,68 +33,74 @@ module vt_tx_enc_launch
   // DECISION STAGE
 
   // Open frame
-  logic                    cur_act_r;
-  logic                    cur_act_nxt;
-  logic   [     REM_W-1:0] cur_rem_r;  // wire bytes left, terminate included
-  logic   [     REM_W-1:0] cur_rem_nxt;
-  logic   [HALF_CNT_W-1:0] cur_halves_r;  // halves not yet taken
-  logic   [HALF_CNT_W-1:0] cur_halves_nxt;
-  logic   [           1:0] cur_col_r;  // start column
-  logic   [           1:0] cur_col_nxt;
-  logic                    cur_slot_r;
-  logic                    cur_slot_nxt;
-  logic                    cur_sof_r;  // data starts in the next word
-  logic                    cur_sof_nxt;
-  logic                    slot_r;
-  logic                    slot_nxt;
+  logic                          cur_act_r;
+  logic                          cur_act_nxt;
+  logic        [      REM_W-1:0] cur_rem_r;  // wire bytes left, terminate included
+  logic        [      REM_W-1:0] cur_rem_nxt;
+  logic        [ HALF_CNT_W-1:0] cur_halves_r;  // halves not yet taken
+  logic        [ HALF_CNT_W-1:0] cur_halves_nxt;
+  logic        [            1:0] cur_col_r;  // start column
+  logic        [            1:0] cur_col_nxt;
+  logic                          cur_slot_r;
+  logic                          cur_slot_nxt;
+  logic                          cur_sof_r;  // data starts in the next word
+  logic                          cur_sof_nxt;
+  logic                          slot_r;
+  logic                          slot_nxt;
 
   // Port rule
-  logic                    prev_r;  // a previous frame exists
-  logic                    prev_nxt;
-  logic                    cand_calc_r;  // candidate computed this cycle
-  logic                    cand_calc_nxt;
-  logic   [CAND_CNT_W-1:0] cand_cnt_r;  // words to the candidate word
-  logic   [CAND_CNT_W-1:0] cand_cnt_nxt;
-  logic   [           1:0] cand_col_r;
-  logic   [           1:0] cand_col_nxt;
-  logic                    cand_past_r;
-  logic                    cand_past_nxt;
-  logic   [     DIC_W-1:0] dic_cand_r;  // DIC if the frame starts at the candidate
-  logic   [     DIC_W-1:0] dic_cand_nxt;
-  logic   [     DIC_W-1:0] dic_r;
-  logic   [     DIC_W-1:0] dic_nxt;
-  logic   [           1:0] last_col_r;  // start column of the last launch
-  logic   [     LEN_W-1:0] last_len_r;
+  logic                          prev_r;  // a previous frame exists
+  logic                          prev_nxt;
+  logic                          cand_calc_r;  // previous terminate found this cycle
+  logic                          cand_calc_nxt;
+  logic signed [  END_CNT_W-1:0] end_left_r;  // words from this word to the terminate word
+  logic signed [  END_CNT_W-1:0] end_left_nxt;
+  logic        [            4:0] end_lane_r;  // lane of the previous terminate
+  logic        [            4:0] end_lane_nxt;
+  logic                          cand_here_r;  // candidate in this word
+  logic                          cand_here_nxt;
+  logic        [            1:0] cand_col_r;
+  logic        [            1:0] cand_col_nxt;
+  logic                          cand_past_r;
+  logic                          cand_past_nxt;
+  logic        [      DIC_W-1:0] dic_cand_r;  // DIC if the frame starts at the candidate
+  logic        [      DIC_W-1:0] dic_cand_nxt;
+  logic        [      DIC_W-1:0] dic_r;
+  logic        [      DIC_W-1:0] dic_nxt;
+  logic        [            1:0] last_col_r;  // start column of the last launch
+  logic        [      LEN_W-1:0] last_len_r;
 
   // Key status of the head frame for the next word
-  stime_t                  key_base_r;
-  stime_t                  key_diff;
-  logic                    key_valid_r;
-  logic                    key_valid_nxt;
-  logic                    key_future_r;
-  logic                    key_future_nxt;
-  logic   [           1:0] key_col_r;
-  logic   [           1:0] key_col_nxt;
-  logic   [           2:0] key_ceil;
+  stime_t                        key_base_r;
+  stime_t                        key_diff;
+  logic                          key_valid_r;
+  logic                          key_valid_nxt;
+  logic                          key_future_r;
+  logic                          key_future_nxt;
+  logic        [            1:0] key_col_r;
+  logic        [            1:0] key_col_nxt;
+  logic        [            2:0] key_ceil;
 
   // Decision
-  logic                    cur_pop;
-  logic                    cand_allow;
-  logic   [           1:0] cand_min_col;
-  logic                    key_allow;
-  logic                    launch;
-  logic   [           1:0] start_col;
-  logic                    at_cand;
-  logic   [HALF_CNT_W-1:0] new_halves;
+  logic                          cur_pop;
+  logic                          cand_allow;
+  logic        [            1:0] cand_min_col;
+  logic                          key_allow;
+  logic                          launch;
+  logic        [            1:0] start_col;
+  logic                          at_cand;
+  logic        [ HALF_CNT_W-1:0] new_halves;
 
   // Candidate arithmetic
-  logic   [     REM_W-1:0] end_rel;
-  logic   [     REM_W-1:0] gap_rel;
-  logic   [           2:0] gap_frac;
-  logic   [     REM_W-1:0] cand_rel;
-  logic   [       DIC_W:0] dic_sum;
-  logic   [       DIC_W:0] dic_pad;
-  logic   [           7:0] ipg_eff;
+  logic        [      REM_W-1:0] end_rel;
+  logic signed [  END_CNT_W-1:0] end_base;
+  logic        [GAP_SMALL_W-1:0] gap_rel;
+  logic        [            2:0] gap_frac;
+  logic        [GAP_SMALL_W-1:0] cand_rel;
+  logic signed [  END_CNT_W-1:0] cand_words;
+  logic        [        DIC_W:0] dic_sum;
+  logic        [        DIC_W:0] dic_pad;
+  logic        [            7:0] ipg_eff;
 
   // Decision register
   typedef struct packed {
@@ -115,7 +123,7 @@ module vt_tx_enc_launch
 
   // CANDIDATE STATUS
   assign cur_pop = cur_act_r && (cur_halves_r != '0);
-  assign cand_allow = !cand_calc_r && (!prev_r || cand_past_r || (cand_cnt_r == '0));
+  assign cand_allow = !cand_calc_r && (!prev_r || cand_past_r || cand_here_r);
   assign cand_min_col = (prev_r && !cand_past_r) ? cand_col_r : 2'd0;
   assign key_allow = key_valid_r && !key_future_r;
   assign launch = cand_allow && key_allow && i_info_valid && i_frame_ready;
@@ -125,14 +133,29 @@ module vt_tx_enc_launch
                                   HALF_SHIFT);
 
   // PORT RULE
-  // The candidate is worked out in the cycle after a launch, relative to the
-  // launch word. The next frame cannot start before the second word after it.
+  // The terminate of a launched frame is placed in the cycle after the
+  // launch, relative to the launch word. The next frame cannot start before
+  // the second word after it. The candidate is then worked out again every
+  // cycle for the next word from the terminate and the gap, so that a
+  // PORT_IPG write during a long frame reaches the frame behind it.
   assign ipg_eff = (i_ipg < 8'(PORT_IPG_MIN)) ? 8'(PORT_IPG_MIN) : i_ipg;
   assign end_rel = REM_W'(COL_BYTES * int'(last_col_r) + PREAMBLE_BYTES) + REM_W'(last_len_r);
-  assign gap_rel = end_rel + REM_W'(ipg_eff);
+
+  always_comb begin
+    if (cand_calc_r) begin
+      end_base     = END_CNT_W'(end_rel >> 5) - END_WORD_SKIP;
+      end_lane_nxt = end_rel[4:0];
+    end else begin
+      end_base     = end_left_r - 1'b1;
+      end_lane_nxt = end_lane_r;
+    end
+    end_left_nxt = (end_base < END_FLOOR) ? END_FLOOR : end_base;
+  end
+
+  assign gap_rel  = GAP_SMALL_W'(end_lane_nxt) + GAP_SMALL_W'(ipg_eff);
   assign gap_frac = gap_rel[2:0];
-  assign dic_sum = {1'b0, dic_r} + (DIC_W + 1)'(gap_frac);
-  assign dic_pad = (DIC_W + 1)'(COL_BYTES) - (DIC_W + 1)'(gap_frac);
+  assign dic_sum  = {1'b0, dic_r} + (DIC_W + 1)'(gap_frac);
+  assign dic_pad  = (DIC_W + 1)'(COL_BYTES) - (DIC_W + 1)'(gap_frac);
 
   always_comb begin
     cand_rel     = gap_rel;
@@ -141,12 +164,16 @@ module vt_tx_enc_launch
       cand_rel     = gap_rel;
       dic_cand_nxt = dic_r;
     end else if (dic_sum <= (DIC_W + 1)'(DIC_MAX)) begin
-      cand_rel     = {gap_rel[REM_W-1:3], 3'b000};
+      cand_rel     = {gap_rel[GAP_SMALL_W-1:3], 3'b000};
       dic_cand_nxt = dic_sum[DIC_W-1:0];
     end else begin
-      cand_rel     = {gap_rel[REM_W-1:3], 3'b000} + REM_W'(COL_BYTES);
+      cand_rel     = {gap_rel[GAP_SMALL_W-1:3], 3'b000} + GAP_SMALL_W'(COL_BYTES);
       dic_cand_nxt = ({1'b0, dic_r} > dic_pad) ? DIC_W'({1'b0, dic_r} - dic_pad) : '0;
     end
+    cand_words    = end_base + END_CNT_W'(cand_rel >> 5);
+    cand_here_nxt = (cand_words == '0);
+    cand_past_nxt = (cand_words < 0);
+    cand_col_nxt  = cand_rel[4:3];
   end
 
   // KEY STATUS
@@ -179,9 +206,6 @@ module vt_tx_enc_launch
     slot_nxt       = slot_r;
     prev_nxt       = prev_r;
     cand_calc_nxt  = 1'b0;
-    cand_cnt_nxt   = cand_cnt_r;
-    cand_col_nxt   = cand_col_r;
-    cand_past_nxt  = cand_past_r;
     dic_nxt        = dic_r;
 
     if (cur_act_r) begin
@@ -193,16 +217,7 @@ module vt_tx_enc_launch
     end
 
     if (cand_calc_r) begin
-      prev_nxt      = 1'b1;
-      cand_cnt_nxt  = CAND_CNT_W'(cand_rel >> 5) - CAND_WORD_SKIP;
-      cand_col_nxt  = cand_rel[4:3];
-      cand_past_nxt = 1'b0;
-    end else if (prev_r && !cand_past_r) begin
-      if (cand_cnt_r == '0) begin
-        cand_past_nxt = 1'b1;
-      end else begin
-        cand_cnt_nxt = cand_cnt_r - 1'b1;
-      end
+      prev_nxt = 1'b1;
     end
 
     if (launch) begin
@@ -230,7 +245,9 @@ module vt_tx_enc_launch
       slot_r       <= 1'b0;
       prev_r       <= 1'b0;
       cand_calc_r  <= 1'b0;
-      cand_cnt_r   <= '0;
+      end_left_r   <= '0;
+      end_lane_r   <= '0;
+      cand_here_r  <= 1'b0;
       cand_col_r   <= '0;
       cand_past_r  <= 1'b0;
       dic_cand_r   <= '0;
@@ -251,13 +268,13 @@ module vt_tx_enc_launch
       slot_r       <= slot_nxt;
       prev_r       <= prev_nxt;
       cand_calc_r  <= cand_calc_nxt;
-      cand_cnt_r   <= cand_cnt_nxt;
+      end_left_r   <= end_left_nxt;
+      end_lane_r   <= end_lane_nxt;
+      cand_here_r  <= cand_here_nxt;
       cand_col_r   <= cand_col_nxt;
       cand_past_r  <= cand_past_nxt;
-      if (cand_calc_r) begin
-        dic_cand_r <= dic_cand_nxt;
-      end
-      dic_r <= dic_nxt;
+      dic_cand_r   <= dic_cand_nxt;
+      dic_r        <= dic_nxt;
       if (launch) begin
         last_col_r <= start_col;
         last_len_r <= i_info.len;

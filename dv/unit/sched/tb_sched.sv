@@ -343,6 +343,7 @@ module tb_sched;
   logic                         gen_bank;
   tbl_req_t                     tbl_req;
   tbl_rsp_t                     tbl_rsp;
+  logic                         cmd_ready;
   logic                         desc_valid;
   tx_desc_t                     desc;
   logic                         desc_ready;
@@ -353,7 +354,7 @@ module tb_sched;
       .i_rst_n     (rst_n),
       .i_stime     (stime),
       .i_cmd       (cmd),
-      .o_cmd_ready (),
+      .o_cmd_ready (cmd_ready),
       .i_commit    (commit),
       .i_gen_bank  (gen_bank),
       .o_tbl_req   (tbl_req),
@@ -495,6 +496,7 @@ module tb_sched;
   // A grant is taken at the rising edge, as the scheduler samples it.
   always @(posedge clk) begin
     if (!rst_n && desc_valid) sb.fail("descriptor valid during reset");
+    if (!rst_n && cmd_ready) sb.fail("command ready during reset");
     if (rst_n && tbl_req.req && tbl_rsp.gnt) begin
       rsp_due.push_back(cycle + TBL_RD_LAT);
       rsp_row_q.push_back(tbl_req.row);
@@ -861,6 +863,108 @@ module tb_sched;
     wait_cycles(1500);
     if (running[7:0] != 8'hFF) sb.fail("after a reset every enabled stream should run");
     stop_all();
+
+    // Transmit reset at every distance from a release, with the released
+    // frame and the next one in the generator. No frame may follow the reset.
+    for (int offset = 0; offset < 8; offset++) begin
+      send_cmd(SCMD_START, 0, 0, 0);
+      while (!u_dut.pop) tick();
+      wait_cycles(offset);
+      apply_reset(0, 2);
+      hold_reset = 0;
+      tick();
+      wait_refresh();
+      wait_cycles(100);
+      if (running != '0)
+        sb.fail($sformatf("reset %0d cycles after a release: streams run", offset));
+    end
+  endtask
+
+
+  // Commands and commits at every phase of the generator loop, with two
+  // streams that release about every three cycles, so that frames of the
+  // stream acted on are in the pick, generate and insert stages.
+  task automatic test_pipeline_kill();
+    clear_cfg();
+    for (int s = 5; s < 7; s++) begin
+      shadow_cfg[s].enable = 1;
+      shadow_cfg[s].mode = MODE_RATE;
+      shadow_cfg[s].period = 200;
+      shadow_cfg[s].first_seq = 32'hFFFF_FF00 * s;
+    end
+    do_commit();
+    wait_refresh();
+    send_cmd(SCMD_START, 1, 0, 0);
+    wait_cycles(1000);
+    frames_before = sb.frames;
+    for (int offset = 0; offset < 12; offset++) begin
+      wait_cycles(offset);
+      send_cmd(SCMD_START, 0, 5, 0);
+      wait_cycles(offset);
+      send_cmd(SCMD_STOP, 0, 6, 0);
+      wait_cycles(offset);
+      send_cmd(SCMD_START, 0, 6, 0);
+      wait_cycles(900 + offset);
+      shadow_cfg[5].len_a  = 64 + 8 * offset;
+      shadow_cfg[6].period = 180 + offset;
+      // commit at a set distance from a release
+      while (!u_dut.pop) tick();
+      wait_cycles(offset % 4);
+      do_commit();
+      wait_cycles(offset);
+      send_cmd(SCMD_STOP, 0, 5, 0);
+      send_cmd(SCMD_START, 0, 5, 0);
+      wait_cycles(900);
+    end
+    $display("commands in the generator loop: %0d frames", sb.frames - frames_before);
+    if (sb.frames - frames_before < 12 * 500)
+      sb.fail("commands in the generator loop: too few frames");
+    stop_all();
+  endtask
+
+  // Schedule time wraps at 2^48 while streams run, and host start keys lie on
+  // either side of the wrap.
+  task automatic test_wrap();
+    longint unsigned wrap_cycle;
+    clear_cfg();
+    shadow_cfg[0].enable = 1;
+    shadow_cfg[0].len_a = 64;
+    shadow_cfg[0].gap = 12;
+    shadow_cfg[7].enable = 1;
+    shadow_cfg[7].mode = MODE_RATE;
+    shadow_cfg[7].period = 3000;
+    shadow_cfg[7].rem = 1;
+    shadow_cfg[7].den = 3;
+    shadow_cfg[200].enable = 1;
+    shadow_cfg[200].len_mode = LEN_STEPPED;
+    shadow_cfg[200].len_a = 64;
+    shadow_cfg[200].len_b = 1518;
+    shadow_cfg[200].len_step = 100;
+    shadow_cfg[200].gap = 500;
+    do_commit();
+    wait_refresh();
+    // Every stream is idle, so the schedule time may jump. The wrap comes
+    // 3,000 cycles later. Start key 0 then lies past the lead and is taken as
+    // it is, and a key just behind the schedule time gets the lead.
+    wrap_cycle  = (64'd1 << STIME_W) / WORD_BYTES;
+    stime_count = wrap_cycle - 3000;
+    wait_cycles(4);
+    frames_before   = sb.frames;
+    sb.check_margin = 1;
+    sb.min_margin   = 64'hFFFF_FFFF;
+    send_cmd(SCMD_START, 0, 0, 0);
+    send_cmd(SCMD_START, 0, 7, (stime + 64'd120_000) & KEY_MASK);
+    send_cmd(SCMD_START, 0, 200, (stime - 1000) & KEY_MASK);
+    wait_cycles(9000);
+    sb.check_margin = 0;
+    $display("schedule time wrap: %0d frames, least lead %0d bytes, clamps %0d, time now %0d",
+             sb.frames - frames_before, sb.min_margin, sb.clamps, stime);
+    if (stime_count < wrap_cycle + 3000) sb.fail("schedule time wrap: the wrap was not reached");
+    if (sb.streams[7].restart_pending) sb.fail("schedule time wrap: stream 7 never started");
+    if (sb.frames - frames_before < 2500) sb.fail("schedule time wrap: too few frames");
+    if (sb.min_margin + 8 * WORD_BYTES < LOOKAHEAD)
+      sb.fail("schedule time wrap: release fell behind");
+    stop_all();
   endtask
 
   initial begin
@@ -904,6 +1008,8 @@ module tb_sched;
         test_random();
         test_reset();
         test_commit256();
+        test_pipeline_kill();
+        test_wrap();
       end
       "line_rate": test_line_rate();
       "capacity": test_capacity();
@@ -912,6 +1018,8 @@ module tb_sched;
       "restart": test_restart();
       "random": test_random();
       "reset": test_reset();
+      "pipeline_kill": test_pipeline_kill();
+      "wrap": test_wrap();
       default: sb.fail($sformatf("unknown test %s", test_name));
     endcase
 

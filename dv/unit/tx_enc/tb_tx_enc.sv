@@ -192,7 +192,9 @@ module tb_tx_enc;
   // which is what the scheduler does.
   typedef enum int {
     LEN_SHORT,
-    LEN_MIX
+    LEN_MIX,
+    LEN_RAMP,
+    LEN_LONG_SHORT
   } len_kind_e;
 
   frame_c drive_q[$];
@@ -208,11 +210,19 @@ module tb_tx_enc;
   int split_sigs = 0;
   int frames_sent = 0;
   int frames_generated = 0;
+  int phase_first_frame = 0;
+  int model_ipg_q[$];  // port gap the model takes for each next frame, when given
 
   function automatic int pick_len();
     int roll;
     if (gen_len_kind == LEN_SHORT) begin
       return FRAME_MIN;
+    end
+    if (gen_len_kind == LEN_RAMP) begin
+      return FRAME_MIN + (frames_generated % 6);
+    end
+    if (gen_len_kind == LEN_LONG_SHORT) begin
+      return (((frames_generated - phase_first_frame) % 2) == 0) ? FRAME_MAX : FRAME_MIN;
     end
     roll = $urandom_range(99);
     if (roll < 10) begin
@@ -238,7 +248,8 @@ module tb_tx_enc;
     frame.len = pick_len();
     released = longint'(stime) + gen_lead;
     frame.key = (gen_key < released) ? released : gen_key;
-    frame.start = model_place(frame.key, frame.len, int'(ipg));
+    frame.start = model_place(frame.key, frame.len,
+                              (model_ipg_q.size() != 0) ? model_ipg_q.pop_front() : int'(ipg));
     frame.exact = (gen_lead >= MIN_LEAD);
     frame.data = new[frame.len - FCS_BYTES];
     foreach (frame.data[index]) frame.data[index] = 8'($urandom);
@@ -269,6 +280,8 @@ module tb_tx_enc;
 
     if (gen_gap_kind == 0) begin
       gen_key = frame.key + PREAMBLE_BYTES + frame.len + 12;
+    end else if (gen_gap_kind == 2) begin
+      gen_key = frame.key + 1;
     end else begin
       case ($urandom_range(
           3
@@ -587,15 +600,24 @@ module tb_tx_enc;
     gen_lookahead = lookahead;
     gen_key       = round_up8(longint'(stime) + lead);
     phase_starts.delete();
+    phase_first_frame = frames_generated;
     gen_left = frames;
   endtask
 
+  localparam int RESET_SWEEP = 24;  // offsets past the launch-to-port latency
+
   initial begin
+    int short_ipgs[5];
+    int ipg_steps[6];
+    int cut_mid;
+    int sent_before;
     longint pattern[6];
     longint base;
     longint span;
 
     pattern = '{0, 88, 168, 256, 336, 424};
+    short_ipgs = '{8, 3, 12, 9, 15};
+    ipg_steps = '{40, 8, 3, 25, 255, 12};
     wait_cycles(3);
     @(negedge clk);
     blk_rst_n = 1'b1;
@@ -651,6 +673,35 @@ module tb_tx_enc;
     start_phase(400, LEN_MIX, 1, 0, 64'd200_000);
     drain("full FIFO");
 
+    // Frames of 64 to 69 bytes in turn, each key one byte after the one
+    // before, so that every start is set by the port rule at the shortest gap
+    foreach (short_ipgs[index]) begin
+      @(negedge clk);
+      ipg = 8'(short_ipgs[index]);
+      start_phase(600, LEN_RAMP, 2, 0, LOOKAHEAD_BYTES);
+      drain($sformatf("64 to 69 bytes at gap %0d", short_ipgs[index]));
+    end
+    @(negedge clk);
+    ipg = 8'd12;
+
+    // PORT_IPG written while a frame of the largest size is on the wire. The
+    // frame behind it is keyed inside it, starts more than 32 cycles after
+    // the write and takes the new gap.
+    foreach (ipg_steps[index]) begin
+      @(negedge clk);
+      model_ipg_q = {int'(ipg), ipg_steps[index]};
+      start_phase(2, LEN_LONG_SHORT, 2, 0, LOOKAHEAD_BYTES);
+      do begin
+        @(posedge clk);
+      end while (!evt.valid);
+      repeat (40) @(posedge clk);
+      @(negedge clk);
+      ipg = 8'(ipg_steps[index]);
+      drain($sformatf("gap written to %0d during a long frame", ipg_steps[index]));
+    end
+    @(negedge clk);
+    ipg = 8'd12;
+
     // Reset in the middle of a frame, then traffic from the first cycle after
     for (int round = 0; round < 3; round++) begin
       start_phase(200, LEN_MIX, 1, 20, LOOKAHEAD_BYTES);
@@ -667,9 +718,34 @@ module tb_tx_enc;
       drain("after reset");
     end
 
+    // Reset at every offset from a launch decision, so that it meets the
+    // frame in each stage of the pipeline, at the port and after it
+    cut_mid = cut_words;
+    for (int offset = 0; offset < RESET_SWEEP; offset++) begin
+      start_phase(40, LEN_MIX, 1, 0, LOOKAHEAD_BYTES);
+      sent_before = frames_sent;
+      do begin
+        @(posedge clk);
+      end while ((frames_sent < sent_before + 2) || !u_dut.u_launch.o_info_pop);
+      repeat (offset) @(posedge clk);
+      @(negedge clk);
+      tx_reset = 1'b1;
+      wait_cycles(2);
+      start_phase(30, LEN_MIX, 1, 0, LOOKAHEAD_BYTES);
+      wait_cycles(1);
+      @(negedge clk);
+      tx_reset = 1'b0;
+      drain($sformatf("reset %0d cycles after a launch", offset));
+    end
+    $display("reset sweep: %0d of %0d resets cut a frame at the port", cut_words - cut_mid,
+             RESET_SWEEP);
+    if ((cut_words - cut_mid == 0) || (cut_words - cut_mid == RESET_SWEEP)) begin
+      fail("the reset sweep did not meet both an open and a closed port");
+    end
+
     // Summary
-    if (cut_words != 3) begin
-      fail($sformatf("%0d error words at reset, expected 3", cut_words));
+    if (cut_mid != 3) begin
+      fail($sformatf("%0d error words at reset, expected 3", cut_mid));
     end
     if (inside_keys == 0) begin
       fail("no key fell inside the previous frame");
