@@ -172,10 +172,11 @@ time.
 A start command on a stream whose ``ENABLE`` bit is set in the active bank
 (re)starts it: pending frames are removed, ``j`` restarts at 0 and the first
 key is the host's ``START_KEY``, or the schedule time at which the command
-takes effect plus ``START_LEAD_BYTES`` (28,672), whichever is later. A start of
+reaches the scheduler (a few cycles after its write response) plus
+``START_LEAD_BYTES`` (28,672), whichever is later. A start of
 a stream without ``ENABLE``, or in mode 2 or 3, is ignored. A ``STREAM_CMD``
-write waits while the scheduler holds six commands that it has not yet acted
-on. A stop command makes
+write may wait once the scheduler holds six commands that it has not yet
+acted on, and always waits at eight. A stop command makes
 the stream idle and removes its frames that are not yet released. Released
 frames are always sent.
 
