@@ -167,7 +167,9 @@
 #define VT_SW_TPL_BASE              17u
 #define VT_TPL_BASE_MASK            0x000007FFu
 #define VT_SW_TPL_LEN               18u
+#define VT_TPL_LEN_MASK             0x00003FFFu
 #define VT_SW_SIG_OFFSET            19u
+#define VT_SIG_OFFSET_MASK          0x00003FFFu
 #define VT_SW_PRBS_SEED             20u
 #define VT_PRBS_SEED_MASK           0x7FFFFFFFu
 

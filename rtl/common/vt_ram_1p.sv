@@ -57,31 +57,40 @@ module vt_ram_1p #(
       localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
       localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
       localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+      localparam int ROW_SLOTS = 1 << ROW_W;  // rows rounded up to a power of two
       localparam int PAD_W = COLS * TILE_WIDTH;
       localparam int FULL_W = (ADDR_W > TILE_ADDR_W) ? ADDR_W : TILE_ADDR_W;
 
       logic [ PAD_W-1:0] wdata_pad;
       // Padding bits of the last column are read but dropped.
       /* verilator lint_off UNUSEDSIGNAL */
-      logic [ PAD_W-1:0] rdata_row [ROWS];
+      logic [ PAD_W-1:0] rdata_row [ROW_SLOTS];
       /* verilator lint_on UNUSEDSIGNAL */
       logic [ ROW_W-1:0] row_sel;
-      logic [ ROW_W-1:0] row_sel_r;
       logic [FULL_W-1:0] addr_full;
 
       assign wdata_pad = PAD_W'(i_wdata);
       assign addr_full = FULL_W'(i_addr);
 
+      // Row select
+      // The read mux has a power-of-two number of inputs, the spare ones tied
+      // to zero, and a single row has no select at all, so no index runs past
+      // the end of the array.
       if (ROWS > 1) begin : g_rows
+        logic [ROW_W-1:0] row_sel_r;
+
         assign row_sel = ROW_W'(addr_full >> TILE_ADDR_W);
+
+        always_ff @(posedge i_clk) begin
+          if (i_en && !i_we) begin
+            row_sel_r <= row_sel;
+          end
+        end
+
+        assign o_rdata = rdata_row[row_sel_r][WIDTH-1:0];
       end else begin : g_one_row
         assign row_sel = '0;
-      end
-
-      always_ff @(posedge i_clk) begin
-        if (i_en && !i_we) begin
-          row_sel_r <= row_sel;
-        end
+        assign o_rdata = rdata_row[0][WIDTH-1:0];
       end
 
       for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -106,7 +115,9 @@ module vt_ram_1p #(
         end
       end
 
-      assign o_rdata = rdata_row[row_sel_r][WIDTH-1:0];
+      for (genvar row = ROWS; row < ROW_SLOTS; row++) begin : g_spare_row
+        assign rdata_row[row] = '0;
+      end
 
     end else begin : g_flops
       logic [WIDTH-1:0] mem[DEPTH];

@@ -5,6 +5,7 @@ module vt_ram_1r1w #(
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,  // clears the live-value table only
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_waddr,
     input  logic [ WIDTH-1:0] i_wdata,
@@ -33,15 +34,26 @@ module vt_ram_1r1w #(
       logic             read_bank_r;
       logic [WIDTH-1:0] bank_rdata  [    2];
 
+      // The live-value table is reset, so the bank choice is always known. An
+      // address never written reads bank 0, whose data is undefined like any
+      // unwritten word.
       assign read_bank  = live[i_raddr];
+
       assign write_bank = i_re ? !read_bank : 1'b0;
 
       always_ff @(posedge i_clk) begin
-        if (i_we) begin
-          live[i_waddr] <= write_bank;
-        end
-        if (i_re) begin
-          read_bank_r <= read_bank;
+        if (!i_rst_n) begin
+          for (int address = 0; address < DEPTH; address++) begin
+            live[address] <= 1'b0;
+          end
+          read_bank_r <= 1'b0;
+        end else begin
+          if (i_we) begin
+            live[i_waddr] <= write_bank;
+          end
+          if (i_re) begin
+            read_bank_r <= read_bank;
+          end
         end
       end
 
@@ -68,6 +80,10 @@ module vt_ram_1r1w #(
       assign o_rdata = bank_rdata[read_bank_r];
 
     end else begin : g_flops
+      // verilator lint_off UNUSEDSIGNAL
+      logic unused_rst_n;  // flop arrays need no reset
+      assign unused_rst_n = i_rst_n;
+      // verilator lint_on UNUSEDSIGNAL
       logic [WIDTH-1:0] mem[DEPTH];
 
       always_ff @(posedge i_clk) begin

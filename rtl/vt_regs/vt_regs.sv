@@ -73,8 +73,6 @@ module vt_regs
   localparam int DATA_W = 32;
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h5654_4741;
   localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [ADDR_W-1:0] CNT_BASE = 20'h0_0400;
   localparam logic [ADDR_W-1:0] TPL_BASE = 20'h2_0000;
   localparam logic [ADDR_W-1:0] RES_BASE = 20'h4_0000;
@@ -203,37 +201,12 @@ module vt_regs
     logic tod_slew;
   } pulse_t;
 
-  // AXI CHANNELS
-  logic                     aw_hs;
-  logic                     w_hs;
-  logic                     b_hs;
-  logic                     ar_hs;
-  logic                     r_hs;
-  logic                     aw_have_r;
-  logic                     aw_have_nxt;
-  logic                     w_have_r;
-  logic                     w_have_nxt;
-  logic                     ar_have_r;
-  logic                     ar_have_nxt;
-  logic        [ADDR_W-1:0] aw_addr_r;
-  logic        [DATA_W-1:0] w_data_r;
-  logic        [       3:0] w_strb_r;
-  logic        [ADDR_W-1:0] ar_addr_r;
-  logic                     wr_last_half;
-  logic                     wr_waiting;
-  logic                     rd_waiting;
-  logic                     rd_first_r;
-  logic                     rd_first_nxt;
-  logic                     bvalid_r;
-  logic                     bvalid_nxt;
-  logic        [       1:0] bresp_r;
-  logic        [       1:0] bresp_nxt;
-  logic                     rvalid_r;
-  logic                     rvalid_nxt;
-  logic        [       1:0] rresp_r;
-  logic        [       1:0] rresp_nxt;
-  logic        [DATA_W-1:0] rdata_r;
-  logic        [DATA_W-1:0] rdata_nxt;
+  // HOST ACCESS
+  logic                     req_valid;
+  logic                     req_we;
+  logic        [ADDR_W-1:0] req_addr;
+  logic        [DATA_W-1:0] req_wdata;
+  logic                     req_strb_ok;
 
   // ACCESS ENGINE
   eng_state_e               state_r;
@@ -291,97 +264,39 @@ module vt_regs
   logic                     active_bank;
   logic        [DATA_W-1:0] tbl_host_rdata;
 
-  // AXI CHANNELS
-  // Ready and valid outputs are gated by the block reset so they are low in
-  // every cycle it is held and high in the first cycle after it.
-  assign o_axil_awready = i_rst_n && !aw_have_r;
-  assign o_axil_wready = i_rst_n && !w_have_r;
-  assign o_axil_arready = i_rst_n && !ar_have_r;
-  assign o_axil_bvalid = i_rst_n && bvalid_r;
-  assign o_axil_bresp = bresp_r;
-  assign o_axil_rvalid = i_rst_n && rvalid_r;
-  assign o_axil_rresp = rresp_r;
-  assign o_axil_rdata = rdata_r;
-
-  assign aw_hs = i_axil_awvalid && o_axil_awready;
-  assign w_hs = i_axil_wvalid && o_axil_wready;
-  assign ar_hs = i_axil_arvalid && o_axil_arready;
-  assign b_hs = o_axil_bvalid && i_axil_bready;
-  assign r_hs = o_axil_rvalid && i_axil_rready;
-
-  assign wr_last_half = (aw_hs || w_hs) && (aw_have_r || aw_hs) && (w_have_r || w_hs);
-  assign wr_waiting = aw_have_r && w_have_r && !bvalid_r;
-  assign rd_waiting = ar_have_r && !rvalid_r;
-
-  // Access order
-  // A read goes first only if it was accepted before the cycle that completed
-  // the pending write.
-  always_comb begin
-    aw_have_nxt  = aw_have_r;
-    w_have_nxt   = w_have_r;
-    ar_have_nxt  = ar_have_r;
-    rd_first_nxt = rd_first_r;
-
-    if (aw_hs) begin
-      aw_have_nxt = 1'b1;
-    end
-    if (w_hs) begin
-      w_have_nxt = 1'b1;
-    end
-    if (b_hs) begin
-      aw_have_nxt = 1'b0;
-      w_have_nxt  = 1'b0;
-    end
-    if (ar_hs) begin
-      ar_have_nxt = 1'b1;
-    end
-    if (r_hs) begin
-      ar_have_nxt = 1'b0;
-    end
-
-    if (ar_hs) begin
-      rd_first_nxt = !(wr_waiting || wr_last_half);
-    end else if (wr_last_half && rd_waiting) begin
-      rd_first_nxt = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_have_r <= 1'b0;
-      w_have_r <= 1'b0;
-      ar_have_r <= 1'b0;
-      rd_first_r <= 1'b0;
-      bvalid_r <= 1'b0;
-      rvalid_r <= 1'b0;
-      bresp_r <= RESP_OKAY;
-      rresp_r <= RESP_OKAY;
-      rdata_r <= '0;
-    end else begin
-      aw_have_r <= aw_have_nxt;
-      w_have_r <= w_have_nxt;
-      ar_have_r <= ar_have_nxt;
-      rd_first_r <= rd_first_nxt;
-      bvalid_r <= bvalid_nxt;
-      rvalid_r <= rvalid_nxt;
-      bresp_r <= bresp_nxt;
-      rresp_r <= rresp_nxt;
-      rdata_r <= rdata_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (aw_hs) begin
-      aw_addr_r <= i_axil_awaddr;
-    end
-    if (w_hs) begin
-      w_data_r <= i_axil_wdata;
-      w_strb_r <= i_axil_wstrb;
-    end
-    if (ar_hs) begin
-      ar_addr_r <= i_axil_araddr;
-    end
-  end
+  // AXI FRONT END
+  vt_regs_axi #(
+      .ADDR_W(ADDR_W)
+  ) u_axi (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_axil_awvalid(i_axil_awvalid),
+      .o_axil_awready(o_axil_awready),
+      .i_axil_awaddr (i_axil_awaddr),
+      .i_axil_wvalid (i_axil_wvalid),
+      .o_axil_wready (o_axil_wready),
+      .i_axil_wdata  (i_axil_wdata),
+      .i_axil_wstrb  (i_axil_wstrb),
+      .o_axil_bvalid (o_axil_bvalid),
+      .i_axil_bready (i_axil_bready),
+      .o_axil_bresp  (o_axil_bresp),
+      .i_axil_arvalid(i_axil_arvalid),
+      .o_axil_arready(o_axil_arready),
+      .i_axil_araddr (i_axil_araddr),
+      .o_axil_rvalid (o_axil_rvalid),
+      .i_axil_rready (i_axil_rready),
+      .o_axil_rdata  (o_axil_rdata),
+      .o_axil_rresp  (o_axil_rresp),
+      .o_req_valid   (req_valid),
+      .o_req_we      (req_we),
+      .o_req_addr    (req_addr),
+      .o_req_wdata   (req_wdata),
+      .o_req_strb_ok (req_strb_ok),
+      .i_rsp_valid   (resp_go),
+      .i_rsp_we      (op_we_r),
+      .i_rsp_err     (resp_err),
+      .i_rsp_rdata   (resp_data)
+  );
 
   // ADDRESS DECODE
   always_comb begin
@@ -512,15 +427,11 @@ module vt_regs
 
     case (state_r)
       ENG_IDLE: begin
-        if (rd_waiting && (rd_first_r || !wr_waiting)) begin
-          op_we_nxt   = 1'b0;
-          op_addr_nxt = ar_addr_r;
-          state_nxt   = ENG_DECODE;
-        end else if (wr_waiting) begin
-          op_we_nxt = 1'b1;
-          op_addr_nxt = aw_addr_r;
-          op_wdata_nxt = w_data_r;
-          op_strb_ok_nxt = (w_strb_r == 4'hF);
+        if (req_valid) begin
+          op_we_nxt = req_we;
+          op_addr_nxt = req_addr;
+          op_wdata_nxt = req_wdata;
+          op_strb_ok_nxt = req_strb_ok;
           state_nxt = ENG_DECODE;
         end
       end
@@ -557,7 +468,7 @@ module vt_regs
         if (win_ack) begin
           resp_go   = 1'b1;
           resp_err  = win_err;
-          resp_data = win_err ? '0 : win_rdata;
+          resp_data = win_rdata;
         end
       end
 
@@ -573,32 +484,6 @@ module vt_regs
 
     if (resp_go) begin
       state_nxt = ENG_IDLE;
-    end
-  end
-
-  // Responses
-  always_comb begin
-    bvalid_nxt = bvalid_r;
-    bresp_nxt  = bresp_r;
-    rvalid_nxt = rvalid_r;
-    rresp_nxt  = rresp_r;
-    rdata_nxt  = rdata_r;
-
-    if (b_hs) begin
-      bvalid_nxt = 1'b0;
-    end
-    if (r_hs) begin
-      rvalid_nxt = 1'b0;
-    end
-
-    if (resp_go && op_we_r) begin
-      bvalid_nxt = 1'b1;
-      bresp_nxt  = resp_err ? RESP_SLVERR : RESP_OKAY;
-    end
-    if (resp_go && !op_we_r) begin
-      rvalid_nxt = 1'b1;
-      rresp_nxt  = resp_err ? RESP_SLVERR : RESP_OKAY;
-      rdata_nxt  = resp_data;
     end
   end
 
@@ -867,30 +752,8 @@ module vt_regs
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
-      o_axil_bresp
-  ))
-  else $error("vt_regs: write response dropped before it was taken");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid && $stable(
-      {o_axil_rresp, o_axil_rdata}
-  ))
-  else $error("vt_regs: read response dropped before it was taken");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_bvalid |-> aw_have_r && w_have_r)
-  else $error("vt_regs: write response without a write");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axil_rvalid |-> ar_have_r)
-  else $error("vt_regs: read response without a read");
-
   assert property (@(posedge i_clk) !i_rst_n |-> !o_tx_rst_n && !o_rx_rst_n)
   else $error("vt_regs: path reset released during the block reset");
-
-  assert property (@(posedge i_clk) !i_rst_n |->
-      !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid)
-  else $error("vt_regs: AXI port active during the block reset");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {tpl_req_r.valid, seq_req_r.valid, lat_req_r.valid, cnt_req_r.valid}

@@ -323,14 +323,22 @@ module vt_tod
   // PPS CAPTURE
   // Two synchronizer flops and the edge register put the capture PPS_SYNC_LAG
   // cycles after the edge, so the time is taken that much deeper in the line.
-  logic pps_sync;
-  logic pps_prev_r;
-  logic pps_edge_r;
-  tod_t pps_time_r;
-  logic pps_seen_r;
+  // The synchronizer and the previous sample keep sampling through reset, so
+  // a PPS held high across a reset is not taken for a rising edge. Edge
+  // detection stays off for the first two cycles after reset, whose samples
+  // come from before cycle 0.
+  localparam int ARM_CYCLES = 2;
+
+  logic                  pps_sync;
+  logic                  pps_prev_r;
+  logic [ARM_CYCLES-1:0] pps_arm_r;
+  logic                  pps_edge_r;
+  tod_t                  pps_time_r;
+  logic                  pps_seen_r;
 
   vt_sync #(
-      .STAGES(2)
+      .STAGES(2),
+      .RESET (1'b0)
   ) u_pps_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -339,14 +347,18 @@ module vt_tod
   );
 
   always_ff @(posedge i_clk) begin
+    pps_prev_r <= pps_sync;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pps_prev_r <= 1'b0;
+      pps_arm_r  <= '0;
       pps_edge_r <= 1'b0;
       pps_time_r <= '0;
       pps_seen_r <= 1'b0;
     end else begin
-      pps_prev_r <= pps_sync;
-      pps_edge_r <= pps_sync && !pps_prev_r;
+      pps_arm_r  <= {pps_arm_r[ARM_CYCLES-2:0], 1'b1};
+      pps_edge_r <= pps_arm_r[ARM_CYCLES-1] && pps_sync && !pps_prev_r;
       if (pps_edge_r) begin
         pps_time_r <= line_r[PPS_DEPTH].time_;
         pps_seen_r <= 1'b1;

@@ -11,6 +11,7 @@ module tb_ram_lane #(
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
+  logic              rst_n;
   logic              we;
   logic [ADDR_W-1:0] waddr;
   logic [ WIDTH-1:0] wdata;
@@ -28,6 +29,7 @@ module tb_ram_lane #(
       .DEPTH(DEPTH)
   ) u_1r1w (
       .i_clk  (clk),
+      .i_rst_n(rst_n),
       .i_we   (we),
       .i_waddr(waddr),
       .i_wdata(wdata),
@@ -70,7 +72,7 @@ module tb_ram_lane #(
 
   // CHECK
   always @(posedge clk) begin
-    if (read_due && rdata !== read_want) begin
+    if (read_due && !$isunknown(read_want) && rdata !== read_want) begin
       errors++;
       $error("%m: 1r1w read %h, expected %h", rdata, read_want);
     end
@@ -98,9 +100,30 @@ module tb_ram_lane #(
     re = 1'b0;
     p_en = 1'b0;
     p_we = 1'b0;
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
 
-    // Every address is written once first, which also sets the live-value
-    // table, because the RAMs have no reset.
+    // After reset, a write meets a read of an address that was never written.
+    // The written word must read back.
+    @(negedge clk);
+    we = 1'b1;
+    waddr = ADDR_W'(1);
+    wdata = random_word();
+    re = 1'b1;
+    raddr = ADDR_W'(0);
+    @(negedge clk);
+    we = 1'b0;
+    raddr = ADDR_W'(1);
+    @(negedge clk);
+    re = 1'b0;
+    if (rdata !== model[1]) begin
+      errors++;
+      $error("%m: word written beside a read of an unwritten address reads %h, expected %h", rdata,
+             model[1]);
+    end
+
+    // Every address is written once, because the RAM words have no reset.
     for (int addr = 0; addr < DEPTH; addr++) begin
       @(negedge clk);
       we = 1'b1;

@@ -64,6 +64,7 @@ module tb_regs;
   logic                         commit;
   logic                         gen_bank;
   logic        [TX_STREAMS-1:0] stream_running = '0;
+  logic                         stream_cmd_ready = 1'b1;
   tbl_req_t                     gen_req = '0;
   tbl_rsp_t                     gen_rsp;
   logic                         release_valid = 1'b0;
@@ -78,62 +79,62 @@ module tb_regs;
   logic                         rx_cnt_clear;
   logic                         snapshot;
   logic                         cnt_clear;
-  win_req_t                     win_req              [4];
-  win_rsp_t                     win_rsp              [4];
+  win_req_t                     win_req                 [4];
+  win_rsp_t                     win_rsp                 [4];
 
   vt_regs dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_axil_awvalid  (awvalid),
-      .o_axil_awready  (awready),
-      .i_axil_awaddr   (awaddr),
-      .i_axil_awprot   (3'b000),
-      .i_axil_wvalid   (wvalid),
-      .o_axil_wready   (wready),
-      .i_axil_wdata    (wdata),
-      .i_axil_wstrb    (wstrb),
-      .o_axil_bvalid   (bvalid),
-      .i_axil_bready   (bready),
-      .o_axil_bresp    (bresp),
-      .i_axil_arvalid  (arvalid),
-      .o_axil_arready  (arready),
-      .i_axil_araddr   (araddr),
-      .i_axil_arprot   (3'b000),
-      .o_axil_rvalid   (rvalid),
-      .i_axil_rready   (rready),
-      .o_axil_rdata    (rdata),
-      .o_axil_rresp    (rresp),
-      .o_tx_rst_n      (tx_rst_n),
-      .o_rx_rst_n      (rx_rst_n),
-      .o_tod_ctrl      (tod_ctrl),
-      .i_tod_stat      (tod_stat),
-      .o_stream_cmd    (stream_cmd),
-      .i_stream_cmd_ready(1'b1),
-      .o_commit        (commit),
-      .o_gen_bank      (gen_bank),
-      .i_stream_running(stream_running),
-      .i_gen_tbl_req   (gen_req),
-      .o_gen_tbl_rsp   (gen_rsp),
-      .i_release_valid (release_valid),
-      .i_release_bank  (release_bank),
-      .i_bld_tbl_req   (bld_req),
-      .o_bld_tbl_rsp   (bld_rsp),
-      .i_bld_done_valid(done_valid),
-      .i_bld_done_bank (done_bank),
-      .o_tpl_win_req   (win_req[WIN_TPL]),
-      .i_tpl_win_rsp   (win_rsp[WIN_TPL]),
-      .o_port_ipg      (port_ipg),
-      .o_an_cfg        (an_cfg),
-      .o_rx_state_clear(rx_state_clear),
-      .o_rx_cnt_clear  (rx_cnt_clear),
-      .o_seq_win_req   (win_req[WIN_SEQ]),
-      .i_seq_win_rsp   (win_rsp[WIN_SEQ]),
-      .o_lat_win_req   (win_req[WIN_LAT]),
-      .i_lat_win_rsp   (win_rsp[WIN_LAT]),
-      .o_snapshot      (snapshot),
-      .o_cnt_clear     (cnt_clear),
-      .o_cnt_win_req   (win_req[WIN_CNT]),
-      .i_cnt_win_rsp   (win_rsp[WIN_CNT])
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_axil_awvalid    (awvalid),
+      .o_axil_awready    (awready),
+      .i_axil_awaddr     (awaddr),
+      .i_axil_awprot     (3'b000),
+      .i_axil_wvalid     (wvalid),
+      .o_axil_wready     (wready),
+      .i_axil_wdata      (wdata),
+      .i_axil_wstrb      (wstrb),
+      .o_axil_bvalid     (bvalid),
+      .i_axil_bready     (bready),
+      .o_axil_bresp      (bresp),
+      .i_axil_arvalid    (arvalid),
+      .o_axil_arready    (arready),
+      .i_axil_araddr     (araddr),
+      .i_axil_arprot     (3'b000),
+      .o_axil_rvalid     (rvalid),
+      .i_axil_rready     (rready),
+      .o_axil_rdata      (rdata),
+      .o_axil_rresp      (rresp),
+      .o_tx_rst_n        (tx_rst_n),
+      .o_rx_rst_n        (rx_rst_n),
+      .o_tod_ctrl        (tod_ctrl),
+      .i_tod_stat        (tod_stat),
+      .o_stream_cmd      (stream_cmd),
+      .i_stream_cmd_ready(stream_cmd_ready),
+      .o_commit          (commit),
+      .o_gen_bank        (gen_bank),
+      .i_stream_running  (stream_running),
+      .i_gen_tbl_req     (gen_req),
+      .o_gen_tbl_rsp     (gen_rsp),
+      .i_release_valid   (release_valid),
+      .i_release_bank    (release_bank),
+      .i_bld_tbl_req     (bld_req),
+      .o_bld_tbl_rsp     (bld_rsp),
+      .i_bld_done_valid  (done_valid),
+      .i_bld_done_bank   (done_bank),
+      .o_tpl_win_req     (win_req[WIN_TPL]),
+      .i_tpl_win_rsp     (win_rsp[WIN_TPL]),
+      .o_port_ipg        (port_ipg),
+      .o_an_cfg          (an_cfg),
+      .o_rx_state_clear  (rx_state_clear),
+      .o_rx_cnt_clear    (rx_cnt_clear),
+      .o_seq_win_req     (win_req[WIN_SEQ]),
+      .i_seq_win_rsp     (win_rsp[WIN_SEQ]),
+      .o_lat_win_req     (win_req[WIN_LAT]),
+      .i_lat_win_rsp     (win_rsp[WIN_LAT]),
+      .o_snapshot        (snapshot),
+      .o_cnt_clear       (cnt_clear),
+      .o_cnt_win_req     (win_req[WIN_CNT]),
+      .i_cnt_win_rsp     (win_rsp[WIN_CNT])
   );
 
   // STAND-IN VALUES
@@ -406,6 +407,8 @@ module tb_regs;
   int seen_tod_slews = 0;
   int accesses = 0;
   int slverrs = 0;
+  bit stream_cmd_ready_last = 1'b1;
+  bit stream_cmd_ready_low_check = 1'b0;
 
   task automatic check_outputs();
     if (port_ipg != model.rw[32'h028][7:0]) fail("PORT_IPG output differs from the model");
@@ -473,6 +476,9 @@ module tb_regs;
       seen_tod_steps += int'(tod_ctrl.step);
       seen_tod_slews += int'(tod_ctrl.slew);
       if (tod_ctrl.set || tod_ctrl.step || tod_ctrl.slew) check_outputs_tod();
+      if (stream_cmd.valid && stream_cmd_ready_low_check && !stream_cmd_ready_last)
+        fail("stream command issued after a cycle with the queue full");
+      stream_cmd_ready_last = stream_cmd_ready;
       if (stream_cmd.valid) begin
         if (model.cmd_q.size() == 0) begin
           fail("unexpected stream command");
@@ -1431,6 +1437,76 @@ module tb_regs;
     stall_pct = 30;
   endtask
 
+  // A STREAM_CMD write waits while the scheduler's queue is full. A read
+  // accepted behind it waits too, because accesses are performed in the order
+  // of acceptance. Both are answered once the queue has room again.
+  task automatic stream_cmd_wait_case(input logic [31:0] command, input int hold);
+    logic [1:0] wresp;
+    logic [1:0] rresp_seen;
+    logic [31:0] data;
+    int unsigned raised_at;
+    int unsigned answered_at;
+    stream_cmd_ready = 1'b0;
+    fork
+      axi_write_at(20'h014, command, 4'hF, 0, 0, wresp);
+      begin
+        idle(3);
+        axi_read_at(20'h028, 0, data, rresp_seen);
+      end
+      begin
+        repeat (hold) begin
+          @(posedge clk);
+          if (bvalid) fail("STREAM_CMD answered while the scheduler's queue is full");
+          if (rvalid) fail("read behind a waiting STREAM_CMD answered first");
+          if (stream_cmd.valid) fail("stream command issued while the queue is full");
+        end
+        @(negedge clk);
+        stream_cmd_ready = 1'b1;
+        raised_at = cycle;
+        while (!bvalid) @(posedge clk);
+        answered_at = cycle;
+        if (answered_at - raised_at > 8)
+          fail($sformatf(
+               "STREAM_CMD answered %0d cycles after the queue had room", answered_at - raised_at));
+      end
+    join
+    expect_eq("STREAM_CMD response after the wait", 32'(wresp), 32'(OKAY));
+    expect_eq("read behind the waiting STREAM_CMD", 32'(rresp_seen), 32'(OKAY));
+    if (model.cmd_q.size() != 0) fail("stream command lost after the wait");
+  endtask
+
+  task automatic test_stream_cmd_wait();
+    $display("[%0d] STREAM_CMD held by a full scheduler queue", cycle);
+    stall_pct = 0;
+    stream_cmd_ready_low_check = 1;
+    stream_cmd_wait_case(32'h0000_0107, 30);
+    stream_cmd_wait_case(32'h0001_0200, 1);
+    stream_cmd_wait_case(32'h0000_0003, 12);
+
+    // Ready falls and rises at random under back-to-back commands
+    fork
+      begin
+        for (int i = 0; i < 40; i++) begin
+          logic [31:0] op;
+          logic [31:0] stream;
+          op = $urandom_range(1, 2);
+          stream = $urandom_range(0, 255);
+          axi_write(20'h014, (op << 8) | stream);
+        end
+      end
+      begin
+        for (int i = 0; i < 400; i++) begin
+          @(negedge clk);
+          stream_cmd_ready = ($urandom_range(0, 2) != 0);
+        end
+        stream_cmd_ready = 1'b1;
+      end
+    join
+    stream_cmd_ready = 1'b1;
+    stream_cmd_ready_low_check = 0;
+    stall_pct = 30;
+  endtask
+
   // RANDOM TRAFFIC
   function automatic logic [19:0] random_addr();
     int pick = $urandom_range(0, 99);
@@ -1559,6 +1635,7 @@ module tb_regs;
     test_flip_release();
     test_copy_slot();
     test_path_resets();
+    test_stream_cmd_wait();
     test_random(600);
     test_block_reset();
     test_random(200);

@@ -77,6 +77,7 @@ module tb_tod;
   bit              pps_last;
   int              pps_cycle;
   int              pps_checks;
+  tod_stat_t       stat_last;
   int              ticks;
   int              latency_max;
 
@@ -265,7 +266,12 @@ module tb_tod;
                "PPS %s, expected %s", show(from_tod(stat.pps)), show(t_hist[pps_cycle%HISTORY])));
         end
         pps_checks++;
+      end else if (cur == 0) begin
+        if (stat.pps_seen || stat.pps != '0) fail("PPS capture not cleared by the reset");
+      end else if (stat.pps_seen != stat_last.pps_seen || stat.pps != stat_last.pps) begin
+        fail($sformatf("PPS captured %s without a rising edge", show(from_tod(stat.pps))));
       end
+      stat_last = stat;
 
       if (ctrl.set)
         pend[CMD_SET] = '{
@@ -332,6 +338,41 @@ module tb_tod;
     pps = 1'b0;
   endtask
 
+  // PPS high or low through a block reset, rising a given number of cycles
+  // after the reset is asserted (never when negative). Only a low sample at
+  // one edge and a high one at the next make a capture.
+  task automatic pps_reset_case(input int rise_cycle, input bit high_before);
+    pps = high_before;
+    fork
+      reset_block(4);
+      begin
+        if (rise_cycle >= 0) begin
+          if (high_before) begin
+            cycles(rise_cycle);
+            pps = 1'b0;
+          end else begin
+            cycles(rise_cycle + 1);
+          end
+          cycles(1);
+          pps = 1'b1;
+        end
+      end
+    join
+    cycles(30);
+    pps = 1'b0;
+    cycles(10);
+  endtask
+
+  // PPS rising at a given delay after a clock edge, in every cycle phase
+  task automatic pps_phase(input realtime delay);
+    @(posedge clk);
+    #(delay);
+    pps = 1'b1;
+    cycles(5);
+    pps = 1'b0;
+    cycles(CMD_WINDOW);
+  endtask
+
   initial begin
     cur = -1;
     errors = 0;
@@ -348,6 +389,15 @@ module tb_tod;
     reset_block(3);
     pulse_set(5, 999_999_000);
     cycles(600);
+
+    // PPS across a block reset and at every phase of the clock
+    pps_reset_case(-1, 1'b1);
+    pps_reset_case(-1, 1'b0);
+    for (int rise = 0; rise < 8; rise++) begin
+      pps_reset_case(rise, 1'b1);
+      pps_reset_case(rise, 1'b0);
+    end
+    for (int step = 1; step < 20; step++) pps_phase(0.1 * step);
 
     for (int round = 0; round < 120; round++) begin
       case ($urandom % 7)
