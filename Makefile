@@ -14,6 +14,8 @@ KNOWN_FAIL := $(shell test -f dv/tests/known_failures.list && awk '!/^[[:space:]
 TOP_C := $(wildcard dv/tb/*.c)
 
 PCAP_TEST := all_streams.1
+# The RAM wrappers mapped to the PDK's macros, with behavioural macro models.
+MACRO_BUILD := +define+VT_ASAP7_MACROS dv/unit/ram_macros/asap7_ram_models.sv
 RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS)) \
   $(BUILD)/results/pcap_$(PCAP_TEST) $(BUILD)/results/templates
 
@@ -54,6 +56,7 @@ $(BUILD)/results/top_%:
 	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); \
 	  args=$$(awk -v n=$$name -v s=$$seed '$$1==n && $$2==s {for (i = 3; i <= NF; i++) printf "%s ", $$i}' $(TOP_LIST)); \
 	  init=""; case " $$args " in *" +RANDOM_INIT "*) init="$(call SIM_RANDOM_INIT,$$seed,$(TOP))";; esac; \
+	  case " $$args " in *" +MACROS "*) init="$$init $(MACRO_BUILD)";; esac; \
 	  dv/bin/run_test $@ $(BUILD)/logs/top_$*.log \
 	    $(SIM) -f dv/tb/tb_top.f $(TOP_C) $(SIM_DPI_LIBS) $(SIM_TOP) tb_top $(SIM_SEED) $$seed $$init \
 	    +TEST=$$name +OUTDIR=$(BUILD)/run/top_$* $$args

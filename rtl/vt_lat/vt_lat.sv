@@ -501,6 +501,7 @@ module vt_lat
       .DEPTH(RX_STREAMS)
   ) u_state_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (ram_we),
       .i_waddr(op_r[WB].index),
       .i_wdata(work_r[WB]),

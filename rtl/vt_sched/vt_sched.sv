@@ -222,6 +222,7 @@ module vt_sched
       .DEPTH(TX_STREAMS)
   ) u_cfg_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (rsp_accept),
       .i_waddr(rsp_row),
       .i_wdata(rsp_cfg),
@@ -340,6 +341,7 @@ module vt_sched
       .DEPTH(QUEUE_DEPTH)
   ) u_pend_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (ins_apply),
       .i_waddr({ins_entry_r.stream, ins_entry_r.slot}),
       .i_wdata(ins_pend_r),

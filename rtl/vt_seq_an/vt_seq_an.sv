@@ -458,6 +458,7 @@ module vt_seq_an
       .DEPTH(RX_STREAMS)
   ) u_state_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_we   (ram_we),
       .i_waddr(op_r[WB].stream[STREAM_W-1:0]),
       .i_wdata(work_r[WB]),
