@@ -164,3 +164,46 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
        the catch-up of the frames that fell due meanwhile. The transmit FIFO
        holds 32 KiB.
      - ``unit_sched``
+
+RTL review
+----------
+
+Each finished unit was read again against the specification by a designer who
+had not written it, working concrete cases through the RTL and synthesizing
+the unit alone at the slow corner. These faults were shown by a failing case
+and fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 36 18
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``PORT_IPG`` written while a 9,216-byte frame is sent, 250 cycles
+       before the next start: the next frame still used the old gap.
+     - Medium
+     - The port-rule candidate is computed again every cycle from the current
+       ``PORT_IPG``.
+     - ``unit_tx_enc``
+   * - ``i_pps`` held high across a whole-block reset gave a capture and set
+       PPS_SEEN.
+     - Medium
+     - The PPS synchronizer keeps sampling through reset, and edges are taken
+       only between samples after it.
+     - ``unit_tod``
+   * - A write beside a read of a never-written address of a macro-mapped
+       1R1W memory was lost, because the live-value bit was unknown.
+     - High
+     - The live-value table is reset.
+     - ``unit_ram_macros``, ``top_latency.2``
+   * - The scheduler's command queue showed ready while in reset.
+     - Low
+     - Ready is held low in reset.
+     - ``unit_sched``
+   * - The signature CRC checks of the receive decoder and the transmit
+       encoder synthesized as serial XOR chains, near or past 2.56 ns.
+     - High
+     - Both are written as one balanced XOR tree per CRC bit.
+     - Synthesis of each unit alone

@@ -149,7 +149,9 @@ PPS capture
 If ``i_pps`` is low at one rising clock edge and high at the next, and the
 second of these edges starts cycle ``n``, then ``PPS_SEC``, ``PPS_NS`` and
 ``PPS_FRAC`` take ``T(n)``. The synchronizer latency is compensated.
-``TOD_STATUS.PPS_SEEN`` sets at the first capture.
+Both samples must come after the whole-block reset ends, so a pulse that is
+already high during reset is not captured. ``TOD_STATUS.PPS_SEEN`` sets at the
+first capture.
 
 Second tick
 ~~~~~~~~~~~
