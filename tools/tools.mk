@@ -11,7 +11,7 @@ ZLIB_LIB := $(basename $(shell gcc -print-file-name=libz.so))
 SIM_DPI_LIBS := -sv_lib $(ZLIB_LIB)
 
 # Elaboration with the chip rules: no latch, loop, undriven or multiply driven net.
-ELAB_CHECK = gatesyn lint --top $(TOP) --rules chip --no-latches --clock i_clk --reset i_rst_n -f $(RTL_F)
+ELAB_CHECK = gatesyn lint --top $(TOP) --rules chip --portable --no-latches --clock i_clk --reset i_rst_n -f $(RTL_F)
 
 SIM_VERSION = poppy --version
 ELAB_VERSION = gatesyn --version
