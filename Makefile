@@ -6,6 +6,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc)
 
 include tools/tools.mk
+include tools/synth.mk
 
 UNIT_DIRS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/*.f)))))
 TOP_LIST := dv/tests/tests.list
@@ -19,7 +20,7 @@ MACRO_BUILD := +define+VT_ASAP7_MACROS dv/unit/ram_macros/asap7_ram_models.sv
 RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS)) \
   $(BUILD)/results/pcap_$(PCAP_TEST) $(BUILD)/results/templates
 
-.PHONY: all lint test elab clean tests_run
+.PHONY: all lint test elab clean tests_run synth synth_units
 
 all: lint elab test
 
@@ -73,6 +74,14 @@ $(BUILD)/results/templates:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs
 	@echo "run templates"
 	@dv/bin/run_test $@ $(BUILD)/logs/templates.log dv/bin/check_templates $(BUILD)/run/templates
+
+# SYNTHESIS
+# Outside the per-landing checks: the engine, and each unit as its own top.
+synth:
+	$(SYNTH_RUN)
+
+synth_units:
+	$(SYNTH_UNITS_RUN)
 
 clean:
 	rm -rf $(BUILD)

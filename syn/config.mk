@@ -1,0 +1,45 @@
+# VT_TOP picks the block: vt_engine (the default) or one unit folder of rtl/,
+# which is then laid out alone under the same constraints.
+
+VT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+VT_TOP ?= vt_engine
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(VT_TOP)
+export DESIGN_NICKNAME = $(VT_TOP)
+
+# SOURCES
+VT_LIST_FILES = $(shell sed -e 's://.*$$::' -e 's:\#.*$$::' $(VT_ROOT)/rtl/vt_engine.f)
+VT_COMMON_FILES = $(VT_ROOT)/rtl/common/vt_pkg.sv \
+  $(filter-out %/vt_pkg.sv,$(wildcard $(VT_ROOT)/rtl/common/*_pkg.sv)) \
+  $(filter-out %_pkg.sv,$(wildcard $(VT_ROOT)/rtl/common/*.sv))
+VT_UNIT_FILES = $(wildcard $(VT_ROOT)/rtl/$(VT_TOP)/*_pkg.sv) \
+  $(filter-out %_pkg.sv,$(wildcard $(VT_ROOT)/rtl/$(VT_TOP)/*.sv))
+
+ifeq ($(VT_TOP),vt_engine)
+export VERILOG_FILES = $(addprefix $(VT_ROOT)/,$(VT_LIST_FILES))
+else
+export VERILOG_FILES = $(VT_COMMON_FILES) $(VT_UNIT_FILES)
+endif
+export VERILOG_DEFINES = -DVT_ASAP7_MACROS
+export SDC_FILE = $(VT_ROOT)/syn/vt_engine.sdc
+
+# MACROS
+# Every fakeram that the RAM wrappers can pick, whether or not this block uses it
+VT_MACROS = 2048x39 256x256 256x32 256x34 128x64 64x256 64x28 64x25 64x21
+export ADDITIONAL_LEFS = $(foreach macro,$(VT_MACROS),$(PLATFORM_DIR)/lef/fakeram7_$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(VT_MACROS),$(PLATFORM_DIR)/lib/NLDM/fakeram7_$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fakeram.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55

@@ -1,0 +1,41 @@
+# Times are in picoseconds and loads in femtofarads, as in the ASAP7 cell
+# libraries. Ports are found by direction, so the file also constrains a unit
+# that is synthesized or laid out as its own top.
+
+# CLOCK
+set clock_period 2560
+set clock_port [get_ports i_clk]
+
+create_clock -name core_clk -period $clock_period $clock_port
+set_clock_uncertainty -setup 40 [get_clocks core_clk]
+set_clock_uncertainty -hold 10 [get_clocks core_clk]
+set_clock_transition 20 [get_clocks core_clk]
+
+# PORT BUDGETS
+# The neighbours of every port are registered in the same clock, so each side
+# gets a fifth of the period. An input changes no earlier than one register's
+# clock-to-output delay, and an output must hold for the register behind it.
+set input_delay_max [expr {0.2 * $clock_period}]
+set input_delay_min 40
+set output_delay_max [expr {0.2 * $clock_period}]
+set output_delay_min -10
+
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+set_input_delay -max $input_delay_max -clock core_clk $data_inputs
+set_input_delay -min $input_delay_min -clock core_clk $data_inputs
+set_output_delay -max $output_delay_max -clock core_clk $data_outputs
+set_output_delay -min $output_delay_min -clock core_clk $data_outputs
+
+# PORT LOADS
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 $data_outputs
+
+# EXCEPTIONS
+# The pulse-per-second input is asynchronous to the clock and goes only into
+# a two-register synchronizer, so no path from it is timed.
+set pps_port [get_ports -quiet i_pps]
+if {[llength $pps_port] > 0} {
+  set_false_path -from $pps_port
+}
