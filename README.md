@@ -89,8 +89,11 @@ logs are in `build/logs/`).
 | Analyzer rate | 30,000 records in 30,000 cycles, every update matching the model | `unit_analyzer` |
 | Every frame of a stream counted once | per-stream results and port counters equal the model with drops, duplicates, reorders and corruption | `top_loopback.*` |
 
-The clock target is met by each unit's synthesis estimate at the ASAP7 slow
-corner (2.56 ns). The whole block has not been placed and routed.
+| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner | whole engine +33.5 ps setup slack by the synthesis tool's layout estimate; 784,164 cells, 204 RAM macros | `make synth` |
+| Logic depth per unit | shortest period of every unit between 435 ps and 1,761 ps (scheduler) | `make synth_units SYNTH_GOAL=speed` |
+
+The synthesis figures are estimates before placement. The block has not been
+placed and routed, and no equivalence check has been run.
 
 ## Known issues
 
@@ -101,15 +104,21 @@ corner (2.56 ns). The whole block has not been placed and routed.
 - Per-stream results are read from the live state, so a read during traffic
   can tear between the words of one stream (the per-stream snapshot fixes
   this).
-- The scheduler keeps its per-stream state in flip-flops: about 600,000 cells
-  and 109,000 flops by the synthesis estimate. Moving the state into RAM would
-  cut this.
-- Coverage, formal proofs and mutation runs are not set up yet, and the block
-  has not been through place and route or an equivalence check.
+- The scheduler keeps its per-stream state in flip-flops: about 618,000 cells
+  and 109,000 flops, most of the engine. Moving the generation state into RAM
+  behind the wrappers would cut this by about 44% of its flops.
+- The engine meets 2.56 ns by only 33.5 ps in the synthesis estimate (`make
+  synth`), less than the estimate's own error. The worst paths are the
+  scheduler's 256-stream pick and the ToD slew add. At medium synthesis effort
+  it misses by 17 ps.
+- Coverage, formal proofs and mutation runs are not set up yet. Place and
+  route, the equivalence check and a gate-level run have not been done.
 
 ## Running the tests
 
-`make all` runs lint, the elaboration check and every test. It needs
+`make all` runs lint, the elaboration check and every test. `make synth` and
+`make synth_units` run synthesis at the slow corner and stay outside the
+per-landing checks. It needs
 Verilator, slang, Python 3, zlib, tshark and scapy, and the simulator and
 synthesis tools named in `tools/README.rst`. `.ci/run` installs the open
 packages and runs it.
