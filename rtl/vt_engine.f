@@ -29,6 +29,10 @@ rtl/vt_tx_enc/vt_tx_enc.sv
 rtl/vt_rx_dec/vt_rx_dec_delin.sv
 rtl/vt_rx_dec/vt_rx_dec_sig.sv
 rtl/vt_rx_dec/vt_rx_dec.sv
+rtl/vt_an_common/vt_an_pkg.sv
+rtl/vt_an_common/vt_an_window.sv
+rtl/vt_an_common/vt_an_forward.sv
+rtl/vt_an_common/vt_an_state.sv
 rtl/vt_seq_an/vt_seq_an.sv
 rtl/vt_lat/vt_lat.sv
 rtl/vt_pstat/vt_pstat_counter.sv

@@ -1,6 +1,7 @@
 // Latency and delay variation per stream.
 module vt_lat
   import vt_pkg::*;
+  import vt_an_pkg::*;
 (
     input  logic     i_clk,
     input  logic     i_rst_n,
@@ -10,32 +11,29 @@ module vt_lat
     // verilator lint_on UNUSEDSIGNAL
     input  logic     i_state_clear,
     input  logic     i_cnt_clear,
-    // verilator lint_off UNUSEDSIGNAL
-    input  win_req_t i_win_req,      // reads only, write data is ignored
-    // verilator lint_on UNUSEDSIGNAL
+    input  win_req_t i_win_req,
     output win_rsp_t o_win_rsp
 );
 
   // CONSTANTS
-  localparam int STREAM_W = RX_SID_W;
+  localparam int STREAM_W = AN_STREAM_W;
   localparam int LAT_W = 40;  // 32.8 fixed point nanoseconds
   localparam int RANGE_W = 16;
   localparam int COUNT_HALF_W = 24;
   localparam int SUM_HALF_W = 32;
   localparam int PDV_HALF_W = LAT_W / 2;
-  localparam int EPOCH_W = 3;
-  localparam int WORD_W = 5;
+  localparam int EPOCH_W = AN_EPOCH_W;
+  localparam int WORD_W = AN_WORD_W;
   localparam int PRE_N = 3;  // latency stages ahead of the state pipeline
   localparam int SEC_MAX = 4;  // seconds difference of a valid latency
 
   // Stages of the read-modify-write pipeline, as in the sequence analyzer.
-  localparam int WB = 6;
+  localparam int WB = AN_WB;
   localparam int ST_FIRST = 2;  // last, range errors, min, max, low halves
   localparam int ST_SECOND = 3;  // high halves, delay variation
   localparam int ST_PDV = 4;  // delay variation min, max, low half of the sum
   localparam int ST_PDV_HIGH = 5;
 
-  localparam logic [2:0] WIN_SPARE_ZERO = 3'd0;
   localparam logic [SIG_SID_W-1:0] STREAM_LIMIT = SIG_SID_W'(RX_STREAMS);
   localparam logic [SEC_W-1:0] SEC_LIMIT = SEC_MAX;
 
@@ -151,18 +149,10 @@ module vt_lat
   endfunction
 
   // STATE
-  // Every clear advances an epoch, and an op carries the epochs of the cycle
-  // it was accepted in. A record accepted in the cycle of a clear counts as
-  // before it. Updates from before a clear are not forwarded to later records
-  // and are not written back, so no stale row comes back to life.
-  logic [RX_STREAMS-1:0] state_valid_r;
-  logic [RX_STREAMS-1:0] state_valid_nxt;
-  logic [RX_STREAMS-1:0] count_valid_r;
-  logic [RX_STREAMS-1:0] count_valid_nxt;
-  logic [EPOCH_W-1:0] state_epoch_r;
-  logic [EPOCH_W-1:0] state_epoch_nxt;
-  logic [EPOCH_W-1:0] count_epoch_r;
-  logic [EPOCH_W-1:0] count_epoch_nxt;
+  logic [RX_STREAMS-1:0] state_valid;
+  logic [RX_STREAMS-1:0] count_valid;
+  logic [EPOCH_W-1:0] state_epoch;
+  logic [EPOCH_W-1:0] count_epoch;
   logic [PRE_N-1:0] state_clear_r;
   logic [PRE_N-1:0] count_clear_r;
 
@@ -174,6 +164,7 @@ module vt_lat
   lat_op_t op_nxt[0:WB-1];
   lat_state_t work_r[1:WB];
   lat_state_t work_nxt[0:WB-1];
+  an_tag_t [WB:1] stage_tag;
 
   logic clear_state;
   logic clear_count;
@@ -181,35 +172,46 @@ module vt_lat
   logic ram_re;
   logic ram_we;
 
-  // Host window
-  logic win_busy_r;
-  logic win_busy_nxt;
-  logic read_pending_r;
-  logic read_pending_nxt;
-  logic [STREAM_W-1:0] read_stream_r;
-  logic [STREAM_W-1:0] read_stream_nxt;
-  logic [WORD_W-1:0] read_word_r;
-  logic [WORD_W-1:0] read_word_nxt;
-  logic read_in;
-  win_rsp_t rsp_r;
-  win_rsp_t rsp_nxt;
+  always_comb begin
+    for (int k = 1; k <= WB; k++) begin
+      stage_tag[k] = '{op_r[k].track, op_r[k].index, op_r[k].state_epoch, op_r[k].count_epoch};
+    end
+  end
 
   // Clears and records meet the state pipeline PRE_N cycles after
   // acceptance, so the clears are delayed to keep their order with records.
   assign clear_state = state_clear_r[PRE_N-1];
   assign clear_count = count_clear_r[PRE_N-1];
 
+  // HOST WINDOW
+  logic read_in;
+  logic [STREAM_W-1:0] read_stream;
+  logic [WORD_W-1:0] read_word;
+
+  vt_an_window #(
+      .UNIT_SELECT(1'b1)
+  ) u_window (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_win_req     (i_win_req),
+      .i_rec_valid   (i_rec_valid),
+      .i_answer_valid(op_r[WB].read),
+      .i_answer_data (word_select(work_r[WB], op_r[WB].word)),
+      .o_read        (read_in),
+      .o_read_stream (read_stream),
+      .o_read_word   (read_word),
+      .o_win_rsp     (o_win_rsp)
+  );
+
   // LATENCY: DIFFERENCES
   always_comb begin
     pre_op_t pre;
 
-    read_in = read_pending_r && !i_rec_valid;
-
     pre = '0;
     pre.track = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
     pre.read = read_in;
-    pre.index = read_in ? read_stream_r : i_rec.stream[STREAM_W-1:0];
-    pre.word = read_word_r;
+    pre.index = read_in ? read_stream : i_rec.stream[STREAM_W-1:0];
+    pre.word = read_word;
     pre.sec_diff = i_rec.rx_ts.sec - i_rec.tx_ts.sec;
     pre.ns_diff = {1'b0, i_rec.rx_ts.ns} - {1'b0, i_rec.tx_ts.ns};
     pre.ns_ok = i_rec.tx_ts.ns < NS_PER_SEC;
@@ -251,35 +253,36 @@ module vt_lat
   end
 
   // STAGE 0: MATCH AND RAM READ
-  logic [WB:1] hit;
-  logic [WB:1] count_same;
+  logic [WB:1] fwd;
+  logic fwd_count;
+
+  assign ram_re = entry_r.track || entry_r.read;
+
+  vt_an_forward u_forward (
+      .i_enable     (ram_re),
+      .i_stream     (entry_r.index),
+      .i_state_epoch(state_epoch),
+      .i_count_epoch(count_epoch),
+      .i_stage      (stage_tag),
+      .o_fwd        (fwd),
+      .o_fwd_count  (fwd_count)
+  );
 
   always_comb begin
     lat_op_t op;
 
     op = entry_r;
-    for (int k = 1; k <= WB; k++) begin
-      hit[k] = op_r[k].track && (op_r[k].index == op.index) &&
-          (op_r[k].state_epoch == state_epoch_r);
-      count_same[k] = (op_r[k].count_epoch == count_epoch_r);
-    end
-
-    op.state_epoch = state_epoch_r;
-    op.count_epoch = count_epoch_r;
-    op.state_valid = state_valid_r[op.index];
-    op.count_valid = count_valid_r[op.index];
-    op.fwd = '0;
-    if (op.track || op.read) begin
-      op.fwd = hit & (~hit + 1'b1);
-    end
-    op.fwd_count = |(op.fwd & count_same);
-    op.captured = op.fwd[WB];
+    op.state_epoch = state_epoch;
+    op.count_epoch = count_epoch;
+    op.state_valid = state_valid[op.index];
+    op.count_valid = count_valid[op.index];
+    op.fwd = fwd;
+    op.fwd_count = fwd_count;
+    op.captured = fwd[WB];
     op_nxt[0] = op;
 
     // The update leaving WB this cycle is not in the RAM read data.
     work_nxt[0] = count_mask(work_r[WB], op.fwd_count);
-
-    ram_re = i_rst_n && (op.track || op.read);
   end
 
   // STAGE 1: BASE STATE
@@ -463,89 +466,28 @@ module vt_lat
     work_nxt[ST_PDV_HIGH] = work;
   end
 
-  // STAGE 6: WRITE BACK AND VALID BITS
-  // An update accepted before a clear is dropped here, so that it never
-  // brings back state that the clear removed.
-  always_comb begin
-    logic state_current;
-    logic count_current;
-
-    state_current = (op_r[WB].state_epoch == state_epoch_r) && !clear_state;
-    count_current = (op_r[WB].count_epoch == count_epoch_r) && !clear_count;
-    ram_we = i_rst_n && op_r[WB].track && state_current;
-
-    state_valid_nxt = state_valid_r;
-    count_valid_nxt = count_valid_r;
-    if (ram_we) begin
-      state_valid_nxt[op_r[WB].index] = 1'b1;
-      if (count_current) begin
-        count_valid_nxt[op_r[WB].index] = 1'b1;
-      end
-    end
-    // A state clear leaves every stream at its initial state, counters
-    // included. A counter clear in the same cycle acts after it.
-    if (clear_state) begin
-      state_valid_nxt = '0;
-      count_valid_nxt = '1;
-    end
-    if (clear_count) begin
-      count_valid_nxt = '0;
-    end
-
-    state_epoch_nxt = state_epoch_r + EPOCH_W'(clear_state);
-    count_epoch_nxt = count_epoch_r + EPOCH_W'(clear_count);
-  end
-
-  vt_ram_1r1w #(
-      .WIDTH(STATE_W),
-      .DEPTH(RX_STREAMS)
-  ) u_state_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (ram_we),
-      .i_waddr(op_r[WB].index),
-      .i_wdata(work_r[WB]),
-      .i_re   (ram_re),
-      .i_raddr(entry_r.index),
-      .o_rdata(ram_rdata)
+  // STAGE 6: WRITE BACK
+  vt_an_state #(
+      .WIDTH(STATE_W)
+  ) u_state (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_state_clear(clear_state),
+      .i_count_clear(clear_count),
+      .o_state_epoch(state_epoch),
+      .o_count_epoch(count_epoch),
+      .o_state_valid(state_valid),
+      .o_count_valid(count_valid),
+      .i_read       (ram_re),
+      .i_read_stream(entry_r.index),
+      .o_read_data  (ram_rdata),
+      .i_write_tag  (stage_tag[WB]),
+      .i_write_data (work_r[WB]),
+      .o_write      (ram_we)
   );
-
-  // HOST WINDOW
-  always_comb begin
-    logic take;
-    logic bad;
-
-    take = i_win_req.valid && !win_busy_r && !rsp_r.ack;
-    bad = i_win_req.we || (i_win_req.addr[WIN_AW-1:17] != WIN_SPARE_ZERO) ||
-        (i_win_req.addr[1:0] != 2'd0) || !i_win_req.addr[6];
-
-    win_busy_nxt = win_busy_r;
-    read_pending_nxt = read_pending_r && !read_in;
-    read_stream_nxt = read_stream_r;
-    read_word_nxt = read_word_r;
-    rsp_nxt = '0;
-
-    if (take && bad) begin
-      rsp_nxt.ack = 1'b1;
-      rsp_nxt.err = 1'b1;
-    end else if (take) begin
-      win_busy_nxt = 1'b1;
-      read_pending_nxt = 1'b1;
-      read_stream_nxt = i_win_req.addr[16:7];
-      read_word_nxt = i_win_req.addr[6:2];
-    end
-
-    if (op_r[WB].read) begin
-      win_busy_nxt  = 1'b0;
-      rsp_nxt.ack   = 1'b1;
-      rsp_nxt.rdata = word_select(work_r[WB], op_r[WB].word);
-    end
-  end
 
   // REGISTERS
   always_ff @(posedge i_clk) begin
-    read_stream_r <= read_stream_nxt;
-    read_word_r   <= read_word_nxt;
     for (int j = 1; j < PRE_N; j++) begin
       pre_r[j] <= pre_nxt[j-1];
     end
@@ -556,15 +498,8 @@ module vt_lat
     end
 
     if (!i_rst_n) begin
-      state_valid_r <= '0;
-      count_valid_r <= '1;
-      state_epoch_r <= '0;
-      count_epoch_r <= '0;
       state_clear_r <= '0;
       count_clear_r <= '0;
-      win_busy_r <= 1'b0;
-      read_pending_r <= 1'b0;
-      rsp_r <= '0;
       for (int j = 1; j < PRE_N; j++) begin
         pre_r[j].track <= 1'b0;
         pre_r[j].read  <= 1'b0;
@@ -576,20 +511,10 @@ module vt_lat
         op_r[j].read  <= 1'b0;
       end
     end else begin
-      state_valid_r <= state_valid_nxt;
-      count_valid_r <= count_valid_nxt;
-      state_epoch_r <= state_epoch_nxt;
-      count_epoch_r <= count_epoch_nxt;
       state_clear_r <= {state_clear_r[PRE_N-2:0], i_state_clear};
       count_clear_r <= {count_clear_r[PRE_N-2:0], i_cnt_clear};
-      win_busy_r <= win_busy_nxt;
-      read_pending_r <= read_pending_nxt;
-      rsp_r <= rsp_nxt;
     end
   end
-
-  // OUTPUTS
-  assign o_win_rsp = rsp_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -609,15 +534,6 @@ module vt_lat
       ram_we && ({work_r[WB].count_high, work_r[WB].count_low} != '0) |->
       (work_r[WB].lat_min <= work_r[WB].lat_max))
   else $error("vt_lat: latency minimum above maximum");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rsp_r.ack && $past(rsp_r.ack)))
-  else $error("vt_lat: window ack longer than one cycle");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_in |-> !i_rec_valid)
-  else $error("vt_lat: host read issued beside a record");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_r[WB].read |-> win_busy_r)
-  else $error("vt_lat: read answer without a request");
 `endif
 
 endmodule

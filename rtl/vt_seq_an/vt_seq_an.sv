@@ -1,6 +1,7 @@
 // Sequence analyzer: per-stream classification with forwarding.
 module vt_seq_an
   import vt_pkg::*;
+  import vt_an_pkg::*;
 (
     input  logic         i_clk,
     input  logic         i_rst_n,
@@ -11,28 +12,26 @@ module vt_seq_an
     // verilator lint_on UNUSEDSIGNAL
     input  logic         i_state_clear,
     input  logic         i_cnt_clear,
-    // verilator lint_off UNUSEDSIGNAL
-    input  win_req_t     i_win_req,      // reads only, write data is ignored
-    // verilator lint_on UNUSEDSIGNAL
+    input  win_req_t     i_win_req,
     output win_rsp_t     o_win_rsp,
     output seq_verdict_t o_verdict
 );
 
   // CONSTANTS
-  localparam int STREAM_W = RX_SID_W;
+  localparam int STREAM_W = AN_STREAM_W;
   localparam int WINDOW_W = 64;
   localparam int FILL_W = 7;
   localparam int COUNT_W = 48;
   localparam int HALF_W = COUNT_W / 2;
   localparam int COUNT_N = 5;
-  localparam int EPOCH_W = 3;
-  localparam int WORD_W = 5;
+  localparam int EPOCH_W = AN_EPOCH_W;
+  localparam int WORD_W = AN_WORD_W;
   localparam int SHIFT_W = 6;
 
   // Stages. The op in stage 0 reads the state RAM, the op in stage WB writes
   // it. Each field group is updated in its own stage, so that every loop from
   // one record of a stream to the next is a single stage.
-  localparam int WB = 6;
+  localparam int WB = AN_WB;
   localparam int ST_EXPECTED = 2;
   localparam int ST_WINDOW = 3;
   localparam int ST_LOW = 4;
@@ -50,7 +49,6 @@ module vt_seq_an
   localparam logic [FILL_W:0] FILL_LIMIT = (FILL_W + 1)'(WINDOW_W);
   localparam logic [SIG_SID_W-1:0] STREAM_LIMIT = SIG_SID_W'(RX_STREAMS);
   localparam logic [2:0] COUNT_LIMIT = 3'(COUNT_N);
-  localparam logic [2:0] WIN_SPARE_ZERO = 3'd0;
 
   // TYPES
   typedef logic [COUNT_N-1:0][HALF_W-1:0] half_set_t;
@@ -126,87 +124,90 @@ module vt_seq_an
   endfunction
 
   // STATE
-  // Every clear advances an epoch, and an op carries the epochs of the cycle
-  // it was accepted in. A record accepted in the cycle of a clear counts as
-  // before it. Updates from before a clear are not forwarded to later records
-  // and are not written back, so no stale row comes back to life.
-  logic [RX_STREAMS-1:0] state_valid_r;
-  logic [RX_STREAMS-1:0] state_valid_nxt;
-  logic [RX_STREAMS-1:0] count_valid_r;
-  logic [RX_STREAMS-1:0] count_valid_nxt;
-  logic [EPOCH_W-1:0] state_epoch_r;
-  logic [EPOCH_W-1:0] state_epoch_nxt;
-  logic [EPOCH_W-1:0] count_epoch_r;
-  logic [EPOCH_W-1:0] count_epoch_nxt;
+  logic [RX_STREAMS-1:0] state_valid;
+  logic [RX_STREAMS-1:0] count_valid;
+  logic [EPOCH_W-1:0] state_epoch;
+  logic [EPOCH_W-1:0] count_epoch;
+  logic [STATE_W-1:0] ram_rdata;
+  logic ram_re;
+  logic ram_we;
 
   seq_op_t op_r[1:WB];
   seq_op_t op_nxt[0:WB-1];
   seq_state_t work_r[1:WB];
   seq_state_t work_nxt[0:WB-1];
+  an_tag_t [WB:1] stage_tag;
 
-  logic clear_state;
-  logic clear_count;
-  logic [STATE_W-1:0] ram_rdata;
-  logic ram_re;
-  logic ram_we;
-  logic [STREAM_W-1:0] ram_raddr;
+  always_comb begin
+    for (int k = 1; k <= WB; k++) begin
+      stage_tag[k] = '{
+          op_r[k].track,
+          op_r[k].stream[STREAM_W-1:0],
+          op_r[k].state_epoch,
+          op_r[k].count_epoch
+      };
+    end
+  end
 
-  // Host window
-  logic win_busy_r;
-  logic win_busy_nxt;
-  logic read_pending_r;
-  logic read_pending_nxt;
-  logic [STREAM_W-1:0] read_stream_r;
-  logic [STREAM_W-1:0] read_stream_nxt;
-  logic [WORD_W-1:0] read_word_r;
-  logic [WORD_W-1:0] read_word_nxt;
-  win_rsp_t rsp_r;
-  win_rsp_t rsp_nxt;
+  // HOST WINDOW
+  logic read_in;
+  logic [STREAM_W-1:0] read_stream;
+  logic [WORD_W-1:0] read_word;
 
-  assign clear_state = i_state_clear;
-  assign clear_count = i_cnt_clear;
+  vt_an_window #(
+      .UNIT_SELECT(1'b0)
+  ) u_window (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_win_req     (i_win_req),
+      .i_rec_valid   (i_rec_valid),
+      .i_answer_valid(op_r[WB].read),
+      .i_answer_data (word_select(work_r[WB], op_r[WB].word)),
+      .o_read        (read_in),
+      .o_read_stream (read_stream),
+      .o_read_word   (read_word),
+      .o_win_rsp     (o_win_rsp)
+  );
 
   // STAGE 0: ACCEPT, MATCH, RAM READ
   logic track_in;
-  logic read_in;
   logic [STREAM_W-1:0] index_in;
-  logic [WB:1] hit;
-  logic [WB:1] count_same;
+  logic [WB:1] fwd;
+  logic fwd_count;
+
+  assign track_in = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
+  assign index_in = read_in ? read_stream : i_rec.stream[STREAM_W-1:0];
+
+  vt_an_forward u_forward (
+      .i_enable     (track_in || read_in),
+      .i_stream     (index_in),
+      .i_state_epoch(state_epoch),
+      .i_count_epoch(count_epoch),
+      .i_stage      (stage_tag),
+      .o_fwd        (fwd),
+      .o_fwd_count  (fwd_count)
+  );
 
   always_comb begin
     seq_op_t op;
-
-    track_in = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
-    read_in  = read_pending_r && !i_rec_valid;
-    index_in = read_in ? read_stream_r : i_rec.stream[STREAM_W-1:0];
-
-    for (int k = 1; k <= WB; k++) begin
-      hit[k] = op_r[k].track && (op_r[k].stream[STREAM_W-1:0] == index_in) &&
-          (op_r[k].state_epoch == state_epoch_r);
-      count_same[k] = (op_r[k].count_epoch == count_epoch_r);
-    end
 
     op = '0;
     op.rec = i_rec_valid;
     op.track = track_in;
     op.read = read_in;
-    op.stream = read_in ? SIG_SID_W'(read_stream_r) : i_rec.stream;
+    op.stream = read_in ? SIG_SID_W'(read_stream) : i_rec.stream;
     op.seq = i_rec.seq;
-    op.word = read_word_r;
-    op.state_epoch = state_epoch_r;
-    op.count_epoch = count_epoch_r;
+    op.word = read_word;
+    op.state_epoch = state_epoch;
+    op.count_epoch = count_epoch;
     // Both valid bits are looked up before the record and read are told apart,
     // because the record valid arrives late in the cycle.
-    op.state_valid = read_in ? state_valid_r[read_stream_r] :
-        state_valid_r[i_rec.stream[STREAM_W-1:0]];
-    op.count_valid = read_in ? count_valid_r[read_stream_r] :
-        count_valid_r[i_rec.stream[STREAM_W-1:0]];
+    op.state_valid = read_in ? state_valid[read_stream] : state_valid[i_rec.stream[STREAM_W-1:0]];
+    op.count_valid = read_in ? count_valid[read_stream] : count_valid[i_rec.stream[STREAM_W-1:0]];
     op.first_seq = i_cfg.first_seq;
-    if (track_in || read_in) begin
-      op.fwd = hit & (~hit + 1'b1);
-    end
-    op.fwd_count = |(op.fwd & count_same);
-    op.captured  = op.fwd[WB];
+    op.fwd = fwd;
+    op.fwd_count = fwd_count;
+    op.captured = fwd[WB];
     if (!i_rec_valid) begin
       op.cls = SEQ_NONE;
     end else if (!i_rec.sig_ok) begin
@@ -216,13 +217,10 @@ module vt_seq_an
     end else begin
       op.cls = SEQ_IN_ORDER;
     end
-    op_nxt[0] = op;
+    op_nxt[0]   = op;
 
     // The update leaving WB this cycle is not in the RAM read data.
     work_nxt[0] = count_mask(work_r[WB], op.fwd_count);
-
-    ram_re = i_rst_n && (track_in || read_in);
-    ram_raddr = index_in;
   end
 
   // STAGE 1: BASE STATE
@@ -420,121 +418,45 @@ module vt_seq_an
     work_nxt[ST_HIGH] = work;
   end
 
-  // STAGE 6: WRITE BACK AND VALID BITS
-  // An update accepted before a clear is dropped here, so that it never
-  // brings back state that the clear removed.
-  always_comb begin
-    logic state_current;
-    logic count_current;
+  // STAGE 6: WRITE BACK
+  assign ram_re = track_in || read_in;
 
-    state_current = (op_r[WB].state_epoch == state_epoch_r) && !clear_state;
-    count_current = (op_r[WB].count_epoch == count_epoch_r) && !clear_count;
-    ram_we = i_rst_n && op_r[WB].track && state_current;
-
-    state_valid_nxt = state_valid_r;
-    count_valid_nxt = count_valid_r;
-    if (ram_we) begin
-      state_valid_nxt[op_r[WB].stream[STREAM_W-1:0]] = 1'b1;
-      if (count_current) begin
-        count_valid_nxt[op_r[WB].stream[STREAM_W-1:0]] = 1'b1;
-      end
-    end
-    // A state clear leaves every stream at its initial state, counters
-    // included. A counter clear in the same cycle acts after it.
-    if (clear_state) begin
-      state_valid_nxt = '0;
-      count_valid_nxt = '1;
-    end
-    if (clear_count) begin
-      count_valid_nxt = '0;
-    end
-
-    state_epoch_nxt = state_epoch_r + EPOCH_W'(clear_state);
-    count_epoch_nxt = count_epoch_r + EPOCH_W'(clear_count);
-  end
-
-  vt_ram_1r1w #(
-      .WIDTH(STATE_W),
-      .DEPTH(RX_STREAMS)
-  ) u_state_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (ram_we),
-      .i_waddr(op_r[WB].stream[STREAM_W-1:0]),
-      .i_wdata(work_r[WB]),
-      .i_re   (ram_re),
-      .i_raddr(ram_raddr),
-      .o_rdata(ram_rdata)
+  vt_an_state #(
+      .WIDTH(STATE_W)
+  ) u_state (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_state_clear(i_state_clear),
+      .i_count_clear(i_cnt_clear),
+      .o_state_epoch(state_epoch),
+      .o_count_epoch(count_epoch),
+      .o_state_valid(state_valid),
+      .o_count_valid(count_valid),
+      .i_read       (ram_re),
+      .i_read_stream(index_in),
+      .o_read_data  (ram_rdata),
+      .i_write_tag  (stage_tag[WB]),
+      .i_write_data (work_r[WB]),
+      .o_write      (ram_we)
   );
-
-  // HOST WINDOW
-  always_comb begin
-    logic take;
-    logic bad;
-
-    take = i_win_req.valid && !win_busy_r && !rsp_r.ack;
-    bad = i_win_req.we || (i_win_req.addr[WIN_AW-1:17] != WIN_SPARE_ZERO) ||
-        (i_win_req.addr[1:0] != 2'd0) || i_win_req.addr[6];
-
-    win_busy_nxt = win_busy_r;
-    read_pending_nxt = read_pending_r && !read_in;
-    read_stream_nxt = read_stream_r;
-    read_word_nxt = read_word_r;
-    rsp_nxt = '0;
-
-    if (take && bad) begin
-      rsp_nxt.ack = 1'b1;
-      rsp_nxt.err = 1'b1;
-    end else if (take) begin
-      win_busy_nxt = 1'b1;
-      read_pending_nxt = 1'b1;
-      read_stream_nxt = i_win_req.addr[16:7];
-      read_word_nxt = i_win_req.addr[6:2];
-    end
-
-    if (op_r[WB].read) begin
-      win_busy_nxt  = 1'b0;
-      rsp_nxt.ack   = 1'b1;
-      rsp_nxt.rdata = word_select(work_r[WB], op_r[WB].word);
-    end
-  end
 
   // REGISTERS
   always_ff @(posedge i_clk) begin
-    read_stream_r <= read_stream_nxt;
-    read_word_r   <= read_word_nxt;
     for (int j = 1; j <= WB; j++) begin
       op_r[j]   <= op_nxt[j-1];
       work_r[j] <= work_nxt[j-1];
     end
 
     if (!i_rst_n) begin
-      state_valid_r <= '0;
-      count_valid_r <= '1;
-      state_epoch_r <= '0;
-      count_epoch_r <= '0;
-      win_busy_r <= 1'b0;
-      read_pending_r <= 1'b0;
-      rsp_r <= '0;
       for (int j = 1; j <= WB; j++) begin
         op_r[j].rec   <= 1'b0;
         op_r[j].track <= 1'b0;
         op_r[j].read  <= 1'b0;
       end
-    end else begin
-      state_valid_r <= state_valid_nxt;
-      count_valid_r <= count_valid_nxt;
-      state_epoch_r <= state_epoch_nxt;
-      count_epoch_r <= count_epoch_nxt;
-      win_busy_r <= win_busy_nxt;
-      read_pending_r <= read_pending_nxt;
-      rsp_r <= rsp_nxt;
     end
   end
 
   // OUTPUTS
-  assign o_win_rsp = rsp_r;
-
   always_comb begin
     o_verdict = '0;
     o_verdict.valid = op_r[ST_VERDICT].rec;
@@ -563,15 +485,6 @@ module vt_seq_an
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_we |-> (work_r[WB].fill <= FILL_FULL))
   else $error("vt_seq_an: fill count above the window size");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rsp_r.ack && $past(rsp_r.ack)))
-  else $error("vt_seq_an: window ack longer than one cycle");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_in |-> !i_rec_valid)
-  else $error("vt_seq_an: host read issued beside a record");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_r[WB].read |-> win_busy_r)
-  else $error("vt_seq_an: read answer without a request");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_verdict.valid))
   else $error("vt_seq_an: unknown verdict valid");

@@ -1,0 +1,18 @@
+// Shared sizes and types of the analyzer read-modify-write pipelines.
+package vt_an_pkg;
+  import vt_pkg::*;
+
+  localparam int AN_STREAM_W = RX_SID_W;
+  localparam int AN_EPOCH_W = 3;
+  localparam int AN_WORD_W = 5;
+  localparam int AN_WB = 6;  // stage that writes the state RAM back
+
+  // What the forwarding match needs to know of an op in flight
+  typedef struct packed {
+    logic                   track;
+    logic [AN_STREAM_W-1:0] stream;
+    logic [AN_EPOCH_W-1:0]  state_epoch;
+    logic [AN_EPOCH_W-1:0]  count_epoch;
+  } an_tag_t;
+
+endpackage
