@@ -16,12 +16,17 @@ SYNTH_UNIT_EFFORT ?= medium
 SYNTH_VERSION = gatesyn --version
 SYNTH_OUT = $(SYNTH_DIR)$(if $(filter speed,$(SYNTH_GOAL)),/speed)
 
-SYNTH_UNITS = $(filter-out common vt_engine,$(patsubst rtl/%/,%,$(wildcard rtl/*/)))
+SYNTH_UNITS = $(filter-out common vt_an_common vt_engine,$(patsubst rtl/%/,%,$(wildcard rtl/*/)))
+
+# Units built on the analyzer's shared pipeline parts
+SYNTH_AN_UNITS = vt_seq_an vt_lat
 
 # Unit sources: packages first, then the shared modules, then the unit
 synth_unit_files = rtl/common/vt_pkg.sv \
   $(filter-out rtl/common/vt_pkg.sv,$(wildcard rtl/common/*_pkg.sv)) \
   $(filter-out %_pkg.sv,$(wildcard rtl/common/*.sv)) \
+  $(if $(filter $(1),$(SYNTH_AN_UNITS)),$(wildcard rtl/vt_an_common/*_pkg.sv) \
+    $(filter-out %_pkg.sv,$(wildcard rtl/vt_an_common/*.sv))) \
   $(wildcard rtl/$(1)/*_pkg.sv) \
   $(filter-out %_pkg.sv,$(wildcard rtl/$(1)/*.sv))
 
