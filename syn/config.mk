@@ -13,7 +13,10 @@ VT_LIST_FILES = $(shell sed -e 's://.*$$::' -e 's:\#.*$$::' $(VT_ROOT)/rtl/vt_en
 VT_COMMON_FILES = $(VT_ROOT)/rtl/common/vt_pkg.sv \
   $(filter-out %/vt_pkg.sv,$(wildcard $(VT_ROOT)/rtl/common/*_pkg.sv)) \
   $(filter-out %_pkg.sv,$(wildcard $(VT_ROOT)/rtl/common/*.sv))
-VT_UNIT_FILES = $(wildcard $(VT_ROOT)/rtl/$(VT_TOP)/*_pkg.sv) \
+VT_AN_FILES = $(if $(filter $(VT_TOP),vt_seq_an vt_lat), \
+  $(wildcard $(VT_ROOT)/rtl/vt_an_common/*_pkg.sv) \
+  $(filter-out %_pkg.sv,$(wildcard $(VT_ROOT)/rtl/vt_an_common/*.sv)))
+VT_UNIT_FILES = $(VT_AN_FILES) $(wildcard $(VT_ROOT)/rtl/$(VT_TOP)/*_pkg.sv) \
   $(filter-out %_pkg.sv,$(wildcard $(VT_ROOT)/rtl/$(VT_TOP)/*.sv))
 
 ifeq ($(VT_TOP),vt_engine)
