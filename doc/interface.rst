@@ -751,11 +751,13 @@ commands, so a commit never starts or stops a stream.
 
 After a commit, ``STATUS.COMMIT_BUSY`` is set until no released frame holds
 the old configuration and the new active bank has been copied into the new
-shadow. Every word of the table stores all 32 bits as written, whatever
-fields it defines. While COMMIT_BUSY is set, accesses to the stream table and a further
+shadow. While it is set, accesses to the stream table and a further
 STREAM_COMMIT wait. The wait is bounded by the time for released frames to
-leave the builder plus 1,024 cycles. The table's contents are undefined after
-the whole-block reset until written; they survive the path resets.
+leave the builder plus 1,024 cycles.
+
+Every word of the table stores all 32 bits as written, whatever fields it
+defines. The contents are undefined after the whole-block reset until
+written, and they survive the path resets.
 
 .. list-table::
    :header-rows: 1
