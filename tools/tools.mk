@@ -12,6 +12,8 @@ SIM_DPI_LIBS := -sv_lib $(ZLIB_LIB)
 
 # Elaboration with the chip rules: no latch, loop, undriven or multiply driven net.
 ELAB_CHECK = gatesyn lint --top $(TOP) --rules chip --portable --no-latches --clock i_clk --reset i_rst_n -f $(RTL_F)
+# The same with the RAM wrappers mapped to the macros, whose stand-in models are trusted.
+ELAB_CHECK_MACROS = $(ELAB_CHECK) -D VT_ASAP7_MACROS --ours $(MACRO_MODELS)
 
 SIM_VERSION = poppy --version
 ELAB_VERSION = gatesyn --version
