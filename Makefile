@@ -16,7 +16,8 @@ TOP_C := $(wildcard dv/tb/*.c)
 
 PCAP_TEST := all_streams.1
 # The RAM wrappers mapped to the PDK's macros, with behavioural macro models.
-MACRO_BUILD := +define+VT_ASAP7_MACROS dv/unit/ram_macros/asap7_ram_models.sv
+MACRO_MODELS := dv/unit/ram_macros/asap7_ram_models.sv
+MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)
 RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS)) \
   $(BUILD)/results/pcap_$(PCAP_TEST) $(BUILD)/results/templates
 
@@ -35,6 +36,9 @@ elab:
 	$(ELAB_CHECK) > $(BUILD)/elab/elab.log 2>&1; rc=$$?; cat $(BUILD)/elab/elab.log; \
 	  if [ $$rc -ne 0 ] || grep -q '^ERROR' $(BUILD)/elab/elab.log; then echo "elab: FAILED"; exit 1; fi; \
 	  echo "elab: passed"
+	$(ELAB_CHECK_MACROS) > $(BUILD)/elab/elab_macros.log 2>&1; rc=$$?; cat $(BUILD)/elab/elab_macros.log; \
+	  if [ $$rc -ne 0 ] || grep -q '^ERROR' $(BUILD)/elab/elab_macros.log; then echo "elab with macros: FAILED"; exit 1; fi; \
+	  echo "elab with macros: passed"
 
 # TESTS
 test:
