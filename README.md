@@ -77,8 +77,8 @@ Built and tested at the top level and in the unit testbenches:
 
 ## Measured results
 
-Each figure is printed by the test named beside it (`make test` runs them all;
-logs are in `build/logs/`).
+Each figure names the test or make target that measured it. `make test` runs
+every test and leaves the logs in `build/logs/`.
 
 | Target | Figure | Test |
 |---|---|---|
@@ -88,7 +88,6 @@ logs are in `build/logs/`).
 | Latency accuracy, 640 ns channel, 1,024 receive streams | every latency within 0.64 ns of the channel delay, 68 frames across a seconds boundary | `top_latency.1` |
 | Analyzer rate | 30,000 records in 30,000 cycles, every update matching the model | `unit_analyzer` |
 | Every frame of a stream counted once | per-stream results and port counters equal the model with drops, duplicates, reorders and corruption | `top_loopback.*` |
-
 | Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner | whole engine +33.5 ps setup slack by the synthesis tool's layout estimate; 784,164 cells, 204 RAM macros | `make synth` |
 | Logic depth per unit | shortest period of every unit between 435 ps and 1,761 ps (scheduler) | `make synth_units SYNTH_GOAL=speed` |
 
@@ -116,16 +115,18 @@ placed and routed, and no equivalence check has been run.
 
 ## Running the tests
 
-`make all` runs lint, the elaboration check and every test. `make synth` and
-`make synth_units` run synthesis at the slow corner and stay outside the
-per-landing checks. It needs
+`make all` runs lint, the elaboration check and every test. It needs
 Verilator, slang, Python 3, zlib, tshark and scapy, and the simulator and
 synthesis tools named in `tools/README.rst`. `.ci/run` installs the open
-packages and runs it.
+packages and runs it. `make synth` and `make synth_units` run synthesis at
+the slow corner and stay outside the per-landing checks.
 
 ## Documents
 
 - `doc/interface.rst`: ports, registers and behaviour, the specification.
-- `doc/design_review.rst`: the review of the plan and where each case is tested.
+- `doc/design_review.rst`: the review of the plan and of the RTL, and where
+  each case is tested.
+- `doc/test_plan.rst`: the testbench, the tests and the cases that wait for
+  features not built yet.
 - `sw/vt_engine_regs.h`: register header for software.
 - `tools/README.rst`: the tools of the flow and their versions.
