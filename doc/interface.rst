@@ -939,3 +939,23 @@ stated here so that the design and the tests follow it when they land.
   RX_COUNT_CLEAR after a SNAPSHOT never changes what the snapshot reads.
 * The 16-bin latency histogram per stream, the frame-size and gap histograms
   of the port, and capture.
+
+References
+----------
+
+The framing rules with the deficit idle count, the timestamp of 32-bit
+seconds and nanoseconds with its borrow on subtraction, the test signature at
+the end of the frame and the frame-rate formula are taken from the thesis
+*Ethernetový tester pro vysokorychlostní sítě* (Ethernet tester for high-speed
+networks, Czech Technical University in Prague, 2012):
+
+* sections 1.1.2 and 2.2.2 for the gap and the deficit idle count,
+* section 2.1.3 for the signature and 2.1.4 for the latency subtraction,
+* section 3.2.7, formula 3.1, for the frame rate. With the preamble and a gap
+  of ``IPG`` bytes, a 100 Gb/s port carries ``100e9 / (8 * (L + 8 + IPG))``
+  frames per second, 148,809,523.8 for 64-byte frames and a 12-byte gap,
+* section 3.2.3 for the frame-size set 64, 128, 256, 512, 888, 1024, 1280 and
+  1518 bytes,
+* section 3.2.8 for the pipelined compare that delayed every programmed gap
+  by one cycle (89 ns measured for 80), which the launch gate avoids by
+  deciding against the time the word will have at the port.
