@@ -62,7 +62,7 @@ Built and tested at the top level and in the unit testbenches:
   and 512-bit beats, and a signature inserter (stream, sequence, constant,
   partial CRC) at any offset from the start or the end.
 - Transmit encoder with a 32 KiB store-and-forward FIFO, the port gap with the
-  deficit idle count (0 to 7), a launch gate on the column grid with the
+  deficit idle count, a launch gate on the column grid with the
   pipeline latency compensated, the transmit stamp patched at launch, two
   pipelined FCS engines and FCS error injection.
 - Receive decoder working on MII words without realignment: start stamps at
@@ -74,6 +74,12 @@ Built and tested at the top level and in the unit testbenches:
   variation.
 - Port counters (64 bits) with a snapshot as of one cycle and last-second
   counts.
+
+The deficit idle count is bounded to 0 to 7, not the 0 to 3 of the
+requirements. That range belongs to 10G XGMII, where a start may fall on any
+4-byte boundary. Here a start falls only on an 8-byte column, and 64-byte
+frames at a 12-byte gap need a deficit of 4, so a bound of 3 would force
+16-byte gaps and miss line rate.
 
 ## Measured results
 
