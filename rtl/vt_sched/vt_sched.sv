@@ -44,10 +44,26 @@ module vt_sched
   logic [1:0] need_nxt[TX_STREAMS];
   logic [1:0] queued_r[TX_STREAMS];  // live queue entries
   logic [1:0] queued_nxt[TX_STREAMS];
-  gen_state_t gen_r[TX_STREAMS];
-  gen_state_t gen_nxt[TX_STREAMS];
-  commit_state_t com_r[TX_STREAMS];
-  commit_state_t com_nxt[TX_STREAMS];
+  logic [TX_STREAMS-1:0] gen_fresh_r;  // next frame is frame 0, taken from the configuration
+  logic [TX_STREAMS-1:0] gen_fresh_nxt;
+  stime_t gen_key_r[TX_STREAMS];  // next key before the clamp
+  stime_t gen_key_nxt[TX_STREAMS];
+  logic [TX_STREAMS-1:0] gen_src_r;  // the live generation row is in the refresh RAM
+  logic [TX_STREAMS-1:0] gen_src_nxt;
+  logic [TX_STREAMS-1:0] com_any_r;  // a frame was released since the start
+  logic [TX_STREAMS-1:0] com_any_nxt;
+  stime_t com_key_r[TX_STREAMS];  // last released key, or the first key
+  stime_t com_key_nxt[TX_STREAMS];
+
+  // STATE RAM PORTS
+  logic [$bits(gen_row_t)-1:0] gen_rdata;
+  logic [$bits(gen_row_t)-1:0] regen_rdata;
+  gen_row_t g1_row;
+  logic com_read_valid;
+  logic [TX_SID_W-1:0] com_read_row;
+  logic [$bits(com_row_t)-1:0] com_rdata;
+  logic com_fwd_r;
+  com_row_t com_fwd_row_r;
 
   // COMMAND QUEUE
   logic cmd_head_valid;
@@ -121,35 +137,41 @@ module vt_sched
   // After a reset and after every commit, every row of the active bank is
   // read into the configuration cache. A running stream is regenerated from
   // its committed state when its row arrives.
-  logic          [TX_SID_W-1:0] rsp_row;
-  logic                         rsp_accept;
-  cfg_t                         rsp_cfg;
-  commit_state_t                rsp_com;
-  refresh_e                     rsp_action;
-  logic          [     ACC_W:0] rsp_rate;
-  logic                         rsp_valid;
+  logic     [TX_SID_W-1:0] rsp_row;
+  logic                    rsp_accept;
+  cfg_t                    rsp_cfg;
+  com_row_t                rsp_com;
+  logic                    rsp_any;
+  logic     [ COUNT_W-1:0] rsp_released;
+  refresh_e                rsp_action;
+  logic     [     ACC_W:0] rsp_rate;
+  logic                    rsp_valid;
 
   vt_sched_sweep u_sweep (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_restart  (i_commit),
-      .o_tbl_req  (o_tbl_req),
-      .i_gnt      (i_tbl_rsp.gnt),
-      .i_rvalid   (i_tbl_rsp.rvalid),
-      .o_rsp_valid(rsp_valid),
-      .o_rsp_row  (rsp_row)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_restart   (i_commit),
+      .o_tbl_req   (o_tbl_req),
+      .i_gnt       (i_tbl_rsp.gnt),
+      .i_rvalid    (i_tbl_rsp.rvalid),
+      .o_rsp_valid (rsp_valid),
+      .o_rsp_row   (rsp_row),
+      .o_next_valid(com_read_valid),
+      .o_next_row  (com_read_row)
   );
 
   always_comb begin
     rsp_accept = rsp_valid && (i_tbl_rsp.bank == i_gen_bank) && stale_r[rsp_row] && !i_commit;
     rsp_cfg    = cfg_from_row(i_tbl_rsp.rdata);
-    rsp_com    = com_r[rsp_row];
+    rsp_com    = com_fwd_r ? com_fwd_row_r : com_row_t'(com_rdata);
+    rsp_any    = com_any_r[rsp_row];
+    rsp_released = rsp_any ? rsp_com.released : '0;
     rsp_rate   = rate_step('0, rsp_cfg.period_rem, rsp_cfg.period_den);
     if (!running_r[rsp_row]) begin
       rsp_action = REFRESH_NONE;
-    end else if ((rsp_cfg.repeat_count != '0) && (rsp_com.released >= rsp_cfg.repeat_count)) begin
+    end else if ((rsp_cfg.repeat_count != '0) && (rsp_released >= rsp_cfg.repeat_count)) begin
       rsp_action = REFRESH_IDLE;
-    end else if (!rsp_com.any) begin
+    end else if (!rsp_any) begin
       rsp_action = REFRESH_FRESH;
     end else begin
       rsp_action = REFRESH_ADVANCE;
@@ -182,7 +204,7 @@ module vt_sched
   always_ff @(posedge i_clk) begin
     regen_row_r      <= rsp_row;
     regen_action_r   <= rsp_action;
-    regen_key_r      <= rsp_com.key;
+    regen_key_r      <= com_key_r[rsp_row];
     regen_len_raw_r  <= rsp_com.len_raw;
     regen_seq_r      <= rsp_com.seq;
     regen_released_r <= rsp_com.released;
@@ -300,7 +322,7 @@ module vt_sched
     for (int s = 0; s < TX_STREAMS; s++) begin
       starving[s] = running_r[s] && !gen_done_r[s] && (queued_r[s] == '0) &&
           !(ins_valid_r && (ins_entry_r.stream == TX_SID_W'(s)));
-      floor_key = stale_r[s] ? com_r[s].key : gen_r[s].key;
+      floor_key = stale_r[s] ? com_key_r[s] : gen_key_r[s];
       blocking[s] = starving[s] && !entry_before(head.key, head.stream, floor_key, TX_SID_W'(s));
     end
     ahead_of_gen = !ins_valid_r || (ins_entry_r.stream == head.stream) ||
@@ -368,6 +390,44 @@ module vt_sched
   // A synchronous reset empties the queue at its first edge, so the output is
   // gated to show nothing valid in that cycle.
   assign o_desc_valid = out_valid && i_rst_n;
+
+  // COMMITTED STATE RAM
+  // The refresh reads a row one cycle ahead of its table response. A release
+  // written to that row in the same cycle is forwarded, because the RAM
+  // returns the old row then.
+  com_row_t com_row;
+
+  always_comb begin
+    com_row.len_raw  = rel_pend.len_raw;
+    com_row.seq      = rel_pend.seq;
+    com_row.released = rel_pend.index + 1'b1;
+  end
+
+  vt_ram_1r1w #(
+      .WIDTH($bits(com_row_t)),
+      .DEPTH(TX_STREAMS)
+  ) u_com_ram (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_rst_n && rel_valid_r),
+      .i_waddr(rel_stream_r),
+      .i_wdata(com_row),
+      .i_re   (com_read_valid),
+      .i_raddr(com_read_row),
+      .o_rdata(com_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      com_fwd_r <= 1'b0;
+    end else begin
+      com_fwd_r <= rel_valid_r && (rel_stream_r == com_read_row);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    com_fwd_row_r <= com_row;
+  end
 
   // PICK
   // A release hands its stream straight to the generator, so the frame after
@@ -447,22 +507,26 @@ module vt_sched
 
   // GENERATE, FIRST STAGE
   // Clamp, length, sequence and rate remainder
-  cfg_t                   g1_cfg;
-  gen_state_t             g1_gen;
-  stime_t                 g1_key;
-  logic       [LEN_W-1:0] g1_len_raw;
-  logic       [  ACC_W:0] g1_rate;
-  logic                   g1_exhausted;
-  logic                   g1_last;
+  cfg_t                 g1_cfg;
+  logic                 g1_fresh;
+  stime_t               g1_key_raw;
+  stime_t               g1_key;
+  logic   [COUNT_W-1:0] g1_index;
+  logic   [  LEN_W-1:0] g1_len_raw;
+  logic   [    ACC_W:0] g1_rate;
+  logic                 g1_exhausted;
+  logic                 g1_last;
 
   always_comb begin
     g1_cfg       = cfg_t'(cfg_rdata);
-    g1_gen       = gen_r[g1_stream_r];
-    g1_key       = key_earlier(g1_gen.key, i_stime) ? i_stime : g1_gen.key;
-    g1_len_raw   = g1_gen.fresh ? g1_cfg.len_a : g1_gen.len_raw;
-    g1_rate      = rate_step(g1_gen.fresh ? '0 : g1_gen.acc, g1_cfg.period_rem, g1_cfg.period_den);
-    g1_exhausted = (g1_cfg.repeat_count != '0) && (g1_gen.index >= g1_cfg.repeat_count);
-    g1_last      = (g1_cfg.repeat_count != '0) && ((g1_gen.index + 1'b1) == g1_cfg.repeat_count);
+    g1_fresh     = gen_fresh_r[g1_stream_r];
+    g1_key_raw   = gen_key_r[g1_stream_r];
+    g1_key       = key_earlier(g1_key_raw, i_stime) ? i_stime : g1_key_raw;
+    g1_len_raw   = g1_fresh ? g1_cfg.len_a : g1_row.len_raw;
+    g1_rate      = rate_step(g1_fresh ? '0 : g1_row.acc, g1_cfg.period_rem, g1_cfg.period_den);
+    g1_index     = g1_fresh ? '0 : g1_row.index;
+    g1_exhausted = (g1_cfg.repeat_count != '0) && (g1_index >= g1_cfg.repeat_count);
+    g1_last      = (g1_cfg.repeat_count != '0) && ((g1_index + 1'b1) == g1_cfg.repeat_count);
   end
 
 
@@ -478,10 +542,10 @@ module vt_sched
     g2_stream_r  <= g1_stream_r;
     g2_key_r     <= g1_key;
     g2_len_raw_r <= g1_len_raw;
-    g2_seq_r     <= g1_gen.fresh ? g1_cfg.first_seq : g1_gen.seq;
+    g2_seq_r     <= g1_fresh ? g1_cfg.first_seq : g1_row.seq;
     g2_carry_r   <= g1_rate[ACC_W];
     g2_acc_r     <= g1_rate[ACC_W-1:0];
-    g2_index_r   <= g1_gen.index;
+    g2_index_r   <= g1_index;
     g2_last_r    <= g1_last;
     g2_cfg_r     <= step_cfg(g1_cfg);
   end
@@ -523,6 +587,79 @@ module vt_sched
     ins_pend_r  <= g2_pend;
   end
 
+  // GENERATION STATE RAMS
+  // The generator and the refresh can write in one cycle, so each has its own
+  // RAM and a flag per stream marks the one that holds the live row. A stream
+  // can be picked again in the cycle its row is written back, and that row is
+  // forwarded because the RAM returns the old one then.
+  gen_row_t g2_row;
+  gen_row_t regen_row;
+  logic     regen_write;
+  logic     gen_fwd_r;
+  gen_row_t gen_fwd_row_r;
+
+  always_comb begin
+    g2_row.len_raw    = g2_next.len_raw;
+    g2_row.seq        = g2_next.seq;
+    g2_row.acc        = g2_next.acc;
+    g2_row.index      = g2_next.index;
+    regen_row.len_raw = regen_gen.len_raw;
+    regen_row.seq     = regen_gen.seq;
+    regen_row.acc     = regen_gen.acc;
+    regen_row.index   = regen_gen.index;
+    regen_write       = i_rst_n && regen_apply && (regen_action_r == REFRESH_ADVANCE);
+  end
+
+  vt_ram_1r1w #(
+      .WIDTH($bits(gen_row_t)),
+      .DEPTH(TX_STREAMS)
+  ) u_gen_ram (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_rst_n && g2_apply),
+      .i_waddr(g2_stream_r),
+      .i_wdata(g2_row),
+      .i_re   (pick_valid),
+      .i_raddr(pick_stream),
+      .o_rdata(gen_rdata)
+  );
+
+  vt_ram_1r1w #(
+      .WIDTH($bits(gen_row_t)),
+      .DEPTH(TX_STREAMS)
+  ) u_regen_ram (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (regen_write),
+      .i_waddr(regen_row_r),
+      .i_wdata(regen_row),
+      .i_re   (pick_valid),
+      .i_raddr(pick_stream),
+      .o_rdata(regen_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_fwd_r <= 1'b0;
+    end else begin
+      gen_fwd_r <= g2_apply && (g2_stream_r == pick_stream);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    gen_fwd_row_r <= g2_row;
+  end
+
+  always_comb begin
+    if (gen_fwd_r) begin
+      g1_row = gen_fwd_row_r;
+    end else if (gen_src_r[g1_stream_r]) begin
+      g1_row = gen_row_t'(regen_rdata);
+    end else begin
+      g1_row = gen_row_t'(gen_rdata);
+    end
+  end
+
   assign ins_apply = i_rst_n && ins_valid_r && !(kill_valid && (kill_all || (ins_entry_r.stream == kill_stream)));
 
   // STREAM STATE UPDATE
@@ -535,8 +672,11 @@ module vt_sched
     gen_done_nxt  = gen_done_r;
     need_nxt      = need_r;
     queued_nxt    = queued_r;
-    gen_nxt       = gen_r;
-    com_nxt       = com_r;
+    gen_fresh_nxt = gen_fresh_r;
+    gen_key_nxt   = gen_key_r;
+    gen_src_nxt   = gen_src_r;
+    com_any_nxt   = com_any_r;
+    com_key_nxt   = com_key_r;
 
     if (pop) begin
       need_nxt[head.stream]   = need_nxt[head.stream] + 1'b1;
@@ -555,15 +695,14 @@ module vt_sched
     end
 
     if (g2_apply) begin
-      gen_nxt[g2_stream_r] = g2_next;
+      gen_fresh_nxt[g2_stream_r] = g2_next.fresh;
+      gen_key_nxt[g2_stream_r]   = g2_next.key;
+      gen_src_nxt[g2_stream_r]   = 1'b0;
     end
 
     if (rel_valid_r) begin
-      com_nxt[rel_stream_r].any      = 1'b1;
-      com_nxt[rel_stream_r].key      = rel_key_r;
-      com_nxt[rel_stream_r].len_raw  = rel_pend.len_raw;
-      com_nxt[rel_stream_r].seq      = rel_pend.seq;
-      com_nxt[rel_stream_r].released = rel_pend.index + 1'b1;
+      com_any_nxt[rel_stream_r] = 1'b1;
+      com_key_nxt[rel_stream_r] = rel_key_r;
       if (rel_pend.last) begin
         running_nxt[rel_stream_r] = 1'b0;
       end
@@ -579,7 +718,11 @@ module vt_sched
         running_nxt[regen_row_r] = 1'b0;
       end
       if ((regen_action_r == REFRESH_FRESH) || (regen_action_r == REFRESH_ADVANCE)) begin
-        gen_nxt[regen_row_r] = regen_gen;
+        gen_fresh_nxt[regen_row_r] = regen_gen.fresh;
+        gen_key_nxt[regen_row_r]   = regen_gen.key;
+      end
+      if (regen_action_r == REFRESH_ADVANCE) begin
+        gen_src_nxt[regen_row_r] = 1'b1;
       end
     end
 
@@ -600,11 +743,10 @@ module vt_sched
           gen_done_nxt[s]  = 1'b0;
           need_nxt[s]      = 2'd2;
           queued_nxt[s]    = '0;
-          gen_nxt[s]       = '0;
-          gen_nxt[s].fresh = 1'b1;
-          gen_nxt[s].key   = cmd_head.first_key;
-          com_nxt[s]       = '0;
-          com_nxt[s].key   = cmd_head.first_key;
+          gen_fresh_nxt[s] = 1'b1;
+          gen_key_nxt[s]   = cmd_head.first_key;
+          com_any_nxt[s]   = 1'b0;
+          com_key_nxt[s]   = cmd_head.first_key;
         end
       end
     end
@@ -625,6 +767,9 @@ module vt_sched
       stale_r     <= '1;
       startable_r <= '0;
       gen_done_r  <= '0;
+      gen_fresh_r <= '0;
+      gen_src_r   <= '0;
+      com_any_r   <= '0;
       for (int s = 0; s < TX_STREAMS; s++) begin
         need_r[s]   <= '0;
         queued_r[s] <= '0;
@@ -634,14 +779,17 @@ module vt_sched
       stale_r     <= stale_nxt;
       startable_r <= startable_nxt;
       gen_done_r  <= gen_done_nxt;
+      gen_fresh_r <= gen_fresh_nxt;
+      gen_src_r   <= gen_src_nxt;
+      com_any_r   <= com_any_nxt;
       need_r      <= need_nxt;
       queued_r    <= queued_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    gen_r <= gen_nxt;
-    com_r <= com_nxt;
+    gen_key_r <= gen_key_nxt;
+    com_key_r <= com_key_nxt;
   end
 
   assign o_running = running_r;
@@ -680,6 +828,12 @@ module vt_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ins_apply |->
       (queued_r[ins_entry_r.stream] < 2'd2) || (pop && (head.stream == ins_entry_r.stream)))
   else $error("vt_sched: third entry for one stream");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) g2_apply |-> !stale_r[g2_stream_r])
+  else $error("vt_sched: generated frame of a stale stream");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      regen_write |-> !(pick_valid && (pick_stream == regen_row_r)))
+  else $error("vt_sched: pick of a stream in refresh");
 
   for (genvar s = 0; s < TX_STREAMS; s++) begin : g_stream
     assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_r[s] <= 2'd2)

@@ -34,14 +34,20 @@ package vt_sched_pkg;
     logic [COUNT_W-1:0] index;
   } gen_state_t;
 
-  // Committed state, describing the last released frame.
+  // Generation state fields held in RAM
   typedef struct packed {
-    logic               any;       // a frame was released since the start
-    stime_t             key;       // last released key, or the first key
+    logic [LEN_W-1:0]   len_raw;
+    logic [SEQ_W-1:0]   seq;
+    logic [ACC_W-1:0]   acc;
+    logic [COUNT_W-1:0] index;
+  } gen_row_t;
+
+  // Committed state fields held in RAM
+  typedef struct packed {
     logic [LEN_W-1:0]   len_raw;
     logic [SEQ_W-1:0]   seq;
     logic [COUNT_W-1:0] released;
-  } commit_state_t;
+  } com_row_t;
 
   // Per-frame details kept beside the queue, one row per stream and slot.
   typedef struct packed {

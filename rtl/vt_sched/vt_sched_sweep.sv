@@ -9,7 +9,9 @@ module vt_sched_sweep
     input  logic                    i_gnt,
     input  logic                    i_rvalid,
     output logic                    o_rsp_valid,
-    output logic     [TX_SID_W-1:0] o_rsp_row
+    output logic     [TX_SID_W-1:0] o_rsp_row,
+    output logic                    o_next_valid,
+    output logic     [TX_SID_W-1:0] o_next_row
 );
 
   localparam logic [TX_SID_W-1:0] LAST_ROW = TX_SID_W'(TX_STREAMS - 1);
@@ -52,7 +54,11 @@ module vt_sched_sweep
   end
 
   assign o_rsp_valid = i_rst_n && i_rvalid && track_valid_r[TBL_RD_LAT-1];
-  assign o_rsp_row   = track_row_r[TBL_RD_LAT-1];
+  assign o_rsp_row = track_row_r[TBL_RD_LAT-1];
+
+  // Row of the next cycle's response, for reads that must be issued ahead
+  assign o_next_valid = i_rst_n && track_valid_r[TBL_RD_LAT-2];
+  assign o_next_row = track_row_r[TBL_RD_LAT-2];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
