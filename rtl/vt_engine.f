@@ -16,6 +16,10 @@ rtl/vt_sched/vt_sched_pkg.sv
 rtl/vt_sched/vt_sched_cmd.sv
 rtl/vt_sched/vt_sched_sweep.sv
 rtl/vt_sched/vt_sched_queue.sv
+rtl/vt_sched/vt_sched_pick.sv
+rtl/vt_sched/vt_sched_gen_state.sv
+rtl/vt_sched/vt_sched_com_state.sv
+rtl/vt_sched/vt_sched_release.sv
 rtl/vt_sched/vt_sched.sv
 rtl/vt_fbld/vt_fbld_pkg.sv
 rtl/vt_fbld/vt_fbld_cfg.sv

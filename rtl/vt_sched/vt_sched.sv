@@ -19,10 +19,7 @@ module vt_sched
 );
 
   localparam int CMD_DEPTH = 8;
-  localparam int OUT_DEPTH = 4;
-  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam logic [TX_SID_W-1:0] LAST_STREAM = TX_SID_W'(TX_STREAMS - 1);
-  localparam stime_t WINDOW_NEXT = STIME_W'(LOOKAHEAD_BYTES + WORD_BYTES);
 
   typedef enum logic [1:0] {
     REFRESH_NONE,
@@ -48,22 +45,15 @@ module vt_sched
   logic [TX_STREAMS-1:0] gen_fresh_nxt;
   stime_t gen_key_r[TX_STREAMS];  // next key before the clamp
   stime_t gen_key_nxt[TX_STREAMS];
-  logic [TX_STREAMS-1:0] gen_src_r;  // the live generation row is in the refresh RAM
-  logic [TX_STREAMS-1:0] gen_src_nxt;
   logic [TX_STREAMS-1:0] com_any_r;  // a frame was released since the start
   logic [TX_STREAMS-1:0] com_any_nxt;
   stime_t com_key_r[TX_STREAMS];  // last released key, or the first key
   stime_t com_key_nxt[TX_STREAMS];
 
   // STATE RAM PORTS
-  logic [$bits(gen_row_t)-1:0] gen_rdata;
-  logic [$bits(gen_row_t)-1:0] regen_rdata;
   gen_row_t g1_row;
   logic com_read_valid;
   logic [TX_SID_W-1:0] com_read_row;
-  logic [$bits(com_row_t)-1:0] com_rdata;
-  logic com_fwd_r;
-  com_row_t com_fwd_row_r;
 
   // COMMAND QUEUE
   logic cmd_head_valid;
@@ -163,7 +153,6 @@ module vt_sched
   always_comb begin
     rsp_accept = rsp_valid && (i_tbl_rsp.bank == i_gen_bank) && stale_r[rsp_row] && !i_commit;
     rsp_cfg    = cfg_from_row(i_tbl_rsp.rdata);
-    rsp_com    = com_fwd_r ? com_fwd_row_r : com_row_t'(com_rdata);
     rsp_any    = com_any_r[rsp_row];
     rsp_released = rsp_any ? rsp_com.released : '0;
     rsp_rate   = rate_step('0, rsp_cfg.period_rem, rsp_cfg.period_den);
@@ -278,232 +267,90 @@ module vt_sched
   );
 
   // GENERATOR STAGE REGISTERS
-  logic                          g2_valid_r;
-  logic      [     TX_SID_W-1:0] g2_stream_r;
-  stime_t                        g2_key_r;
-  logic      [        LEN_W-1:0] g2_len_raw_r;
-  logic      [        SEQ_W-1:0] g2_seq_r;
-  logic                          g2_carry_r;
-  logic      [        ACC_W-1:0] g2_acc_r;
-  logic      [      COUNT_W-1:0] g2_index_r;
-  logic                          g2_last_r;
-  step_cfg_t                     g2_cfg_r;
+  logic                     g2_valid_r;
+  logic      [TX_SID_W-1:0] g2_stream_r;
+  stime_t                   g2_key_r;
+  logic      [   LEN_W-1:0] g2_len_raw_r;
+  logic      [   SEQ_W-1:0] g2_seq_r;
+  logic                     g2_carry_r;
+  logic      [   ACC_W-1:0] g2_acc_r;
+  logic      [ COUNT_W-1:0] g2_index_r;
+  logic                     g2_last_r;
+  step_cfg_t                g2_cfg_r;
 
   // RELEASE
-  // A running stream with no frame in the queue and more to generate may
-  // still put a frame ahead of the head. Its next key before the clamp bounds
-  // that frame from below, so the head is released only if it goes before
-  // that bound. Until a commit has regenerated the stream, the bound is its
-  // last released key. A frame in the insert stage has already advanced the
-  // stream state and is compared by itself.
-  stime_t                        window_r;
-  logic      [   TX_STREAMS-1:0] starving;
-  logic      [   TX_STREAMS-1:0] blocking;
-  stime_t                        floor_key;
-  logic                          ahead_of_gen;
-  logic                          in_window;
-  logic                          out_space;
-  logic      [  OUT_COUNT_W-1:0] out_count;
-  logic                          rel_valid_r;
-  stime_t                        rel_key_r;
-  logic      [     TX_SID_W-1:0] rel_stream_r;
-  logic                          rel_bank_r;
-  logic      [$bits(pend_t)-1:0] pend_rdata;
-  pend_t                         rel_pend;
-  tx_desc_t                      rel_desc;
-  logic                          out_ready;
-  logic                          out_valid;
+  logic                     rel_valid;
+  logic      [TX_SID_W-1:0] rel_stream;
+  stime_t                   rel_key;
+  logic                     rel_last;
+  com_row_t                 com_row;
+  logic                     release_hold;
 
-  always_ff @(posedge i_clk) begin
-    window_r <= i_stime + WINDOW_NEXT;
-  end
+  assign release_hold = kill_valid || start_wait;
 
-  always_comb begin
-    for (int s = 0; s < TX_STREAMS; s++) begin
-      starving[s] = running_r[s] && !gen_done_r[s] && (queued_r[s] == '0) &&
-          !(ins_valid_r && (ins_entry_r.stream == TX_SID_W'(s)));
-      floor_key = stale_r[s] ? com_key_r[s] : gen_key_r[s];
-      blocking[s] = starving[s] && !entry_before(head.key, head.stream, floor_key, TX_SID_W'(s));
-    end
-    ahead_of_gen = !ins_valid_r || (ins_entry_r.stream == head.stream) ||
-        entry_before(head.key, head.stream, ins_entry_r.key, ins_entry_r.stream);
-    in_window = !key_earlier(window_r, head.key);
-    out_space = (32'(out_count) + 32'(rel_valid_r)) < OUT_DEPTH;
-    pop = i_rst_n && head_valid && in_window && out_space && (blocking == '0) &&
-        ahead_of_gen && !kill_valid && !start_wait;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rel_valid_r <= 1'b0;
-    end else begin
-      rel_valid_r <= pop;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rel_key_r    <= head.key;
-    rel_stream_r <= head.stream;
-    rel_bank_r  <= i_gen_bank;
-  end
-
-  always_comb begin
-    rel_pend          = pend_t'(pend_rdata);
-    rel_desc.stream   = rel_stream_r;
-    rel_desc.bank     = rel_bank_r;
-    rel_desc.seq      = rel_pend.seq;
-    rel_desc.len      = rel_pend.len;
-    rel_desc.key      = rel_key_r;
-    rel_desc.abs_time = 1'b0;
-    rel_desc.tod_key  = '0;
-  end
-
-  vt_ram_1r1w #(
-      .WIDTH($bits(pend_t)),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_pend_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (ins_apply),
-      .i_waddr({ins_entry_r.stream, ins_entry_r.slot}),
-      .i_wdata(ins_pend_r),
-      .i_re   (pop),
-      .i_raddr({head.stream, head.slot}),
-      .o_rdata(pend_rdata)
+  vt_sched_release u_release (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_stime     (i_stime),
+      .i_gen_bank  (i_gen_bank),
+      .i_running   (running_r),
+      .i_stale     (stale_r),
+      .i_gen_done  (gen_done_r),
+      .i_queued    (queued_r),
+      .i_gen_key   (gen_key_r),
+      .i_com_key   (com_key_r),
+      .i_head_valid(head_valid),
+      .i_head      (head),
+      .i_ins_valid (ins_valid_r),
+      .i_ins_apply (ins_apply),
+      .i_ins_entry (ins_entry_r),
+      .i_ins_pend  (ins_pend_r),
+      .i_hold      (release_hold),
+      .o_pop       (pop),
+      .o_rel_valid (rel_valid),
+      .o_rel_stream(rel_stream),
+      .o_rel_key   (rel_key),
+      .o_rel_last  (rel_last),
+      .o_rel_row   (com_row),
+      .o_desc_valid(o_desc_valid),
+      .o_desc      (o_desc),
+      .i_desc_ready(i_desc_ready)
   );
-
-  vt_fifo #(
-      .WIDTH($bits(tx_desc_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(rel_valid_r),
-      .o_ready(out_ready),
-      .i_data (rel_desc),
-      .o_valid(out_valid),
-      .i_ready(i_desc_ready),
-      .o_data (o_desc),
-      .o_count(out_count)
-  );
-
-  // A synchronous reset empties the queue at its first edge, so the output is
-  // gated to show nothing valid in that cycle.
-  assign o_desc_valid = out_valid && i_rst_n;
 
   // COMMITTED STATE RAM
-  // The refresh reads a row one cycle ahead of its table response. A release
-  // written to that row in the same cycle is forwarded, because the RAM
-  // returns the old row then.
-  com_row_t com_row;
-
-  always_comb begin
-    com_row.len_raw  = rel_pend.len_raw;
-    com_row.seq      = rel_pend.seq;
-    com_row.released = rel_pend.index + 1'b1;
-  end
-
-  vt_ram_1r1w #(
-      .WIDTH($bits(com_row_t)),
-      .DEPTH(TX_STREAMS)
-  ) u_com_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (i_rst_n && rel_valid_r),
-      .i_waddr(rel_stream_r),
-      .i_wdata(com_row),
-      .i_re   (com_read_valid),
-      .i_raddr(com_read_row),
-      .o_rdata(com_rdata)
+  vt_sched_com_state u_com_state (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_write       (rel_valid),
+      .i_write_stream(rel_stream),
+      .i_write_row   (com_row),
+      .i_read_valid  (com_read_valid),
+      .i_read_stream (com_read_row),
+      .o_read_row    (rsp_com)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      com_fwd_r <= 1'b0;
-    end else begin
-      com_fwd_r <= rel_valid_r && (rel_stream_r == com_read_row);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    com_fwd_row_r <= com_row;
-  end
-
   // PICK
-  // A release hands its stream straight to the generator, so the frame after
-  // next of that stream is in the queue four cycles after the release.
-  // Other work comes from a picker one cycle ahead, streams with nothing
-  // pending first. A stream is never picked in two consecutive cycles, because
-  // its state is written back two cycles after the pick.
-  logic                  g1_valid_r;
-  logic [  TX_SID_W-1:0] g1_stream_r;
-  logic                  pre_valid_r;
-  logic [  TX_SID_W-1:0] pre_stream_r;
-  logic                  pre_valid_nxt;
-  logic [  TX_SID_W-1:0] pre_stream_nxt;
-  logic [TX_STREAMS-1:0] want;
-  logic [TX_STREAMS-1:0] want_first;
-  logic [TX_STREAMS-1:0] want_pick;
-  logic                  fast_ok;
-  logic                  slow_ok;
-  logic                  defer_ok;
-  logic                  defer_valid_r;
-  logic [  TX_SID_W-1:0] defer_stream_r;
-
+  logic                  g1_valid;
+  logic [  TX_SID_W-1:0] g1_stream;
   logic [TX_STREAMS-1:0] can_generate;
 
   assign can_generate = running_r & ~stale_r & ~gen_done_r;
 
-  always_comb begin
-    for (int s = 0; s < TX_STREAMS; s++) begin
-      want[s] = running_r[s] && !stale_r[s] && !gen_done_r[s] && (need_r[s] != '0) &&
-          !(pre_valid_r && (pre_stream_r == TX_SID_W'(s))) &&
-          !(g1_valid_r && (g1_stream_r == TX_SID_W'(s)));
-      want_first[s] = want[s] && (need_r[s] == 2'd2);
-    end
-    want_pick      = (want_first != '0) ? want_first : want;
-    pre_valid_nxt  = (want_pick != '0);
-    pre_stream_nxt = '0;
-    for (int s = TX_STREAMS - 1; s >= 0; s--) begin
-      if (want_pick[s]) begin
-        pre_stream_nxt = TX_SID_W'(s);
-      end
-    end
-
-    fast_ok = pop && can_generate[head.stream] && !(g1_valid_r && (g1_stream_r == head.stream));
-    defer_ok = defer_valid_r && can_generate[defer_stream_r] && (need_r[defer_stream_r] != '0) &&
-        !(g1_valid_r && (g1_stream_r == defer_stream_r));
-    slow_ok = pre_valid_r && can_generate[pre_stream_r] && (need_r[pre_stream_r] != '0) &&
-        !(g1_valid_r && (g1_stream_r == pre_stream_r));
-    if (fast_ok) begin
-      pick_stream = head.stream;
-    end else if (defer_ok) begin
-      pick_stream = defer_stream_r;
-    end else begin
-      pick_stream = pre_stream_r;
-    end
-    pick_valid = i_rst_n && (fast_ok || defer_ok || slow_ok) && !(kill_valid && (kill_all || (pick_stream == kill_stream)));
-  end
-
-  // A release that meets its own stream in the first stage is handed over
-  // one cycle later instead of waiting for the picker.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pre_valid_r    <= 1'b0;
-      pre_stream_r   <= '0;
-      g1_valid_r     <= 1'b0;
-      g1_stream_r    <= '0;
-      defer_valid_r  <= 1'b0;
-      defer_stream_r <= '0;
-    end else begin
-      pre_valid_r    <= pre_valid_nxt;
-      pre_stream_r   <= pre_stream_nxt;
-      g1_valid_r     <= pick_valid;
-      g1_stream_r    <= pick_stream;
-      defer_valid_r  <= pop && !fast_ok;
-      defer_stream_r <= head.stream;
-    end
-  end
+  vt_sched_pick u_pick (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_can_generate(can_generate),
+      .i_need        (need_r),
+      .i_pop         (pop),
+      .i_pop_stream  (head.stream),
+      .i_kill_valid  (kill_valid),
+      .i_kill_all    (kill_all),
+      .i_kill_stream (kill_stream),
+      .o_pick_valid  (pick_valid),
+      .o_pick_stream (pick_stream),
+      .o_g1_valid    (g1_valid),
+      .o_g1_stream   (g1_stream)
+  );
 
   // GENERATE, FIRST STAGE
   // Clamp, length, sequence and rate remainder
@@ -519,8 +366,8 @@ module vt_sched
 
   always_comb begin
     g1_cfg       = cfg_t'(cfg_rdata);
-    g1_fresh     = gen_fresh_r[g1_stream_r];
-    g1_key_raw   = gen_key_r[g1_stream_r];
+    g1_fresh     = gen_fresh_r[g1_stream];
+    g1_key_raw   = gen_key_r[g1_stream];
     g1_key       = key_earlier(g1_key_raw, i_stime) ? i_stime : g1_key_raw;
     g1_len_raw   = g1_fresh ? g1_cfg.len_a : g1_row.len_raw;
     g1_rate      = rate_step(g1_fresh ? '0 : g1_row.acc, g1_cfg.period_rem, g1_cfg.period_den);
@@ -534,12 +381,12 @@ module vt_sched
     if (!i_rst_n) begin
       g2_valid_r <= 1'b0;
     end else begin
-      g2_valid_r <= g1_valid_r && !g1_exhausted && !(kill_valid && (kill_all || (g1_stream_r == kill_stream)));
+      g2_valid_r <= g1_valid && !g1_exhausted && !(kill_valid && (kill_all || (g1_stream == kill_stream)));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    g2_stream_r  <= g1_stream_r;
+    g2_stream_r  <= g1_stream;
     g2_key_r     <= g1_key;
     g2_len_raw_r <= g1_len_raw;
     g2_seq_r     <= g1_fresh ? g1_cfg.first_seq : g1_row.seq;
@@ -587,16 +434,10 @@ module vt_sched
     ins_pend_r  <= g2_pend;
   end
 
-  // GENERATION STATE RAMS
-  // The generator and the refresh can write in one cycle, so each has its own
-  // RAM and a flag per stream marks the one that holds the live row. A stream
-  // can be picked again in the cycle its row is written back, and that row is
-  // forwarded because the RAM returns the old one then.
+  // GENERATION STATE
   gen_row_t g2_row;
   gen_row_t regen_row;
   logic     regen_write;
-  logic     gen_fwd_r;
-  gen_row_t gen_fwd_row_r;
 
   always_comb begin
     g2_row.len_raw    = g2_next.len_raw;
@@ -610,55 +451,20 @@ module vt_sched
     regen_write       = i_rst_n && regen_apply && (regen_action_r == REFRESH_ADVANCE);
   end
 
-  vt_ram_1r1w #(
-      .WIDTH($bits(gen_row_t)),
-      .DEPTH(TX_STREAMS)
-  ) u_gen_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (i_rst_n && g2_apply),
-      .i_waddr(g2_stream_r),
-      .i_wdata(g2_row),
-      .i_re   (pick_valid),
-      .i_raddr(pick_stream),
-      .o_rdata(gen_rdata)
+  vt_sched_gen_state u_gen_state (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_pick_valid  (pick_valid),
+      .i_pick_stream (pick_stream),
+      .i_read_stream (g1_stream),
+      .o_read_row    (g1_row),
+      .i_gen_write   (g2_apply),
+      .i_gen_stream  (g2_stream_r),
+      .i_gen_row     (g2_row),
+      .i_regen_write (regen_write),
+      .i_regen_stream(regen_row_r),
+      .i_regen_row   (regen_row)
   );
-
-  vt_ram_1r1w #(
-      .WIDTH($bits(gen_row_t)),
-      .DEPTH(TX_STREAMS)
-  ) u_regen_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (regen_write),
-      .i_waddr(regen_row_r),
-      .i_wdata(regen_row),
-      .i_re   (pick_valid),
-      .i_raddr(pick_stream),
-      .o_rdata(regen_rdata)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gen_fwd_r <= 1'b0;
-    end else begin
-      gen_fwd_r <= g2_apply && (g2_stream_r == pick_stream);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    gen_fwd_row_r <= g2_row;
-  end
-
-  always_comb begin
-    if (gen_fwd_r) begin
-      g1_row = gen_fwd_row_r;
-    end else if (gen_src_r[g1_stream_r]) begin
-      g1_row = gen_row_t'(regen_rdata);
-    end else begin
-      g1_row = gen_row_t'(gen_rdata);
-    end
-  end
 
   assign ins_apply = i_rst_n && ins_valid_r && !(kill_valid && (kill_all || (ins_entry_r.stream == kill_stream)));
 
@@ -674,7 +480,6 @@ module vt_sched
     queued_nxt    = queued_r;
     gen_fresh_nxt = gen_fresh_r;
     gen_key_nxt   = gen_key_r;
-    gen_src_nxt   = gen_src_r;
     com_any_nxt   = com_any_r;
     com_key_nxt   = com_key_r;
 
@@ -697,14 +502,13 @@ module vt_sched
     if (g2_apply) begin
       gen_fresh_nxt[g2_stream_r] = g2_next.fresh;
       gen_key_nxt[g2_stream_r]   = g2_next.key;
-      gen_src_nxt[g2_stream_r]   = 1'b0;
     end
 
-    if (rel_valid_r) begin
-      com_any_nxt[rel_stream_r] = 1'b1;
-      com_key_nxt[rel_stream_r] = rel_key_r;
-      if (rel_pend.last) begin
-        running_nxt[rel_stream_r] = 1'b0;
+    if (rel_valid) begin
+      com_any_nxt[rel_stream] = 1'b1;
+      com_key_nxt[rel_stream] = rel_key;
+      if (rel_last) begin
+        running_nxt[rel_stream] = 1'b0;
       end
     end
 
@@ -720,9 +524,6 @@ module vt_sched
       if ((regen_action_r == REFRESH_FRESH) || (regen_action_r == REFRESH_ADVANCE)) begin
         gen_fresh_nxt[regen_row_r] = regen_gen.fresh;
         gen_key_nxt[regen_row_r]   = regen_gen.key;
-      end
-      if (regen_action_r == REFRESH_ADVANCE) begin
-        gen_src_nxt[regen_row_r] = 1'b1;
       end
     end
 
@@ -768,7 +569,6 @@ module vt_sched
       startable_r <= '0;
       gen_done_r  <= '0;
       gen_fresh_r <= '0;
-      gen_src_r   <= '0;
       com_any_r   <= '0;
       for (int s = 0; s < TX_STREAMS; s++) begin
         need_r[s]   <= '0;
@@ -780,7 +580,6 @@ module vt_sched
       startable_r <= startable_nxt;
       gen_done_r  <= gen_done_nxt;
       gen_fresh_r <= gen_fresh_nxt;
-      gen_src_r   <= gen_src_nxt;
       com_any_r   <= com_any_nxt;
       need_r      <= need_nxt;
       queued_r    <= queued_nxt;
@@ -814,26 +613,12 @@ module vt_sched
       head.key, order_key_r
   ))
   else $error("vt_sched: released key earlier than the previous one");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> !key_earlier(
-      i_stime + STIME_W'(LOOKAHEAD_BYTES), head.key
-  ))
-  else $error("vt_sched: release past the lookahead");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(
-      o_desc
-  ))
-  else $error("vt_sched: descriptor changed while stalled");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_valid_r |-> out_ready)
-  else $error("vt_sched: descriptor queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ins_apply |->
       (queued_r[ins_entry_r.stream] < 2'd2) || (pop && (head.stream == ins_entry_r.stream)))
   else $error("vt_sched: third entry for one stream");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) g2_apply |-> !stale_r[g2_stream_r])
   else $error("vt_sched: generated frame of a stale stream");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      regen_write |-> !(pick_valid && (pick_stream == regen_row_r)))
-  else $error("vt_sched: pick of a stream in refresh");
 
   for (genvar s = 0; s < TX_STREAMS; s++) begin : g_stream
     assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_r[s] <= 2'd2)

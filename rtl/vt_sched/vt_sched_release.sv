@@ -1,0 +1,169 @@
+// Release of the queue head into the descriptor queue.
+module vt_sched_release
+  import vt_pkg::*;
+  import vt_sched_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  stime_t                    i_stime,
+    input  logic                      i_gen_bank,
+    input  logic     [TX_STREAMS-1:0] i_running,
+    input  logic     [TX_STREAMS-1:0] i_stale,
+    input  logic     [TX_STREAMS-1:0] i_gen_done,
+    input  logic     [           1:0] i_queued    [TX_STREAMS],
+    input  stime_t                    i_gen_key   [TX_STREAMS],
+    input  stime_t                    i_com_key   [TX_STREAMS],
+    input  logic                      i_head_valid,
+    input  entry_t                    i_head,
+    input  logic                      i_ins_valid,
+    input  logic                      i_ins_apply,
+    input  entry_t                    i_ins_entry,
+    input  pend_t                     i_ins_pend,
+    input  logic                      i_hold,
+    output logic                      o_pop,
+    output logic                      o_rel_valid,
+    output logic     [  TX_SID_W-1:0] o_rel_stream,
+    output stime_t                    o_rel_key,
+    output logic                      o_rel_last,
+    output com_row_t                  o_rel_row,
+    output logic                      o_desc_valid,
+    output tx_desc_t                  o_desc,
+    input  logic                      i_desc_ready
+);
+
+  localparam int OUT_DEPTH = 4;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam stime_t WINDOW_NEXT = STIME_W'(LOOKAHEAD_BYTES + WORD_BYTES);
+
+  // A running stream with no frame in the queue and more to generate may
+  // still put a frame ahead of the head. Its next key before the clamp bounds
+  // that frame from below, so the head is released only if it goes before
+  // that bound. Until a commit has regenerated the stream, the bound is its
+  // last released key. A frame in the insert stage has already advanced the
+  // stream state and is compared by itself.
+  stime_t                       window_r;
+  logic     [   TX_STREAMS-1:0] starving;
+  logic     [   TX_STREAMS-1:0] blocking;
+  stime_t                       floor_key;
+  logic                         ahead_of_gen;
+  logic                         in_window;
+  logic                         out_space;
+  logic     [  OUT_COUNT_W-1:0] out_count;
+  logic                         rel_valid_r;
+  stime_t                       rel_key_r;
+  logic     [     TX_SID_W-1:0] rel_stream_r;
+  logic                         rel_bank_r;
+  logic     [$bits(pend_t)-1:0] pend_rdata;
+  pend_t                        rel_pend;
+  tx_desc_t                     rel_desc;
+  logic                         out_ready;
+  logic                         out_valid;
+
+  // RELEASE DECISION
+  always_ff @(posedge i_clk) begin
+    window_r <= i_stime + WINDOW_NEXT;
+  end
+
+  always_comb begin
+    for (int s = 0; s < TX_STREAMS; s++) begin
+      starving[s] = i_running[s] && !i_gen_done[s] && (i_queued[s] == '0) &&
+          !(i_ins_valid && (i_ins_entry.stream == TX_SID_W'(s)));
+      floor_key = i_stale[s] ? i_com_key[s] : i_gen_key[s];
+      blocking[s] = starving[s] &&
+          !entry_before(i_head.key, i_head.stream, floor_key, TX_SID_W'(s));
+    end
+    ahead_of_gen = !i_ins_valid || (i_ins_entry.stream == i_head.stream) ||
+        entry_before(i_head.key, i_head.stream, i_ins_entry.key, i_ins_entry.stream);
+    in_window = !key_earlier(window_r, i_head.key);
+    out_space = (32'(out_count) + 32'(rel_valid_r)) < OUT_DEPTH;
+    o_pop = i_rst_n && i_head_valid && in_window && out_space && (blocking == '0) &&
+        ahead_of_gen && !i_hold;
+  end
+
+  // RELEASE STAGE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_valid_r <= 1'b0;
+    end else begin
+      rel_valid_r <= o_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rel_key_r    <= i_head.key;
+    rel_stream_r <= i_head.stream;
+    rel_bank_r   <= i_gen_bank;
+  end
+
+  always_comb begin
+    rel_pend          = pend_t'(pend_rdata);
+    rel_desc.stream   = rel_stream_r;
+    rel_desc.bank     = rel_bank_r;
+    rel_desc.seq      = rel_pend.seq;
+    rel_desc.len      = rel_pend.len;
+    rel_desc.key      = rel_key_r;
+    rel_desc.abs_time = 1'b0;
+    rel_desc.tod_key  = '0;
+  end
+
+  vt_ram_1r1w #(
+      .WIDTH($bits(pend_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_pend_ram (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_ins_apply),
+      .i_waddr({i_ins_entry.stream, i_ins_entry.slot}),
+      .i_wdata(i_ins_pend),
+      .i_re   (o_pop),
+      .i_raddr({i_head.stream, i_head.slot}),
+      .o_rdata(pend_rdata)
+  );
+
+  assign o_rel_valid  = rel_valid_r;
+  assign o_rel_stream = rel_stream_r;
+  assign o_rel_key    = rel_key_r;
+  assign o_rel_last   = rel_pend.last;
+
+  always_comb begin
+    o_rel_row.len_raw  = rel_pend.len_raw;
+    o_rel_row.seq      = rel_pend.seq;
+    o_rel_row.released = rel_pend.index + 1'b1;
+  end
+
+  // DESCRIPTOR QUEUE
+  vt_fifo #(
+      .WIDTH($bits(tx_desc_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rel_valid_r),
+      .o_ready(out_ready),
+      .i_data (rel_desc),
+      .o_valid(out_valid),
+      .i_ready(i_desc_ready),
+      .o_data (o_desc),
+      .o_count(out_count)
+  );
+
+  // A synchronous reset empties the queue at its first edge, so the output is
+  // gated to show nothing valid in that cycle.
+  assign o_desc_valid = out_valid && i_rst_n;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop |-> !key_earlier(
+      i_stime + STIME_W'(LOOKAHEAD_BYTES), i_head.key
+  ))
+  else $error("vt_sched: release past the lookahead");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_desc_valid && !i_desc_ready |=> o_desc_valid && $stable(
+      o_desc
+  ))
+  else $error("vt_sched: descriptor changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_valid_r |-> out_ready)
+  else $error("vt_sched: descriptor queue overflow");
+`endif
+
+endmodule
