@@ -112,7 +112,6 @@ placed and routed, and no equivalence check has been run.
 - The scheduler is still the largest unit (about 466,000 cells and 62,000
   flops): its launch queue, keys and per-stream flags stay in flip-flops
   because the hold rule and the commit read or write every stream at once.
-  `vt_sched.sv` is past the 600-line guideline and should be split.
 - The engine meets 2.56 ns by only 10.1 ps in the synthesis estimate (`make
   synth`), less than the estimate's own error. The worst path is the
   scheduler's insert compare into the launch queue, and its shortest period is
