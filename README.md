@@ -94,7 +94,7 @@ every test and leaves the logs in `build/logs/`.
 | Latency accuracy, 640 ns channel, 1,024 receive streams | every latency within 0.64 ns of the channel delay, 68 frames across a seconds boundary | `top_latency.1` |
 | Analyzer rate | 30,000 records in 30,000 cycles, every update matching the model | `unit_analyzer` |
 | Every frame of a stream counted once | per-stream results and port counters equal the model with drops, duplicates, reorders and corruption | `top_loopback.*` |
-| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner | whole engine +10.1 ps setup slack by the synthesis tool's layout estimate; 618,682 cells, 104,718 registers, 226 RAM macros | `make synth` |
+| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner | whole engine +2.0 ps setup slack by the synthesis tool's layout estimate; 617,774 cells, 104,718 registers, 226 RAM macros | `make synth` |
 | Logic depth per unit | shortest period of every unit between 435 ps and 1,957 ps (scheduler) | `make synth_units SYNTH_GOAL=speed` |
 
 The synthesis figures are estimates before placement. The block has not been
@@ -112,10 +112,11 @@ placed and routed, and no equivalence check has been run.
 - The scheduler is still the largest unit (about 466,000 cells and 62,000
   flops): its launch queue, keys and per-stream flags stay in flip-flops
   because the hold rule and the commit read or write every stream at once.
-- The engine meets 2.56 ns by only 10.1 ps in the synthesis estimate (`make
-  synth`), less than the estimate's own error. The worst path is the
-  scheduler's insert compare into the launch queue, and its shortest period is
-  limited by the 256-stream pick.
+- The engine meets 2.56 ns by only 2.0 ps in the synthesis estimate (`make
+  synth`), far less than the estimate's own error, so the clock is not assured
+  after layout. The worst paths are the scheduler's 256-stream pick (54 cells)
+  and its insert compare into the launch queue. Splitting the pick over two
+  cycles is the planned fix.
 - Coverage, formal proofs and mutation runs are not set up yet. Place and
   route, the equivalence check and a gate-level run have not been done.
 
