@@ -542,6 +542,8 @@ Map
      - Analyzer configuration (shadowed)
    * - 0x08000-0x0FFFF
      - Stream table, 256 streams of 128 bytes (shadowed)
+   * - 0x10000-0x17FFF
+     - Stream table extension, 256 streams of 128 bytes (shadowed)
    * - 0x20000-0x3FFFF
      - Template memory, 128 KiB
    * - 0x40000-0x5FFFF
@@ -739,7 +741,8 @@ from the next cycle on use the new values.
 Stream table
 ~~~~~~~~~~~~
 
-Stream ``s`` occupies 0x08000 + 128s. Writes go to the shadow bank and reads
+Stream ``s`` occupies 0x08000 + 128s (words 0 to 31) and 0x10000 + 128s
+(extension words 0 to 31). Writes go to the shadow bank and reads
 return it. STREAM_COMMIT makes the shadow bank active for every stream in one
 cycle. Frames released to the builder before the commit keep their old
 configuration whole. Frames not yet released are generated again with the new
@@ -820,6 +823,9 @@ written, and they survive the path resets.
    * - 21-31
      - reserved
      - Read back as written
+   * - X0-X31
+     - extension
+     - Reserved in this release, read back as written
 
 Template memory
 ~~~~~~~~~~~~~~~

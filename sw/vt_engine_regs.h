@@ -7,6 +7,7 @@
 #define VT_STREAM_BASE              0x08000u
 #define VT_STREAM_STRIDE            128u
 #define VT_STREAM_COUNT             256u
+#define VT_STREAM_EXT_BASE          0x10000u
 #define VT_TPL_BASE                 0x20000u
 #define VT_TPL_SIZE                 0x20000u
 #define VT_RESULT_BASE              0x40000u
@@ -17,6 +18,7 @@
 #define VT_CNT_COUNT                16u
 
 #define VT_STREAM_ADDR(s, w)        (VT_STREAM_BASE + (s) * VT_STREAM_STRIDE + (w) * 4u)
+#define VT_STREAM_EXT_ADDR(s, w)    (VT_STREAM_EXT_BASE + (s) * VT_STREAM_STRIDE + (w) * 4u)
 #define VT_RESULT_ADDR(s, w)        (VT_RESULT_BASE + (s) * VT_RESULT_STRIDE + (w) * 4u)
 #define VT_TPL_ADDR(byte)           (VT_TPL_BASE + ((byte) & ~3u))
 #define VT_CNT_LO_ADDR(i)           (VT_CNT_BASE + (i) * VT_CNT_STRIDE)

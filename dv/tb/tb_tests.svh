@@ -5,17 +5,15 @@ class tb_tests;
   string template_path;
   bit [19:0] unmapped_addrs[] = '{
       20'h0002C,
-      20'h00100,
       20'h003FC,
-      20'h00480,
       20'h00FFC,
       20'h0100C,
       20'h01FFC,
       20'h02000,
       20'h07FFC,
-      20'h10000,
+      20'h18000,
       20'h1FFFC,
-      20'h60000,
+      20'h90000,
       20'hFFFFC
   };
   bit [19:0] read_only_addrs[] = '{

@@ -91,9 +91,10 @@ package vt_pkg;
   localparam int START_LEAD_BYTES = 28672;
 
   // STREAM TABLE
-  // One stream row is 32 words. Words 0 to 15 are read by the scheduler,
-  // words 16 to 31 by the frame builder. Each part is one 512-bit table row.
-  localparam int TBL_ROW_W = 512;
+  // One stream has 64 words: 32 in the main table and 32 in the extension.
+  // Words 0 to 15 of each are read by the scheduler, 16 to 31 by the frame
+  // builder. Each part is one 1,024-bit table row, main words in the lower half.
+  localparam int TBL_ROW_W = 1024;
   localparam int TBL_RD_LAT = 2;  // cycles from grant to read data
 
   typedef enum logic [1:0] {

@@ -349,7 +349,7 @@ module vt_regs
           default: dec_reg = REG_NONE;
         endcase
       end
-    end else if (op_addr_r[19:15] == 5'b0_0001) begin
+    end else if ((op_addr_r[19:15] == 5'b0_0001) || (op_addr_r[19:15] == 5'b0_0010)) begin
       dec_area = AREA_TBL;
     end else if (op_addr_r[19:17] == 3'b001) begin
       dec_area = AREA_TPL;
@@ -745,7 +745,7 @@ module vt_regs
       .i_host_en       (tbl_host_en),
       .i_host_we       (op_we_r),
       .i_host_row      (op_addr_r[14:7]),
-      .i_host_word     (op_addr_r[6:2]),
+      .i_host_word     ({op_addr_r[16], op_addr_r[6:2]}),
       .i_host_wdata    (op_wdata_r),
       .o_host_rdata    (tbl_host_rdata)
   );

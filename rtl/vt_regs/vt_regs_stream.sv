@@ -24,7 +24,7 @@ module vt_regs_stream
     input  logic                    i_host_en,
     input  logic                    i_host_we,
     input  logic     [TX_SID_W-1:0] i_host_row,
-    input  logic     [         4:0] i_host_word,
+    input  logic     [         5:0] i_host_word,  // extension flag, word
     input  logic     [        31:0] i_host_wdata,
     output logic     [        31:0] o_host_rdata
 );
@@ -124,8 +124,8 @@ module vt_regs_stream
   assign o_active_bank = active_bank_r;
 
   // TABLE PARTS
-  // Words 0 to 15 of a row belong to the generator part, 16 to 31 to the
-  // builder part.
+  // Words 0 to 15 of the main and the extension table belong to the generator
+  // part, 16 to 31 to the builder part. Extension words take the upper lanes.
   always_comb begin
     gen_req = i_gen_tbl_req;
     gen_req.bank = active_bank_r;
@@ -148,7 +148,7 @@ module vt_regs_stream
       .i_host_en   (i_host_en && !host_part),
       .i_host_we   (i_host_we),
       .i_host_row  (i_host_row),
-      .i_host_lane (i_host_word[3:0]),
+      .i_host_lane ({i_host_word[5], i_host_word[3:0]}),
       .i_host_wdata(i_host_wdata),
       .o_host_rdata(gen_host_rdata),
       .i_copy_start(copy_start),
@@ -164,7 +164,7 @@ module vt_regs_stream
       .i_host_en   (i_host_en && host_part),
       .i_host_we   (i_host_we),
       .i_host_row  (i_host_row),
-      .i_host_lane (i_host_word[3:0]),
+      .i_host_lane ({i_host_word[5], i_host_word[3:0]}),
       .i_host_wdata(i_host_wdata),
       .o_host_rdata(bld_host_rdata),
       .i_copy_start(copy_start),

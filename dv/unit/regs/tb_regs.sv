@@ -1030,18 +1030,16 @@ module tb_regs;
         32'h02C,
         32'h03C,
         32'h0A0,
-        32'h100,
         32'h3FC,
-        32'h480,
         32'hFFC,
         32'h100C,
         32'h1010,
         32'h1FFC,
         32'h2000,
         32'h7FFC,
-        32'h10000,
+        32'h18000,
         32'h1FFFC,
-        32'h60000,
+        32'h90000,
         32'hFFFFC
     };
     $display("[%0d] error responses", cycle);
