@@ -209,6 +209,7 @@ package vt_pkg;
     logic [TX_SID_W-1:0] stream;
     logic                bank;
     logic [SEQ_W-1:0]    seq;
+    logic [31:0]         index;  // frame number since the stream's start
     logic [LEN_W-1:0]    len;
     stime_t              key;
     logic                abs_time;  // gate on tod_key instead of key

@@ -100,6 +100,7 @@ module vt_sched_release
     rel_desc.stream   = rel_stream_r;
     rel_desc.bank     = rel_bank_r;
     rel_desc.seq      = rel_pend.seq;
+    rel_desc.index    = rel_pend.index;
     rel_desc.len      = rel_pend.len;
     rel_desc.key      = rel_key_r;
     rel_desc.abs_time = 1'b0;
