@@ -337,6 +337,7 @@ module tb_fbld;
     d.stream = TX_SID_W'(urange(stream_lo, stream_hi));
     d.bank = 1'($urandom % 2);
     d.seq = next_seq[d.stream];
+    d.index = next_seq[d.stream] - 32'h100;
     next_seq[d.stream] = next_seq[d.stream] + 1;
     d.len = LEN_W'(random_len());
     d.key = STIME_W'({$urandom, $urandom});
