@@ -267,11 +267,141 @@ Frame bytes 0 to ``L-5`` are built as follows, in this order:
    zero), each step emits ``b = s[30] ^ s[27]`` and shifts ``s = {s[29:0],
    b}``, and payload byte ``m`` (``m = 0`` at frame byte ``TPL_LEN``) carries
    bits ``b_{8m}`` to ``b_{8m+7}``, the first in bit 0.
-3. The signature overwrites 20 bytes at position ``pos`` when ``SIG_EN`` is
+3. Header modifiers 0, 1, 2 and 3 write their fields in that order, so where
+   two fields overlap the higher-numbered modifier decides each shared bit.
+4. With IPv4 correction enabled, the IPv4 total length and the UDP length are
+   written, then the IPv4 header checksum.
+5. The signature overwrites 20 bytes at position ``pos`` when ``SIG_EN`` is
    set.
 
-Bytes ``L-4`` to ``L-1`` are the FCS, complemented bit by bit when ``FCS_ERR``
-is set.
+Steps 3 and 4 never write a byte at or past ``L-4``. Bytes ``L-4`` to ``L-1``
+are the FCS, complemented bit by bit when ``FCS_ERR`` is set.
+
+Header modifiers
+~~~~~~~~~~~~~~~~
+
+Every stream has four modifiers, each of which rewrites one field of 1 to 32
+bits in frame bytes 0 to 63. Modifier ``m`` is set by ``MODm_CTRL`` (``MODE``,
+``LAST``, ``WIDTH``), ``MODm_START``, ``MODm_END``, ``MODm_STEP`` and
+``MODm_MASK`` in the stream table. The field has ``w = WIDTH + 1`` bits and is
+big-endian, ending at bit 0 of byte ``LAST``: bit ``i`` of the field value is
+bit ``i mod 8`` of frame byte ``LAST - floor(i/8)``. Bits that would fall
+before byte 0 are dropped.
+
+.. list-table:: Field examples (untagged IPv4 and UDP)
+   :header-rows: 1
+
+   * - Field
+     - ``LAST``
+     - ``WIDTH``
+   * - Last byte of the destination MAC address
+     - 5
+     - 7
+   * - IPv4 destination address
+     - 33
+     - 31
+   * - UDP source port
+     - 35
+     - 15
+   * - VLAN ID of a tagged frame
+     - 15
+     - 11
+
+The value depends on ``k``, the frame number of the stream: 0 for the first
+frame after a start command and one more for each following frame. A commit
+does not change ``k``. A frame removed by a commit or a stop before its release
+is generated again with the same ``k``, so it carries the same value, and no
+value is skipped or repeated. A restart begins again at ``k = 0``.
+
+Each modifier keeps a 32-bit state ``r``. Every frame uses the configuration
+it was generated with (the bank of its own frame, as for every stream field),
+and a commit leaves ``r`` as it is. With ``M = 2^w - 1``, and ``s = START & M``,
+``e = END & M``, ``d = STEP & M`` and ``v = r_{k-1} & M`` taken as unsigned
+integers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MODE``
+     - ``r_0``
+     - ``r_k`` for ``k > 0``
+     - Field of frame ``k``
+   * - 0, off
+     - ``s``
+     - ``r_{k-1}``
+     - Not written
+   * - 1, increment
+     - ``s``
+     - ``s`` if ``v + d > e``, otherwise ``v + d``
+     - ``r_k``
+   * - 2, decrement
+     - ``s``
+     - ``s`` if ``v < e + d``, otherwise ``v - d``
+     - ``r_k``
+   * - 3, random
+     - ``START``, or 0xFFFFFFFF if ``START`` is 0
+     - 32 generator steps from ``r_{k-1}`` (from 0xFFFFFFFF if ``r_{k-1}``
+       is 0)
+     - Bit ``i`` is bit ``i`` of ``r_k`` where bit ``i`` of ``MASK`` is set,
+       and keeps its value where it is clear
+
+The comparisons are made on integers, without wrapping. An increment from
+``START`` 10 to ``END`` 13 in steps of 1 gives 10, 11, 12, 13, 10, and in
+steps of 2 it gives 10, 12, 10. A decrement from ``START`` 13 to ``END`` 10
+gives 13, 12, 11, 10, 13. With ``START`` 0 and ``END`` ``M``, an increment by
+1 wraps from ``M`` to 0 as a plain ``w``-bit counter. A ``START`` above
+``END`` (increment) or below it (decrement) holds the field at ``START``.
+
+One generator step on ``r[31:0]`` computes ``b = r[31] ^ r[21] ^ r[1] ^
+r[0]`` and shifts ``r = {r[30:0], b}`` (the maximal-length polynomial x^32 +
+x^22 + x^2 + x + 1). Only field bits below ``w`` are written, and a random
+field never changes a bit whose ``MASK`` bit is clear.
+
+IPv4 correction
+~~~~~~~~~~~~~~~
+
+With ``IP_EN`` set, the IPv4 header starts at byte ``o = IP_OFFSET`` with bit
+0 taken as 0 (14 for an untagged frame, 18 with one VLAN tag, 22 with two).
+The correction acts only when ``o <= 44``. ``IHL`` (the low nibble of byte
+``o``, taken as 5 when smaller) and the protocol (byte ``o + 9``) are read from
+the frame as built by steps 1 and 2, before the modifiers. With ``h = 4 *
+IHL``:
+
+* The total length (bytes ``o + 2`` and ``o + 3``, big-endian) becomes ``L - 4 -
+  o``, for every length mode.
+* When the protocol is 17 (UDP) and ``u + 6 <= 64`` with ``u = o + h``, the UDP
+  length (bytes ``u + 4`` and ``u + 5``) becomes ``L - 4 - u``.
+* The header checksum (bytes ``o + 10`` and ``o + 11``) is corrected from the
+  template's value ``HC`` by one's-complement arithmetic, as below. It replaces
+  whatever a modifier wrote there.
+
+Let ``B_i`` and ``A_i`` be the big-endian 16-bit word at bytes ``o + 2i`` and
+``o + 2i + 1`` before step 3 and after the length fields of step 4. The
+header words are those with ``0 <= i < h/2``, ``i != 5`` and ``o + 2i + 1 <=
+min(63, L - 5)``, and a header word is changed when ``A_i != B_i``. With ``~x``
+the 16-bit complement, the integer
+
+``t = ~HC + sum over changed header words of (~B_i + A_i)``
+
+gives the one's-complement sum ``S = 0`` when ``t = 0``, and otherwise the
+value from 0x0001 to 0xFFFF that equals ``t`` modulo 0xFFFF. The checksum
+written is ``~S``. This is equation 3 of *Computation of the Internet
+Checksum via Incremental Update* (RFC 1624), section 3, applied to every
+changed word, and these results follow from it:
+
+* A header with no changed word keeps ``HC`` exactly, even 0xFFFF.
+* When the corrected header sums to zero in one's complement, the checksum
+  written is 0x0000. It is 0xFFFF only when ``HC`` is 0xFFFF and every changed
+  word went from 0xFFFF to 0x0000.
+* A template with a valid header checksum gives a valid one after the
+  correction.
+
+The UDP length lies outside the IPv4 header and does not enter ``t``. The
+signature is written after the correction, so a signature that overlaps the
+IPv4 header or the UDP length leaves them as it writes them and the checksum
+no longer matches. Transport checksums (UDP and TCP) are not corrected, so a
+template that carries UDP should hold a UDP checksum of zero, which IPv4
+receivers take as no checksum.
 
 Signature
 ~~~~~~~~~
@@ -821,11 +951,46 @@ written, and they survive the path resets.
      - PRBS_SEED
      - [30:0]
    * - 21-31
-     - reserved
-     - Read back as written
-   * - X0-X31
+     - builder header words
+     - See the table below
+   * - X0-X15
      - extension
      - Reserved in this release, read back as written
+   * - X16-X31
+     - builder header words
+     - See the table below
+
+.. list-table:: Builder header words (modifier ``m`` is 0 to 3)
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Fields
+   * - 21
+     - IP_CTRL
+     - [0] IP_EN, [13:8] IP_OFFSET
+   * - 22 + m
+     - MODm_CTRL
+     - [1:0] MODE (0 off, 1 increment, 2 decrement, 3 random), [13:8] LAST,
+       [20:16] WIDTH (field bits minus 1)
+   * - 26 + m
+     - MODm_MASK
+     - Bits a random field may change
+   * - 30-31
+     - reserved
+     - Read back as written
+   * - X16 + 4m
+     - MODm_START
+     - First value, or the generator seed in random mode
+   * - X17 + 4m
+     - MODm_END
+     - Wrap limit
+   * - X18 + 4m
+     - MODm_STEP
+     -
+   * - X19 + 4m
+     - reserved
+     - Read back as written
 
 Template memory
 ~~~~~~~~~~~~~~~
@@ -929,8 +1094,7 @@ register map leaves room for them. Where a rule is already settled, it is
 stated here so that the design and the tests follow it when they land.
 
 * Burst and absolute-time modes, timed start and stop in time of day, random
-  and weighted lengths, header modifiers with the IPv4 length and checksum
-  correction.
+  and weighted lengths.
 * Absolute-time frames and time-of-day steps. An absolute-time frame is gated
   on the time of day, so a backward step would hold a frame that is already
   released for the length of the step, and every frame behind it in the

@@ -175,6 +175,30 @@
 #define VT_SW_PRBS_SEED             20u
 #define VT_PRBS_SEED_MASK           0x7FFFFFFFu
 
+#define VT_SW_IP_CTRL               21u
+#define VT_IP_CTRL_IP_EN            (1u << 0)
+#define VT_IP_CTRL_OFFSET_SHIFT     8
+#define VT_IP_CTRL_OFFSET_MASK      0x00003F00u
+
+#define VT_SW_MOD_CTRL(m)           (22u + (m))
+#define VT_MOD_CTRL_MODE_SHIFT      0
+#define VT_MOD_CTRL_MODE_MASK       0x00000003u
+#define VT_MOD_MODE_OFF             0u
+#define VT_MOD_MODE_INCREMENT       1u
+#define VT_MOD_MODE_DECREMENT       2u
+#define VT_MOD_MODE_RANDOM          3u
+#define VT_MOD_CTRL_LAST_SHIFT      8
+#define VT_MOD_CTRL_LAST_MASK       0x00003F00u
+#define VT_MOD_CTRL_WIDTH_SHIFT     16
+#define VT_MOD_CTRL_WIDTH_MASK      0x001F0000u
+#define VT_SW_MOD_MASK(m)           (26u + (m))
+#define VT_MOD_COUNT                4u
+
+/* Extension words, addressed with VT_STREAM_EXT_ADDR */
+#define VT_SX_MOD_START(m)          (16u + 4u * (m))
+#define VT_SX_MOD_END(m)            (17u + 4u * (m))
+#define VT_SX_MOD_STEP(m)           (18u + 4u * (m))
+
 /* PER-STREAM RESULT WORDS */
 #define VT_RW_EXPECTED              0u
 #define VT_RW_WINDOW_LO             1u
