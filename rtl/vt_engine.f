@@ -23,7 +23,9 @@ rtl/vt_sched/vt_sched_release.sv
 rtl/vt_sched/vt_sched.sv
 rtl/vt_fbld/vt_fbld_pkg.sv
 rtl/vt_fbld/vt_fbld_cfg.sv
+rtl/vt_fbld/vt_fbld_mod.sv
 rtl/vt_fbld/vt_fbld_beat.sv
+rtl/vt_fbld/vt_fbld_hdr.sv
 rtl/vt_fbld/vt_fbld.sv
 rtl/vt_sig_ins/vt_sig_ins.sv
 rtl/vt_tx_enc/vt_tx_enc_pkg.sv

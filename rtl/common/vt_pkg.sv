@@ -130,6 +130,26 @@ package vt_pkg;
     logic [SEQ_W-1:0]  first_seq;
   } gen_cfg_t;
 
+  // Header modifiers of the builder
+  localparam int MOD_COUNT = 4;
+
+  typedef enum logic [1:0] {
+    MOD_OFF       = 2'd0,
+    MOD_INCREMENT = 2'd1,
+    MOD_DECREMENT = 2'd2,
+    MOD_RANDOM    = 2'd3
+  } mod_mode_e;
+
+  typedef struct packed {
+    mod_mode_e   mode;
+    logic [5:0]  last;  // byte that holds the field's bit 0
+    logic [4:0]  width;  // field bits minus 1
+    logic [31:0] mask;
+    logic [31:0] start;
+    logic [31:0] limit;  // END
+    logic [31:0] step;
+  } mod_cfg_t;
+
   typedef struct packed {
     logic              sig_en;
     logic              sig_from_end;
@@ -139,6 +159,9 @@ package vt_pkg;
     logic [LEN_W-1:0]  tpl_len;
     logic [LEN_W-1:0]  sig_offset;
     logic [30:0]       prbs_seed;
+    logic              ip_en;
+    logic [5:0]        ip_offset;
+    mod_cfg_t [MOD_COUNT-1:0] mods;
   } bld_cfg_t;
 
   function automatic logic [31:0] row_word(input logic [TBL_ROW_W-1:0] row, input int index);
@@ -171,6 +194,17 @@ package vt_pkg;
     cfg.tpl_len = row_word(row, 2)[LEN_W-1:0];
     cfg.sig_offset = row_word(row, 3)[LEN_W-1:0];
     cfg.prbs_seed = row_word(row, 4)[30:0];
+    cfg.ip_en = row_word(row, 5)[0];
+    cfg.ip_offset = row_word(row, 5)[13:8];
+    for (int index = 0; index < MOD_COUNT; index++) begin
+      cfg.mods[index].mode = mod_mode_e'(row_word(row, 6 + index)[1:0]);
+      cfg.mods[index].last = row_word(row, 6 + index)[13:8];
+      cfg.mods[index].width = row_word(row, 6 + index)[20:16];
+      cfg.mods[index].mask = row_word(row, 10 + index);
+      cfg.mods[index].start = row_word(row, 16 + 4 * index);
+      cfg.mods[index].limit = row_word(row, 17 + 4 * index);
+      cfg.mods[index].step = row_word(row, 18 + 4 * index);
+    end
     return cfg;
   endfunction
 

@@ -21,6 +21,11 @@ module vt_fbld
 );
 
   logic        frame_valid;
+  logic        beat_valid;
+  logic        beat_ready;
+  beat_t       beat;
+  frame_info_t info;
+  fbld_hdr_t   hdr;
   logic        frame_ready;
   fbld_frame_t frame;
 
@@ -47,10 +52,25 @@ module vt_fbld
       .o_frame_ready(frame_ready),
       .i_tpl_win_req(i_tpl_win_req),
       .o_tpl_win_rsp(o_tpl_win_rsp),
-      .o_beat_valid (o_beat_valid),
-      .o_beat       (o_beat),
-      .o_info       (o_info),
-      .i_beat_ready (i_beat_ready)
+      .o_beat_valid (beat_valid),
+      .o_beat       (beat),
+      .o_info       (info),
+      .o_hdr        (hdr),
+      .i_beat_ready (beat_ready)
+  );
+
+  vt_fbld_hdr u_hdr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_beat_valid(beat_valid),
+      .i_beat      (beat),
+      .i_info      (info),
+      .i_hdr       (hdr),
+      .o_beat_ready(beat_ready),
+      .o_beat_valid(o_beat_valid),
+      .o_beat      (o_beat),
+      .o_info      (o_info),
+      .i_beat_ready(i_beat_ready)
   );
 
 endmodule

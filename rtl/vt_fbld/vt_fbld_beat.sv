@@ -13,6 +13,7 @@ module vt_fbld_beat
     output logic        o_beat_valid,
     output beat_t       o_beat,
     output frame_info_t o_info,
+    output fbld_hdr_t   o_hdr,
     input  logic        i_beat_ready
 );
 
@@ -66,6 +67,7 @@ module vt_fbld_beat
   logic                         s1_prbs_r;
   logic        [    PRBS_W-1:0] s1_state_r;
   frame_info_t                  s1_info_r;
+  fbld_hdr_t                    s1_hdr_r;
   logic        [    BEAT_W-1:0] beat_data;
 
   // OUTPUT STAGE
@@ -224,6 +226,7 @@ module vt_fbld_beat
       s1_prbs_r     <= i_frame.prbs;
       s1_state_r    <= prbs_beat;
       s1_info_r     <= i_frame.info;
+      s1_hdr_r      <= i_frame.hdr;
     end
   end
 
@@ -265,6 +268,7 @@ module vt_fbld_beat
       o_beat.nbytes <= s1_nbytes_r;
       if (s1_sop_r) begin
         o_info <= s1_info_r;
+        o_hdr  <= s1_hdr_r;
       end
     end
   end

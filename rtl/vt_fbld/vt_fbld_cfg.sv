@@ -49,7 +49,12 @@ module vt_fbld_cfg
   // RESPONSE AND PREPARATION STAGES
   logic                        rsp_valid_r;
   tx_desc_t                    rsp_desc_r;
+  // The modifier and IPv4 fields go to the modifier state straight from the
+  // table data, so this copy leaves them unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   bld_cfg_t                    rsp_cfg_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bld_cfg_t                    tbl_cfg;
   logic                        prep_valid_r;
   fbld_frame_t                 prep_frame_r;
   fbld_frame_t                 prep_frame_nxt;
@@ -59,6 +64,10 @@ module vt_fbld_cfg
   logic                        last_valid_r;
   fbld_frame_t                 last_frame_r;
   fbld_frame_t                 last_frame_nxt;
+
+  // MODIFIER STATE
+  logic                        mod_valid;
+  fbld_hdr_t                   mod_hdr;
 
   // FRAME QUEUE
   logic                        queue_ready;
@@ -139,6 +148,8 @@ module vt_fbld_cfg
   end
 
   // RESPONSE
+  assign tbl_cfg = bld_cfg_decode(i_tbl_rsp.rdata);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_valid_r <= 1'b0;
@@ -150,9 +161,25 @@ module vt_fbld_cfg
   always_ff @(posedge i_clk) begin
     if (read_valid_r[LAST_READ]) begin
       rsp_desc_r <= read_desc_r[LAST_READ];
-      rsp_cfg_r  <= bld_cfg_decode(i_tbl_rsp.rdata);
+      rsp_cfg_r  <= tbl_cfg;
     end
   end
+
+  // MODIFIERS
+  // The state step runs beside the response and preparation stages, and its
+  // result joins the frame at the back step stage.
+  vt_fbld_mod u_mod (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (read_valid_r[LAST_READ]),
+      .i_stream   (read_desc_r[LAST_READ].stream),
+      .i_index    (read_desc_r[LAST_READ].index),
+      .i_mods     (tbl_cfg.mods),
+      .i_ip_en    (tbl_cfg.ip_en),
+      .i_ip_offset(tbl_cfg.ip_offset),
+      .o_valid    (mod_valid),
+      .o_hdr      (mod_hdr)
+  );
 
   assign o_cfg_done_valid = rsp_valid_r;
   assign o_cfg_done_bank  = rsp_desc_r.bank;
@@ -183,6 +210,7 @@ module vt_fbld_cfg
       prep_frame_nxt.info.sig_pos = from_end[LEN_W-1:0];
     end
 
+    prep_frame_nxt.hdr = '0;
     prep_frame_nxt.tpl_base = rsp_cfg_r.tpl_base;
     prep_frame_nxt.last_beat = last_byte[LEN_W-1:BEAT_OFS_W];
     prep_frame_nxt.last_bytes = {1'b0, last_byte[BEAT_OFS_W-1:0]} + 1'b1;
@@ -198,6 +226,7 @@ module vt_fbld_cfg
   // the payload start fall under the template and are never sent.
   always_comb begin
     back_frame_nxt = prep_frame_r;
+    back_frame_nxt.hdr = mod_hdr;
     if (prep_frame_r.tpl_tail[0]) begin
       back_frame_nxt.prbs_state = prbs_apply(BACK_1, back_frame_nxt.prbs_state);
     end
@@ -284,6 +313,8 @@ module vt_fbld_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tbl_rsp.rvalid |-> i_tbl_rsp.bank == read_desc_r[LAST_READ].bank)
   else $error("vt_fbld_cfg: table data from the wrong bank");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mod_valid == prep_valid_r)
+  else $error("vt_fbld_cfg: modifier state out of step with its frame");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) last_valid_r |-> queue_ready)
   else $error("vt_fbld_cfg: frame queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r <= RESERVE_MAX)

@@ -17,8 +17,29 @@ package vt_fbld_pkg;
   // template length (cut at the frame body) into whole beats and a remainder.
   localparam int PRBS_W = 31;
 
+  // Header work of one frame, applied to its first beat
+  localparam int IP_OFFSET_MAX = 44;
+
+  typedef struct packed {
+    logic [31:0] value;
+    logic [31:0] bits;   // field bits written
+    logic [5:0]  last;
+  } mod_write_t;
+
+  typedef struct packed {
+    mod_write_t [MOD_COUNT-1:0] mods;
+    logic                       ip_en;    // enabled and the offset in range
+    logic [4:0]                 ip_word;  // header offset in 16-bit words
+  } fbld_hdr_t;
+
+  typedef struct packed {
+    beat_t       beat;
+    frame_info_t info;
+  } fbld_beat_t;
+
   typedef struct packed {
     frame_info_t           info;
+    fbld_hdr_t             hdr;
     logic [TPL_ROW_W-1:0]  tpl_base;
     logic [BEAT_IDX_W-1:0] last_beat;
     logic [BEAT_NB_W-1:0]  last_bytes;
@@ -73,6 +94,29 @@ package vt_fbld_pkg;
       rows = next;
     end
     return out;
+  endfunction
+
+  // MODIFIER GENERATOR
+  // One step computes r[31] ^ r[21] ^ r[1] ^ r[0] and shifts it in at bit 0.
+  localparam int MOD_RAND_W = 32;
+  localparam int MOD_RAND_STEPS = 32;  // steps per frame
+
+  typedef logic [MOD_RAND_W-1:0][MOD_RAND_W-1:0] mod_rand_mat_t;
+
+  function automatic mod_rand_mat_t mod_rand_matrix(input int steps);
+    mod_rand_mat_t rows;
+    mod_rand_mat_t next;
+    for (int row = 0; row < MOD_RAND_W; row++) begin
+      rows[row] = MOD_RAND_W'(1) << row;
+    end
+    for (int step = 0; step < steps; step++) begin
+      next[0] = rows[31] ^ rows[21] ^ rows[1] ^ rows[0];
+      for (int row = 1; row < MOD_RAND_W; row++) begin
+        next[row] = rows[row-1];
+      end
+      rows = next;
+    end
+    return rows;
   endfunction
 
   function automatic logic [PRBS_W-1:0] prbs_apply(input prbs_mat_t matrix,

@@ -17,15 +17,28 @@ module tb_fbld;
 
   // STREAM CONFIGURATION MODEL
   typedef struct {
-    bit          sig_en;
-    bit          sig_from_end;
-    bit          prbs;
-    bit          payload_high;  // PAYLOAD codes 2 and 3, which act as 0
-    bit          fcs_err;
-    int unsigned tpl_base;
-    int unsigned tpl_len;
-    int unsigned sig_offset;
-    bit [30:0]   prbs_seed;
+    int unsigned mode;
+    int unsigned last;
+    int unsigned width;  // field bits minus 1
+    bit [31:0]   mask;
+    bit [31:0]   start;
+    bit [31:0]   limit;
+    bit [31:0]   step;
+  } mod_cfg_model_t;
+
+  typedef struct {
+    bit             sig_en;
+    bit             sig_from_end;
+    bit             prbs;
+    bit             payload_high;     // PAYLOAD codes 2 and 3, which act as 0
+    bit             fcs_err;
+    int unsigned    tpl_base;
+    int unsigned    tpl_len;
+    int unsigned    sig_offset;
+    bit [30:0]      prbs_seed;
+    bit             ip_en;
+    int unsigned    ip_offset;
+    mod_cfg_model_t mods[MOD_COUNT];
   } stream_cfg_t;
 
   // EXPECTED FRAME
@@ -136,6 +149,10 @@ module tb_fbld;
   int unsigned win_reads;
   int unsigned win_writes;
   bit [31:0] next_seq[TX_STREAMS];
+  bit [31:0] next_index[TX_STREAMS];
+  bit [31:0] mod_state[TX_STREAMS][MOD_COUNT];
+  int unsigned mod_wraps[MOD_COUNT];  // increment and decrement wraps, random draws, overlaps
+  int unsigned restarts;
 
   function automatic void fail(input string msg);
     errors++;
@@ -168,7 +185,7 @@ module tb_fbld;
   // STREAM TABLE ROW
   function automatic logic [TBL_ROW_W-1:0] encode_row(input stream_cfg_t cfg);
     logic [TBL_ROW_W-1:0] row;
-    for (int word = 0; word < 16; word++) begin
+    for (int word = 0; word < 32; word++) begin
       row[32*word+:32] = $urandom;
     end
     row[4:0] = {cfg.fcs_err, cfg.payload_high, cfg.prbs, cfg.sig_from_end, cfg.sig_en};
@@ -176,6 +193,22 @@ module tb_fbld;
     row[64+:14] = 14'(cfg.tpl_len);
     row[96+:14] = 14'(cfg.sig_offset);
     row[128+:31] = cfg.prbs_seed;
+    row[160+:32] = {$urandom, 2'b00, 6'(cfg.ip_offset), 7'($urandom), cfg.ip_en};
+    for (int index = 0; index < MOD_COUNT; index++) begin
+      row[32*(6+index)+:32] = {
+        11'($urandom),
+        5'(cfg.mods[index].width),
+        2'($urandom),
+        6'(cfg.mods[index].last),
+        6'($urandom),
+        2'(cfg.mods[index].mode)
+      };
+      row[32*(10+index)+:32] = cfg.mods[index].mask;
+      row[32*(16+4*index)+:32] = cfg.mods[index].start;
+      row[32*(17+4*index)+:32] = cfg.mods[index].limit;
+      row[32*(18+4*index)+:32] = cfg.mods[index].step;
+      row[32*(19+4*index)+:32] = $urandom;
+    end
     return row;
   endfunction
 
@@ -203,7 +236,121 @@ module tb_fbld;
       default: cfg.sig_offset = urange(0, 44);
     endcase
     cfg.prbs_seed = (($urandom % 8) == 0) ? 31'h0 : 31'($urandom);
+    cfg.ip_en = 1'b0;
+    cfg.ip_offset = 14;
+    for (int index = 0; index < MOD_COUNT; index++) begin
+      cfg.mods[index] = random_mod();
+    end
     return cfg;
+  endfunction
+
+  // Ranges are kept short so that increments and decrements wrap often.
+  function automatic mod_cfg_model_t random_mod();
+    mod_cfg_model_t mod;
+    mod.mode = ($urandom % 5 == 0) ? 0 : urange(1, 3);
+    mod.last = ($urandom % 4 == 0) ? urange(0, 3) : urange(0, 63);
+    case ($urandom % 4)
+      0: mod.width = 31;
+      1: mod.width = urange(0, 7);
+      default: mod.width = urange(0, 31);
+    endcase
+    mod.mask  = $urandom;
+    mod.start = $urandom;
+    mod.step  = ($urandom % 4 == 0) ? $urandom : urange(0, 5);
+    case ($urandom % 4)
+      0: mod.limit = $urandom;
+      1: mod.limit = mod.start + mod.step * urange(0, 6);
+      2: mod.limit = mod.start - mod.step * urange(0, 6);
+      default: mod.limit = mod.start + urange(0, 20) - 10;
+    endcase
+    if ($urandom % 8 == 0) begin
+      mod.start = 0;
+    end
+    return mod;
+  endfunction
+
+  // MODIFIER MODEL
+  function automatic bit [31:0] rand_steps(input bit [31:0] state);
+    bit feedback;
+    if (state == 0) begin
+      state = '1;
+    end
+    for (int step = 0; step < 32; step++) begin
+      feedback = state[31] ^ state[21] ^ state[1] ^ state[0];
+      state = {state[30:0], feedback};
+    end
+    return state;
+  endfunction
+
+  function automatic bit [31:0] mod_next(input mod_cfg_model_t mod, input bit [31:0] previous,
+                                         input bit first, inout int unsigned wraps);
+    longint unsigned field;
+    longint unsigned value;
+    longint unsigned start;
+    longint unsigned limit;
+    longint unsigned step;
+    field = (64'd1 << (mod.width + 1)) - 1;
+    value = previous & field;
+    start = mod.start & field;
+    limit = mod.limit & field;
+    step  = mod.step & field;
+    if (first) begin
+      if (mod.mode == 3) begin
+        return (mod.start == 0) ? 32'hFFFF_FFFF : mod.start;
+      end
+      return 32'(start);
+    end
+    case (mod.mode)
+      1: begin
+        if (value + step > limit) begin
+          wraps++;
+          return 32'(start);
+        end
+        return 32'(value + step);
+      end
+      2: begin
+        if (value < limit + step) begin
+          wraps++;
+          return 32'(start);
+        end
+        return 32'(value - step);
+      end
+      3: return rand_steps(previous);
+      default: return previous;
+    endcase
+  endfunction
+
+  function automatic void apply_mods(input tx_desc_t d, input stream_cfg_t cfg,
+                                     ref byte unsigned data[]);
+    bit written[64];
+    for (int index = 0; index < MOD_COUNT; index++) begin
+      mod_cfg_model_t mod;
+      mod = cfg.mods[index];
+      mod_state[d.stream][index] =
+          mod_next(mod, mod_state[d.stream][index], d.index == 0, mod_wraps[mod.mode]);
+      if (mod.mode == 0) begin
+        continue;
+      end
+      for (int bit_index = 0; bit_index <= int'(mod.width); bit_index++) begin
+        int position;
+        position = int'(mod.last) - bit_index / 8;
+        if (position < 0 || position >= data.size()) begin
+          continue;
+        end
+        if (mod.mode == 3 && !mod.mask[bit_index]) begin
+          continue;
+        end
+        if (written[position]) begin
+          mod_wraps[0]++;
+        end
+        data[position][bit_index%8] = mod_state[d.stream][index][bit_index];
+      end
+      for (int bit_index = 0; bit_index <= int'(mod.width); bit_index += 8) begin
+        if (int'(mod.last) - bit_index / 8 >= 0) begin
+          written[int'(mod.last)-bit_index/8] = 1'b1;
+        end
+      end
+    end
   endfunction
 
   // EXPECTED FRAME MODEL
@@ -248,6 +395,9 @@ module tb_fbld;
         item.data[index] = value;
       end
     end
+
+    // Header modifiers
+    apply_mods(d, cfg, item.data);
 
     // Signature
     pos = cfg.sig_from_end ? (length - 24 - int'(cfg.sig_offset)) : int'(cfg.sig_offset);
@@ -337,7 +487,12 @@ module tb_fbld;
     d.stream = TX_SID_W'(urange(stream_lo, stream_hi));
     d.bank = 1'($urandom % 2);
     d.seq = next_seq[d.stream];
-    d.index = next_seq[d.stream] - 32'h100;
+    if ($urandom % 64 == 0) begin
+      next_index[d.stream] = 0;
+      restarts++;
+    end
+    d.index = next_index[d.stream];
+    next_index[d.stream] = next_index[d.stream] + 1;
     next_seq[d.stream] = next_seq[d.stream] + 1;
     d.len = LEN_W'(random_len());
     d.key = STIME_W'({$urandom, $urandom});
@@ -351,6 +506,9 @@ module tb_fbld;
   always @(posedge clk) begin
     if (!rst_n) begin
       exp_q.delete();
+      for (int stream = 0; stream < TX_STREAMS; stream++) begin
+        next_index[stream] = 0;
+      end
       accepted = '{0, 0};
       if (desc_valid && desc_ready) begin
         fail("descriptor taken in reset");
@@ -743,8 +901,11 @@ module tb_fbld;
     for (int index = 0; index < TPL_BYTES / 4; index++) begin
       tpl_known[index] = 1'b0;
     end
+    restarts  = 0;
+    mod_wraps = '{0, 0, 0, 0};
     for (int stream = 0; stream < TX_STREAMS; stream++) begin
-      next_seq[stream] = $urandom;
+      next_index[stream] = 0;
+      next_seq[stream]   = $urandom;
       if (stream % 16 == 0) begin
         next_seq[stream] = 32'hFFFF_FFF0;
       end
@@ -825,6 +986,12 @@ module tb_fbld;
     end
     if (straddled == 0 || one_byte_tail == 0 || nofit_exp == 0 || tpl_wraps == 0) begin
       fail("a signature corner was not reached");
+    end
+    $display(
+        "modifiers: overlapping bits %0d, increment wraps %0d, decrement wraps %0d, restarts %0d",
+        mod_wraps[0], mod_wraps[1], mod_wraps[2], restarts);
+    if (mod_wraps[0] == 0 || mod_wraps[1] == 0 || mod_wraps[2] == 0 || restarts == 0) begin
+      fail("a modifier corner was not reached");
     end
     if (errors == 0) begin
       $display("RESULT: PASS");
