@@ -8,10 +8,7 @@ module vt_fbld_hdr
     input  logic        i_beat_valid,
     input  beat_t       i_beat,
     input  frame_info_t i_info,
-    // The IPv4 fields are taken by the correction stages.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  fbld_hdr_t   i_hdr,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic        o_beat_ready,
     output logic        o_beat_valid,
     output beat_t       o_beat,
@@ -19,22 +16,75 @@ module vt_fbld_hdr
     input  logic        i_beat_ready
 );
 
-  localparam int STAGES = 6;
+  localparam int STAGES = 8;
   localparam int LAST_STAGE = STAGES - 1;
   localparam int WIDE_W = BEAT_W + 24;  // three bytes below frame byte 0
+  localparam int WORDS = BEAT_BYTES / 2;  // 16-bit words of a beat
+  localparam int TERM_W = 17;
+  localparam int GROUPS = 4;
+  localparam int GROUP_W = 21;
+  localparam int SUM_W = 23;
+  localparam logic [7:0] PROTO_UDP = 8'd17;
+  localparam logic [3:0] IHL_MIN = 4'd5;
+  localparam logic [5:0] UDP_WORD_MAX = 6'd31;  // UDP length word, bytes 62 and 63
 
   // PIPELINE
   logic                        pipe_en;
-  logic                        stage_valid_r[   STAGES];
-  fbld_beat_t                  stage_r      [   STAGES];
-  fbld_beat_t                  stage_nxt    [   STAGES];
+  logic                        stage_valid_r                           [   STAGES];
+  fbld_beat_t                  stage_r                                 [   STAGES];
+  fbld_beat_t                  stage_nxt                               [   STAGES];
 
   // MODIFIER STAGE
   logic       [BEAT_BYTES-1:0] byte_ok;
   logic       [    BEAT_W-1:0] bit_ok;
-  logic       [    BEAT_W-1:0] field_bits   [MOD_COUNT];
-  logic       [    BEAT_W-1:0] field_value  [MOD_COUNT];
+  logic       [    BEAT_W-1:0] field_bits                              [MOD_COUNT];
+  logic       [    BEAT_W-1:0] field_value                             [MOD_COUNT];
   logic       [    BEAT_W-1:0] mod_data;
+
+  // IPV4 HEADER AND LENGTHS
+  logic                        ip_on;
+  logic       [           5:0] ip_byte;
+  logic       [           3:0] ihl;
+  logic                        s0_ip_r;
+  logic       [           4:0] s0_word_r;
+  logic       [    BEAT_W-1:0] s0_orig_r;
+  logic       [           3:0] s0_ihl_r;
+  logic                        s0_udp_r;
+  logic       [          15:0] s0_total_r;
+  logic                        s1_ip_r;
+  logic       [           4:0] s1_word_r;
+  logic       [    BEAT_W-1:0] s1_orig_r;
+  logic       [           5:0] s1_end_r;  // first word past the header
+  logic       [          15:0] s1_total_r;
+  logic                        s1_udp_r;
+  logic       [           5:0] s1_udp_word_r;
+  logic       [          15:0] s1_udp_len_r;
+  logic                        s2_ip_r;
+  logic       [           4:0] s2_word_r;
+  logic       [    BEAT_W-1:0] s2_orig_r;
+  logic       [           5:0] s2_end_r;
+  logic       [    BEAT_W-1:0] length_data;
+
+  // CHECKSUM
+  logic       [BEAT_BYTES-1:0] s2_byte_ok;
+  logic       [    TERM_W-1:0] term                                    [    WORDS];
+  logic       [          15:0] not_checksum;
+  logic                        s3_ip_r;
+  logic       [           4:0] s3_word_r;
+  logic       [    TERM_W-1:0] s3_term_r                               [    WORDS];
+  logic       [          15:0] s3_not_checksum_r;
+  logic                        s4_ip_r;
+  logic       [           4:0] s4_word_r;
+  logic       [   GROUP_W-1:0] s4_group_r                              [   GROUPS];
+  logic                        s5_ip_r;
+  logic       [           4:0] s5_word_r;
+  logic       [     SUM_W-1:0] s5_sum_r;
+  logic                        s6_ip_r;
+  logic       [           4:0] s6_word_r;
+  logic       [          16:0] s6_fold_r;
+  logic       [          15:0] fold_final;
+  logic       [          15:0] checksum;
+  logic       [    BEAT_W-1:0] checksum_data;
 
   assign pipe_en = !stage_valid_r[LAST_STAGE] || i_beat_ready;
   assign o_beat_ready = pipe_en && i_rst_n;
@@ -46,6 +96,25 @@ module vt_fbld_hdr
     logic [WIDE_W-1:0] wide;
     wide = WIDE_W'({value[7:0], value[15:8], value[23:16], value[31:24]}) << {last, 3'b000};
     return BEAT_W'(wide >> 24);
+  endfunction
+
+  // Frame word w is bytes 2w and 2w+1, the first one high.
+  function automatic logic [15:0] word_of(input logic [BEAT_W-1:0] data, input int word);
+    return {data[16*word+:8], data[16*word+8+:8]};
+  endfunction
+
+  function automatic logic [BEAT_W-1:0] word_write(input logic [BEAT_W-1:0] data, input int word,
+                                                   input logic [15:0] value,
+                                                   input logic [BEAT_BYTES-1:0] keep);
+    logic [BEAT_W-1:0] result;
+    result = data;
+    if (keep[2*word]) begin
+      result[16*word+:8] = value[15:8];
+    end
+    if (keep[2*word+1]) begin
+      result[16*word+8+:8] = value[7:0];
+    end
+    return result;
   endfunction
 
   // MODIFIER STAGE
@@ -70,6 +139,154 @@ module vt_fbld_hdr
     end
   end
 
+  // IPV4 FIELDS
+  // IHL and the protocol come from the frame before the modifiers.
+  assign ip_on   = i_beat.sop && i_hdr.ip_en;
+  assign ip_byte = {i_hdr.ip_word, 1'b0};
+  assign ihl     = i_beat.data[8*ip_byte+:4];
+
+  always_ff @(posedge i_clk) begin
+    if (pipe_en) begin
+      s0_ip_r    <= ip_on;
+      s0_word_r  <= i_hdr.ip_word;
+      s0_orig_r  <= i_beat.data;
+      s0_ihl_r   <= (ihl < IHL_MIN) ? IHL_MIN : ihl;
+      s0_udp_r   <= (i_beat.data[8*(ip_byte+6'd9)+:8] == PROTO_UDP);
+      s0_total_r <= 16'(i_info.desc.len) - 16'(FCS_BYTES) - 16'(ip_byte);
+    end
+  end
+
+  // The UDP header follows the IPv4 header, and its length word is written
+  // only when it lies in the first beat.
+  always_ff @(posedge i_clk) begin
+    logic [6:0] udp_word;
+    udp_word = 7'(s0_word_r) + 7'({s0_ihl_r, 1'b0}) + 7'd2;
+    if (pipe_en) begin
+      s1_ip_r       <= s0_ip_r;
+      s1_word_r     <= s0_word_r;
+      s1_orig_r     <= s0_orig_r;
+      s1_end_r      <= 6'(s0_word_r) + 6'({s0_ihl_r, 1'b0});
+      s1_total_r    <= s0_total_r;
+      s1_udp_r      <= s0_udp_r && (udp_word <= 7'(UDP_WORD_MAX));
+      s1_udp_word_r <= udp_word[5:0];
+      s1_udp_len_r  <= s0_total_r - 16'({s0_ihl_r, 2'b00});
+    end
+  end
+
+  always_comb begin
+    logic [BEAT_BYTES-1:0] keep;
+    keep = {BEAT_BYTES{1'b1}} >> (7'(BEAT_BYTES) - stage_r[1].beat.nbytes);
+    length_data = stage_r[1].beat.data;
+    if (s1_ip_r) begin
+      for (int word = 0; word < WORDS; word++) begin
+        if (5'(word) == s1_word_r + 5'd1) begin
+          length_data = word_write(length_data, word, s1_total_r, keep);
+        end
+        if (s1_udp_r && (6'(word) == s1_udp_word_r)) begin
+          length_data = word_write(length_data, word, s1_udp_len_r, keep);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pipe_en) begin
+      s2_ip_r   <= s1_ip_r;
+      s2_word_r <= s1_word_r;
+      s2_orig_r <= s1_orig_r;
+      s2_end_r  <= s1_end_r;
+    end
+  end
+
+  // CHECKSUM TERMS
+  // A header word that changed adds ~old + new. The checksum word itself and
+  // words past the frame body never count.
+  assign s2_byte_ok = {BEAT_BYTES{1'b1}} >> (7'(BEAT_BYTES) - stage_r[2].beat.nbytes);
+
+  always_comb begin
+    for (int word = 0; word < WORDS; word++) begin
+      logic [15:0] word_old;
+      logic [15:0] word_new;
+      logic [15:0] word_inverted;
+      logic in_header;
+      word_old = word_of(s2_orig_r, word);
+      word_new = word_of(stage_r[2].beat.data, word);
+      word_inverted = ~word_old;
+      in_header = (6'(word) >= 6'(s2_word_r)) && (6'(word) < s2_end_r) &&
+          (5'(word) != s2_word_r + 5'd5) && s2_byte_ok[2*word+1];
+      term[word] = '0;
+      if (in_header && (word_old != word_new)) begin
+        term[word] = TERM_W'(word_inverted) + TERM_W'(word_new);
+      end
+    end
+    not_checksum = ~word_of(s2_orig_r, 0);
+    for (int word = 0; word < WORDS; word++) begin
+      if (5'(word) == s2_word_r + 5'd5) begin
+        not_checksum = ~word_of(s2_orig_r, word);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pipe_en) begin
+      s3_ip_r           <= s2_ip_r;
+      s3_word_r         <= s2_word_r;
+      s3_term_r         <= term;
+      s3_not_checksum_r <= not_checksum;
+    end
+  end
+
+  // CHECKSUM SUM
+  // Eight terms per group, then the groups, then two end-around folds. The
+  // folds keep a nonzero sum nonzero, so the one's complement sum is 0x0000
+  // only when every operand is zero, and 0xFFFF stands for zero otherwise.
+  always_ff @(posedge i_clk) begin
+    if (pipe_en) begin
+      s4_ip_r   <= s3_ip_r;
+      s4_word_r <= s3_word_r;
+      for (int group = 0; group < GROUPS; group++) begin
+        logic [GROUP_W-1:0] group_sum;
+        group_sum = (group == 0) ? GROUP_W'(s3_not_checksum_r) : '0;
+        for (int word = 8 * group; word < 8 * group + 8; word++) begin
+          group_sum = group_sum + GROUP_W'(s3_term_r[word]);
+        end
+        s4_group_r[group] <= group_sum;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pipe_en) begin
+      s5_ip_r <= s4_ip_r;
+      s5_word_r <= s4_word_r;
+      s5_sum_r  <= SUM_W'(s4_group_r[0]) + SUM_W'(s4_group_r[1]) + SUM_W'(s4_group_r[2]) +
+          SUM_W'(s4_group_r[3]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pipe_en) begin
+      s6_ip_r   <= s5_ip_r;
+      s6_word_r <= s5_word_r;
+      s6_fold_r <= 17'(s5_sum_r[15:0]) + 17'(s5_sum_r[SUM_W-1:16]);
+    end
+  end
+
+  assign fold_final = s6_fold_r[15:0] + 16'(s6_fold_r[16]);
+  assign checksum   = ~fold_final;
+
+  always_comb begin
+    checksum_data = stage_r[LAST_STAGE-1].beat.data;
+    if (s6_ip_r) begin
+      for (int word = 0; word < WORDS; word++) begin
+        if (5'(word) == s6_word_r + 5'd5) begin
+          checksum_data = word_write(checksum_data, word, checksum, '1);
+        end
+      end
+    end
+  end
+
+  // STAGE INPUTS
   always_comb begin
     stage_nxt[0].beat = i_beat;
     stage_nxt[0].beat.data = mod_data;
@@ -77,6 +294,8 @@ module vt_fbld_hdr
     for (int stage = 1; stage < STAGES; stage++) begin
       stage_nxt[stage] = stage_r[stage-1];
     end
+    stage_nxt[2].beat.data = length_data;
+    stage_nxt[LAST_STAGE].beat.data = checksum_data;
   end
 
   // STAGE REGISTERS

@@ -14,6 +14,10 @@ module tb_fbld;
   localparam int TPL_LOAD_WORDS = (TPL_USED_ROWS + TPL_TOP_ROWS) * 16;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int WIN_WAIT_MAX = 4;
+  localparam int CRAFT_ROWS = 32;  // rows 0 to 31 hold Ethernet, IPv4 and UDP headers
+  localparam int ZERO_ROW = 30;  // header whose corrected checksum is 0x0000
+  localparam int ONES_ROW = 31;  // header whose corrected checksum is 0xFFFF
+  localparam int CORNER_LEN = 100;
 
   // STREAM CONFIGURATION MODEL
   typedef struct {
@@ -119,7 +123,7 @@ module tb_fbld;
   int unsigned ready_pct;
   int unsigned desc_pct;
   int unsigned win_pct;
-  int unsigned len_kind;  // 0 mixed, 1 only 64 (one beat), 2 only 69 (two beats)
+  int unsigned len_kind;  // 0 mixed, 1 only 64 (one beat), 2 only 69 (two beats), 3 CORNER_LEN
   bit gen_stop;
   int unsigned gen_goal;
   int unsigned gen_count;
@@ -153,6 +157,13 @@ module tb_fbld;
   bit [31:0] mod_state[TX_STREAMS][MOD_COUNT];
   int unsigned mod_wraps[MOD_COUNT];  // increment and decrement wraps, random draws, overlaps
   int unsigned restarts;
+  byte unsigned craft[CRAFT_ROWS*64];
+  bit craft_valid[CRAFT_ROWS];  // template checksum correct
+  int unsigned ip_frames;
+  int unsigned udp_frames;
+  int unsigned ip_validated;
+  int unsigned checksum_zero;
+  int unsigned checksum_ones;
 
   function automatic void fail(input string msg);
     errors++;
@@ -238,6 +249,20 @@ module tb_fbld;
     cfg.prbs_seed = (($urandom % 8) == 0) ? 31'h0 : 31'($urandom);
     cfg.ip_en = 1'b0;
     cfg.ip_offset = 14;
+    if ($urandom % 100 < 45) begin
+      cfg.ip_en = 1'b1;
+      if (cfg.tpl_len > 1000) begin
+        cfg.tpl_len = urange(0, 200);
+      end
+      cfg.tpl_base  = urange(0, CRAFT_ROWS - 5);
+      cfg.ip_offset = 14 + 4 * (cfg.tpl_base % 3);
+      case ($urandom % 10)
+        0: cfg.ip_offset = urange(0, 63);
+        1: cfg.ip_offset = cfg.ip_offset + 1;
+        default: begin
+        end
+      endcase
+    end
     for (int index = 0; index < MOD_COUNT; index++) begin
       cfg.mods[index] = random_mod();
     end
@@ -353,6 +378,208 @@ module tb_fbld;
     end
   endfunction
 
+  // IPV4 MODEL
+  function automatic bit [15:0] word_at(const ref byte unsigned data[], input int first);
+    return {data[first], data[first+1]};
+  endfunction
+
+  function automatic void put_word(ref byte unsigned data[], input int first,
+                                   input bit [15:0] value);
+    if (first < data.size()) begin
+      data[first] = value[15:8];
+    end
+    if (first + 1 < data.size()) begin
+      data[first+1] = value[7:0];
+    end
+  endfunction
+
+  // One's complement sum as the specification states it: zero only when the
+  // integer sum is zero, otherwise 1 to 0xFFFF modulo 0xFFFF.
+  function automatic bit [15:0] ones_sum(input longint unsigned total);
+    if (total == 0) begin
+      return 16'h0000;
+    end
+    return 16'(((total - 1) % 64'hFFFF) + 1);
+  endfunction
+
+  function automatic void apply_ip(input tx_desc_t d, input stream_cfg_t cfg,
+                                   const ref byte unsigned orig[], ref byte unsigned data[]);
+    int offset;
+    int ihl;
+    int header;
+    int udp;
+    int body;
+    longint unsigned total;
+    bit [15:0] checksum;
+    bit [15:0] inverted;
+    offset = int'(cfg.ip_offset) & ~1;
+    body   = data.size();
+    if (!cfg.ip_en || offset > 44) begin
+      return;
+    end
+    ip_frames++;
+    ihl = orig[offset] & 8'h0F;
+    if (ihl < 5) begin
+      ihl = 5;
+    end
+    header = 4 * ihl;
+    put_word(data, offset + 2, 16'(int'(d.len) - 4 - offset));
+    udp = offset + header;
+    if (orig[offset+9] == 8'd17 && udp + 6 <= 64) begin
+      put_word(data, udp + 4, 16'(int'(d.len) - 4 - udp));
+      udp_frames++;
+    end
+    inverted = ~word_at(orig, offset + 10);
+    total = 64'(inverted);
+    for (int index = 0; index < header / 2; index++) begin
+      int first;
+      first = offset + 2 * index;
+      if (index == 5 || first + 1 > 63 || first + 1 > body - 1) begin
+        continue;
+      end
+      if (word_at(orig, first) != word_at(data, first)) begin
+        inverted = ~word_at(orig, first);
+        total += 64'(inverted) + 64'(word_at(data, first));
+      end
+    end
+    checksum = ~ones_sum(total);
+    put_word(data, offset + 10, checksum);
+    if (checksum == 16'h0000) begin
+      checksum_zero++;
+    end
+    if (checksum == 16'hFFFF) begin
+      checksum_ones++;
+    end
+  endfunction
+
+  // A header that was valid in the template must validate after the
+  // correction, checked by a full sum independent of the incremental rule.
+  function automatic void check_ip_valid(input stream_cfg_t cfg, const ref byte unsigned data[]);
+    int offset;
+    int header;
+    longint unsigned total;
+    offset = int'(cfg.ip_offset) & ~1;
+    if (!cfg.ip_en || offset > 44 || cfg.tpl_len < 64 || cfg.tpl_base >= CRAFT_ROWS ||
+        !craft_valid[cfg.tpl_base] ||
+        (offset != 14 + 4 * (cfg.tpl_base % 3) && cfg.tpl_base != ZERO_ROW)) begin
+      return;
+    end
+    header = 4 * (craft[64*cfg.tpl_base+offset] & 8'h0F);
+    if (header < 20 || offset + header > 64 || offset + header > data.size()) begin
+      return;
+    end
+    total = 0;
+    for (int index = 0; index < header; index += 2) begin
+      total += word_at(data, offset + index);
+    end
+    if (ones_sum(total) != 16'hFFFF) begin
+      fail($sformatf("IPv4 header at %0d does not validate (sum %04x)", offset, ones_sum(total)));
+    end
+    ip_validated++;
+  endfunction
+
+  // Ethernet, up to two VLAN tags, IPv4 with options now and then, and UDP or
+  // TCP. Most rows carry a correct checksum.
+  function automatic void craft_rows();
+    for (int row = 0; row < CRAFT_ROWS; row++) begin
+      int base;
+      int offset;
+      int ihl;
+      longint unsigned total;
+      bit [15:0] checksum;
+      base   = 64 * row;
+      offset = 14 + 4 * (row % 3);
+      for (int index = 0; index < 64; index++) begin
+        craft[base+index] = $urandom;
+      end
+      if (offset > 14) begin
+        craft[base+12] = 8'h81;
+        craft[base+13] = 8'h00;
+      end
+      if (offset > 18) begin
+        craft[base+12] = 8'h88;
+        craft[base+13] = 8'hA8;
+        craft[base+16] = 8'h81;
+        craft[base+17] = 8'h00;
+      end
+      craft[base+offset-2] = 8'h08;
+      craft[base+offset-1] = 8'h00;
+      ihl = (row % 5 == 4) ? urange(6, 7) : 5;
+      craft[base+offset] = 8'(8'h40 | ihl);
+      if (row % 11 == 10) begin
+        craft[base+offset] = 8'h42;
+      end
+      craft[base+offset+9]  = (row % 4 == 3) ? 8'd6 : 8'd17;
+      craft[base+offset+10] = 8'h00;
+      craft[base+offset+11] = 8'h00;
+      if (row == ZERO_ROW || row == ONES_ROW) begin
+        craft_corner(row);
+        continue;
+      end
+      if (offset + 4 * ihl + 8 <= 64) begin
+        craft[base+offset+4*ihl+6] = 8'h00;
+        craft[base+offset+4*ihl+7] = 8'h00;
+      end
+      total = 0;
+      for (int index = 0; index < 4 * ihl; index += 2) begin
+        total += {craft[base+offset+index], craft[base+offset+index+1]};
+      end
+      checksum = ~ones_sum(total);
+      craft_valid[row] = (row % 8 != 7) && (ihl >= 5);
+      if (row % 8 == 7) begin
+        checksum = (row == 7) ? 16'h0000 : 16'hFFFF;
+      end
+      craft[base+offset+10] = checksum[15:8];
+      craft[base+offset+11] = checksum[7:0];
+    end
+  endfunction
+
+  // ZERO_ROW: the header after the length correction sums to 0 modulo 0xFFFF.
+  // ONES_ROW: checksum 0xFFFF, total length already right, and only a word
+  // going from 0xFFFF to 0x0000.
+  function automatic void craft_corner(input int row);
+    int base;
+    longint unsigned total;
+    bit [15:0] checksum;
+    bit [15:0] last_word;
+    base = 64 * row;
+    for (int index = 0; index < 12; index++) begin
+      craft[base+index] = $urandom;
+    end
+    craft[base+12] = 8'h08;
+    craft[base+13] = 8'h00;
+    craft[base+14] = 8'h45;
+    if (row == ONES_ROW) begin
+      craft[base+16]   = 8'(CORNER_LEN - 18 >> 8);
+      craft[base+17]   = 8'(CORNER_LEN - 18);
+      craft[base+18]   = 8'hFF;
+      craft[base+19]   = 8'hFF;
+      craft[base+24]   = 8'hFF;
+      craft[base+25]   = 8'hFF;
+      craft_valid[row] = 1'b0;
+      return;
+    end
+    craft[base+16] = 8'h00;
+    craft[base+17] = 8'h00;
+    total = 16'(CORNER_LEN - 18);
+    for (int index = 0; index < 18; index += 2) begin
+      if (index != 2 && index != 10) begin
+        total += {craft[base+14+index], craft[base+14+index+1]};
+      end
+    end
+    last_word = 16'(64'hFFFF - (total % 64'hFFFF));
+    craft[base+32] = last_word[15:8];
+    craft[base+33] = last_word[7:0];
+    total = 0;
+    for (int index = 0; index < 20; index += 2) begin
+      total += {craft[base+14+index], craft[base+14+index+1]};
+    end
+    checksum = ~ones_sum(total);
+    craft[base+24] = checksum[15:8];
+    craft[base+25] = checksum[7:0];
+    craft_valid[row] = 1'b1;
+  endfunction
+
   // EXPECTED FRAME MODEL
   function automatic frame_exp build_expected(input tx_desc_t d);
     frame_exp item;
@@ -364,6 +591,7 @@ module tb_fbld;
     bit [30:0] state;
     byte unsigned sig[20];
     byte unsigned crc_in[];
+    byte unsigned orig[];
 
     item = new();
     cfg = cfg_tbl[d.bank][d.stream];
@@ -396,8 +624,11 @@ module tb_fbld;
       end
     end
 
-    // Header modifiers
+    // Header modifiers, then the IPv4 correction
+    orig = item.data;
     apply_mods(d, cfg, item.data);
+    apply_ip(d, cfg, orig, item.data);
+    check_ip_valid(cfg, item.data);
 
     // Signature
     pos = cfg.sig_from_end ? (length - 24 - int'(cfg.sig_offset)) : int'(cfg.sig_offset);
@@ -469,6 +700,8 @@ module tb_fbld;
       return 64;
     end else if (len_kind == 2) begin
       return 69;
+    end else if (len_kind == 3) begin
+      return CORNER_LEN;
     end
     case ($urandom % 10)
       0, 1, 2: return urange(64, 130);
@@ -618,6 +851,11 @@ module tb_fbld;
         win_req.addr <= WIN_AW'(4 * ((load_word < TPL_USED_ROWS * 16) ? load_word :
                                      load_word - TPL_USED_ROWS * 16 + TPL_TOP_ROW * 16));
         win_req.wdata <= $urandom;
+        if (load_word < CRAFT_ROWS * 16) begin
+          win_req.wdata <= {
+            craft[4*load_word+3], craft[4*load_word+2], craft[4*load_word+1], craft[4*load_word]
+          };
+        end
         win_wait <= 1;
         load_word++;
       end
@@ -863,6 +1101,20 @@ module tb_fbld;
       cfg_tbl[bank][255] = cfg_tbl[bank][250];
       cfg_tbl[bank][255].prbs = 1;
       cfg_tbl[bank][255].tpl_len = urange(0, 200);
+      for (int stream = 246; stream <= 247; stream++) begin
+        cfg_tbl[bank][stream] = random_cfg();
+        cfg_tbl[bank][stream].ip_en = 1'b1;
+        cfg_tbl[bank][stream].ip_offset = 14;
+        cfg_tbl[bank][stream].tpl_len = 64;
+        cfg_tbl[bank][stream].sig_from_end = 1'b1;
+        cfg_tbl[bank][stream].sig_offset = 0;
+        for (int index = 0; index < MOD_COUNT; index++) begin
+          cfg_tbl[bank][stream].mods[index].mode = 0;
+        end
+      end
+      cfg_tbl[bank][246].tpl_base = ONES_ROW;
+      cfg_tbl[bank][246].mods[0]  = '{1, 19, 15, 0, 0, 0, 0};
+      cfg_tbl[bank][247].tpl_base = ZERO_ROW;
     end
   endtask
 
@@ -901,8 +1153,13 @@ module tb_fbld;
     for (int index = 0; index < TPL_BYTES / 4; index++) begin
       tpl_known[index] = 1'b0;
     end
-    restarts  = 0;
+    restarts = 0;
     mod_wraps = '{0, 0, 0, 0};
+    ip_frames = 0;
+    udp_frames = 0;
+    ip_validated = 0;
+    checksum_zero = 0;
+    checksum_ones = 0;
     for (int stream = 0; stream < TX_STREAMS; stream++) begin
       next_index[stream] = 0;
       next_seq[stream]   = $urandom;
@@ -912,6 +1169,7 @@ module tb_fbld;
       cfg_tbl[0][stream] = random_cfg();
       cfg_tbl[1][stream] = random_cfg();
     end
+    craft_rows();
     special_streams();
 
     wait_cycles(4);
@@ -945,6 +1203,15 @@ module tb_fbld;
     stream_lo = 249;
     stream_hi = 255;
     run_traffic("signature corners", 1500);
+    stream_lo = 0;
+    stream_hi = TX_STREAMS - 1;
+
+    // Checksum corners, both streams at one length
+    len_kind  = 3;
+    stream_lo = 246;
+    stream_hi = 247;
+    run_traffic("checksum corners", 400);
+    len_kind  = 0;
     stream_lo = 0;
     stream_hi = TX_STREAMS - 1;
 
@@ -992,6 +1259,13 @@ module tb_fbld;
         mod_wraps[0], mod_wraps[1], mod_wraps[2], restarts);
     if (mod_wraps[0] == 0 || mod_wraps[1] == 0 || mod_wraps[2] == 0 || restarts == 0) begin
       fail("a modifier corner was not reached");
+    end
+    $display(
+        "IPv4: frames %0d, UDP lengths %0d, headers validated %0d, checksums 0x0000 %0d, 0xFFFF %0d",
+        ip_frames, udp_frames, ip_validated, checksum_zero, checksum_ones);
+    if (ip_frames == 0 || udp_frames == 0 || ip_validated == 0 || checksum_zero == 0 ||
+        checksum_ones == 0) begin
+      fail("an IPv4 corner was not reached");
     end
     if (errors == 0) begin
       $display("RESULT: PASS");
