@@ -6,7 +6,8 @@ import subprocess
 import sys
 
 FIELDS = ["frame.number", "frame.len", "eth.type", "vlan.id", "ip.src", "ip.dst", "ip.len",
-          "ip.checksum.status", "udp.srcport", "udp.dstport"]
+          "ip.checksum.status", "udp.srcport", "udp.dstport", "eth.src", "eth.dst", "ip.hdr_len",
+          "udp.length", "ieee8021ad.id"]
 
 
 def tshark(args):
@@ -24,8 +25,12 @@ def load_templates(path):
             if line.startswith("#") or not line.strip():
                 continue
             slot, tpl_len, frame_len, vlan, src, dst, sport, dport = line.split()
-            templates[int(slot)] = dict(tpl_len=int(tpl_len), ip_len=int(frame_len) - 4 - 14 - (4 if int(vlan) else 0),
-                                        vlan=vlan, src=src, dst=dst, sport=sport, dport=dport)
+            tags = [] if vlan == "0" else vlan.split(",")
+            # an outer 802.1ad tag dissects apart from the 802.1Q tag
+            templates[int(slot)] = dict(tpl_len=int(tpl_len), ip_len=int(frame_len) - 4 - 14 - 4 * len(tags),
+                                        ip_offset=14 + 4 * len(tags), vlan=tags[-1] if tags else "",
+                                        outer_vlan=tags[0] if len(tags) == 2 else "", src=src, dst=dst,
+                                        sport=sport, dport=dport)
     return templates
 
 
@@ -40,8 +45,9 @@ def main():
     expected = []
     with open(args.frame_list) as lines:
         for line in lines:
-            index, slot, length, sig_pos, stream, sig = line.split()
-            expected.append(dict(slot=int(slot), length=int(length), sig_pos=int(sig_pos), sig=sig))
+            index, slot, length, sig_pos, stream, sig, *pairs = line.split()
+            fields = dict(pair.split("=", 1) for pair in pairs)
+            expected.append(dict(slot=int(slot), length=int(length), sig_pos=int(sig_pos), sig=sig, fields=fields))
 
     rows = [row.split("\t") for row in tshark(["-r", args.pcap, "-T", "fields"] +
                                               [arg for f in FIELDS for arg in ("-e", f)]).splitlines()]
@@ -57,8 +63,24 @@ def main():
         problems = []
         if int(seen["frame.len"]) != want["length"]:
             problems.append(f"frame.len {seen['frame.len']} != {want['length']}")
-        if tpl is not None:
-            checks = [("vlan.id", tpl["vlan"] if tpl["vlan"] != "0" else ""), ("ip.src", tpl["src"]),
+        if want["fields"]:
+            # header fields as the model built them, the lengths as the frame's own
+            checks = [(field, value) for field, value in want["fields"].items() if field != "ipv4"]
+            checks.append(("vlan.id", tpl["vlan"] if tpl else ""))
+            checks.append(("ieee8021ad.id", tpl["outer_vlan"] if tpl else ""))
+            checks.append(("ip.checksum.status", "1"))
+            if want["fields"].get("ipv4") == "1" and tpl is not None:
+                ip_len = want["length"] - tpl["ip_offset"]
+                checks.append(("ip.len", str(ip_len)))
+                if seen.get("ip.hdr_len", "").isdigit():
+                    checks.append(("udp.length", str(ip_len - int(seen["ip.hdr_len"]))))
+                else:
+                    problems.append("no IPv4 header length")
+            for field, value in checks:
+                if seen.get(field, "") != value:
+                    problems.append(f"{field} {seen.get(field, '')!r} != {value!r}")
+        elif tpl is not None:
+            checks = [("vlan.id", tpl["vlan"]), ("ieee8021ad.id", tpl["outer_vlan"]), ("ip.src", tpl["src"]),
                       ("ip.dst", tpl["dst"]), ("ip.len", str(tpl["ip_len"])), ("ip.checksum.status", "1"),
                       ("udp.srcport", tpl["sport"]), ("udp.dstport", tpl["dport"])]
             for field, value in checks:
