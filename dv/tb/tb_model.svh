@@ -3,10 +3,12 @@
 // STREAM CONFIGURATION
 class tb_stream_cfg;
   bit [31:0] word[32];
+  bit [31:0] ext[32];
 
   function tb_stream_cfg copy();
     tb_stream_cfg other = new();
     other.word = word;
+    other.ext = ext;
     return other;
   endfunction
 
@@ -80,6 +82,13 @@ class tb_stream_cfg;
     set_rate(wire_bytes / fps, 32'(wire_bytes % fps), 32'(fps), length);
   endfunction
 
+  // Extension words matter only to a stream with a modifier on
+  function bit ext_used();
+    for (int m = 0; m < 4; m++) if (word[22+m][1:0] != 0) return 1;
+    foreach (ext[w]) if (ext[w] != 0) return 1;
+    return 0;
+  endfunction
+
   function void set_builder(bit signature, bit from_end, int payload_kind, int tpl_base_units,
                             int tpl_length, int offset, bit [30:0] seed, bit fcs_error = 0);
     word[W_BLD_CTRL] = {27'd0, fcs_error, 2'(payload_kind), from_end, signature};
@@ -99,6 +108,8 @@ class tb_tx_desc;
   longint unsigned key;
   bit floating;  // first key still unknown: taken from the first frame that is seen
   tb_stream_cfg cfg;
+  bit [31:0] mod_state[4];  // modifier states r_k when mod_given, else from cfg and index
+  bit mod_given;
 endclass
 
 // OBSERVED FRAME ON A WIRE
@@ -320,6 +331,7 @@ class tb_model;
         data[i] = value;
       end else data[i] = 8'(i);
     end
+    build_header(d, data);
     sig_fit = 1;
     if (c.sig_en()) begin
       sig_fit = signature_fits(c, length);
@@ -436,4 +448,6 @@ class tb_model;
     st.lat_last = value;
     st.has_last = 1;
   endfunction
+
+  `include "tb_model_fbld.svh"
 endclass

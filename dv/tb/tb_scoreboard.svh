@@ -243,7 +243,7 @@ class tb_tx_scoreboard extends tb_frame_sink;
       if (list_file != 0)
         $fdisplay(
             list_file,
-            "%0d %0d %0d %0d %0d %s",
+            "%0d %0d %0d %0d %0d %s%s",
             pcap_index,
             d.cfg.tpl_base(),
             length - 4,
@@ -253,7 +253,10 @@ class tb_tx_scoreboard extends tb_frame_sink;
             d.stream,
             (d.cfg.sig_en() && sig_fit) ? hex_bytes(
                 want, model.signature_pos(d.cfg, length), 20
-            ) : "-"
+            ) : "-",
+            model.header_fields(
+                d.cfg, want
+            )
         );
       pcap_index++;
     end

@@ -5,6 +5,9 @@ class tb_seq_checker extends tb_frame_sink;
   tb_stream_cfg current[int];
   tb_stream_cfg next_cfg[int];
   bit [31:0] next_seq[int];
+  int unsigned next_index[int];  // frame number k since the start
+  bit [31:0] mod_state[int][NUM_MODIFIERS];  // modifier states of the last frame
+  bit [31:0] candidate_state[NUM_MODIFIERS];
   int frames[int];
   int switches[int];
   int unsigned unmatched;
@@ -17,6 +20,7 @@ class tb_seq_checker extends tb_frame_sink;
     current[stream] = cfg.copy();
     if (next_cfg.exists(stream)) next_cfg.delete(stream);
     next_seq[stream] = seq;
+    next_index[stream] = 0;
     if (!frames.exists(stream)) frames[stream] = 0;
     if (!switches.exists(stream)) switches[stream] = 0;
   endfunction
@@ -33,6 +37,12 @@ class tb_seq_checker extends tb_frame_sink;
     d.seq = next_seq[stream];
     d.len = tb_model::clamp_len(cfg.len_a());
     d.cfg = cfg;
+    d.index = next_index[stream];
+    for (int m = 0; m < NUM_MODIFIERS; m++)
+      candidate_state[m] = (d.index == 0) ? tb_model::mod_first(cfg, m) :
+          tb_model::mod_next(cfg, m, mod_state[stream][m]);
+    d.mod_state = candidate_state;
+    d.mod_given = 1;
     if (f.data.size() != d.len) return 0;
     want = model.build_frame(d, f.start, fit);
     foreach (want[i]) if (want[i] != f.data[i]) return 0;
@@ -43,6 +53,8 @@ class tb_seq_checker extends tb_frame_sink;
     if (f.aborted) return;
     foreach (current[stream]) begin
       if (frame_matches(f, stream, current[stream])) begin
+        mod_state[stream] = candidate_state;
+        next_index[stream]++;
         next_seq[stream]++;
         frames[stream]++;
         return;
@@ -50,6 +62,8 @@ class tb_seq_checker extends tb_frame_sink;
       if (next_cfg.exists(stream) && frame_matches(f, stream, next_cfg[stream])) begin
         current[stream] = next_cfg[stream];
         next_cfg.delete(stream);
+        mod_state[stream] = candidate_state;
+        next_index[stream]++;
         switches[stream]++;
         next_seq[stream]++;
         frames[stream]++;

@@ -63,6 +63,7 @@ localparam bit [19:0] REG_AN_SIG_OFFSET = 20'h01008;
 
 // WINDOWS
 localparam bit [19:0] STREAM_TABLE_BASE = 20'h08000;
+localparam bit [19:0] STREAM_EXT_BASE = 20'h10000;
 localparam bit [19:0] TEMPLATE_BASE = 20'h20000;
 localparam bit [19:0] RESULTS_BASE = 20'h40000;
 localparam int STREAM_STRIDE = 128;
@@ -99,6 +100,17 @@ localparam int W_TPL_BASE = 17;
 localparam int W_TPL_LEN = 18;
 localparam int W_SIG_OFFSET = 19;
 localparam int W_PRBS_SEED = 20;
+localparam int W_IP_CTRL = 21;
+localparam int W_MOD_CTRL = 22;  // + modifier
+localparam int W_MOD_MASK = 26;  // + modifier
+localparam int X_MOD_START = 16;  // extension word, + 4 * modifier
+localparam int X_MOD_END = 17;
+localparam int X_MOD_STEP = 18;
+localparam int NUM_MODIFIERS = 4;
+localparam int MOD_OFF = 0;
+localparam int MOD_INCREMENT = 1;
+localparam int MOD_DECREMENT = 2;
+localparam int MOD_RANDOM = 3;
 
 // RESULT WORDS
 localparam int R_EXPECTED = 0;
