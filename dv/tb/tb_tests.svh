@@ -65,6 +65,9 @@ class tb_tests;
       "rx_clear": test_rx_clear();
       "tod": test_tod();
       "stream_ctrl": test_stream_ctrl();
+      "fbld_streams": test_fbld_streams();
+      "fbld_modes": test_fbld_modes();
+      "fbld_commit": test_fbld_commit();
       default: tb_report::error($sformatf("unknown test %s", name));
     endcase
     tb_report::final_result(name);
@@ -1223,4 +1226,6 @@ class tb_tests;
     tb_report::check(env.tx_sb.max_free_error < 8, "a launch on a free port reached 0.64 ns");
     env.check_port_counters();
   endtask
+
+  `include "tb_tests_fbld.svh"
 endclass

@@ -1,0 +1,432 @@
+// FRAME BUILDER: HEADER MODIFIERS AND IPV4 CORRECTION
+
+// Template slots and the IPv4 header offset of each
+localparam int FBLD_SLOTS = 5;
+localparam int FBLD_TEMPLATE_WORDS = 16 * FBLD_SLOTS;
+int fbld_tpl_len[FBLD_SLOTS] = '{42, 46, 42, 42, 50};
+int fbld_ip_offset[FBLD_SLOTS] = '{14, 18, 14, 14, 22};
+
+static function void set_modifier(tb_stream_cfg c, int m, int mode, int last, int width,
+                                  bit [31:0] start, bit [31:0] end_value = 0,
+                                  bit [31:0] step = 0, bit [31:0] mask = '1);
+  c.word[W_MOD_CTRL+m] = {11'd0, 5'(width - 1), 2'd0, 6'(last), 6'd0, 2'(mode)};
+  c.word[W_MOD_MASK+m] = mask;
+  c.ext[X_MOD_START+4*m] = start;
+  c.ext[X_MOD_END+4*m] = end_value;
+  c.ext[X_MOD_STEP+4*m] = step;
+endfunction
+
+static function void set_ipv4(tb_stream_cfg c, int offset);
+  c.word[W_IP_CTRL] = {18'd0, 6'(offset), 7'd0, 1'b1};
+endfunction
+
+task fbld_setup();
+  env.load_templates(template_path);
+  env.write_templates(FBLD_TEMPLATE_WORDS);
+  env.analyzer_config(0, 9216, 0);
+endtask
+
+// Field of a seen frame, the same bit order as the modifiers
+static function bit [31:0] field_of(const ref tb_bytes_t data, input int last, input int width);
+  bit [31:0] value = 0;
+  for (int i = 0; i < width; i++) if (last - i / 8 >= 0) value[i] = data[last-i/8][i%8];
+  return value;
+endfunction
+
+// All 256 streams: modifiers on MAC and IPv4 addresses and UDP ports, IPv4 correction with no,
+// one and two VLAN tags, mixed lengths, pcap dissected by tshark
+task test_fbld_streams();
+  int streams[$];
+  longint unsigned keys[$];
+  int counts[$];
+  longint unsigned base;
+  int frames = 4;
+  fbld_setup();
+  env.channel.delay_columns = 1300;
+  env.channel.check_exact = 1;
+  env.tx_sb.open_pcap({env.out_dir, "/fbld_streams.pcap"}, {env.out_dir, "/fbld_streams.list"});
+  for (int s = 0; s < NUM_TX_STREAMS; s++) begin
+    tb_stream_cfg c = new();
+    int slot = s % FBLD_SLOTS;
+    int o = fbld_ip_offset[slot];
+    int kind = s % 8;
+    int length;
+    bit ip_on = (s % 7) != 3;
+    case (kind)
+      0: length = (o == 14) ? 64 : 74 + o - 14;
+      1: length = 9216;
+      default: length = $urandom_range(80, 1518);
+    endcase
+    c.set_rate(longint'(NUM_TX_STREAMS) * 2400 + longint'($urandom_range(0, 5000)),
+               $urandom_range(999), 1000, length);
+    if (kind == 2 || kind == 5) begin
+      c.word[W_GEN_CTRL][5:4] = 1;
+      c.word[W_LEN_B] = 1518;
+      c.word[W_LEN_STEP] = $urandom_range(1, 700);
+    end
+    c.word[W_REPEAT] = frames;
+    c.word[W_FIRST_SEQ] = $urandom;
+    c.set_builder(1, 1, (s / 8) % 2, slot, fbld_tpl_len[slot], 0, 31'($urandom));
+
+    // MAC addresses: source low byte counts up, destination low bits at random
+    set_modifier(c, 0, MOD_INCREMENT, 11, 8, s, 8'hFF, $urandom_range(1, 3));
+    if (ip_on) begin
+      set_ipv4(c, o);
+      // IPv4 source at random within a mask, destination counting
+      set_modifier(c, 1, MOD_RANDOM, o + 15, 32, $urandom, 0, 0, $urandom & 32'h00FF_FFFF);
+      set_modifier(c, 2, (s % 2) ? MOD_INCREMENT : MOD_DECREMENT, o + 19,
+                   $urandom_range(8, 32), $urandom_range(0, 100), $urandom_range(0, 100),
+                   $urandom_range(1, 40));
+    end else
+      set_modifier(c, 1, MOD_RANDOM, 5, 24, $urandom, 0, 0, $urandom);
+    // UDP source or destination port, kept clear of the tunnel ports that tshark would
+    // dissect further; some overlap the IPv4 destination
+    if (s % 16 == 5 && ip_on) set_modifier(c, 3, MOD_RANDOM, o + 18, 16, $urandom, 0, 0, 32'h0F0F);
+    else if (s % 3 == 0)
+      set_modifier(c, 3, MOD_DECREMENT, o + 21, 16, 16'(3000 + s), 16'(2990 + s), 1);
+    else set_modifier(c, 3, MOD_RANDOM, o + 23, 16, $urandom, 0, 0, 32'h00FF);
+    if (s % 64 == 13) c.word[W_BLD_CTRL][4] = 1;  // FCS error
+    env.program_stream(s, c);
+  end
+  env.regs.commit_streams();
+  base = env.safe_start_key(NUM_TX_STREAMS * 40);
+  for (int s = 0; s < NUM_TX_STREAMS; s++) begin
+    streams.push_back(s);
+    keys.push_back(base + longint'($urandom_range(0, 600000)));
+    counts.push_back(frames);
+  end
+  expect_streams(streams, keys, counts);
+  foreach (streams[i]) env.start_stream(streams[i], keys[i]);
+  env.drain(400000);
+  env.tx_sb.close_pcap();
+  env.print_tx_summary();
+  tb_report::check(env.tx_sb.matched == NUM_TX_STREAMS * frames, "frames missing");
+  tb_report::check(env.channel.exact_mismatches == 0,
+                   "channel did not reproduce the transmit words");
+  for (int s = 0; s < NUM_TX_STREAMS; s += 5) env.check_stream_results(s, 0);
+  env.check_port_counters();
+endtask
+
+// Frames of the transmit port by the stream number in their signature
+class fbld_recorder extends tb_frame_sink;
+  tb_bytes_t frames[int][$];
+
+  virtual function void put(tb_frame f);
+    int length = f.data.size();
+    int stream;
+    if (f.aborted || length < 64) return;
+    if (f.data[length-10] != 8'h56 || f.data[length-9] != 8'h54) return;
+    stream = {f.data[length-16], f.data[length-15]};
+    frames[stream].push_back(f.data);
+  endfunction
+endclass
+
+// Sum of the 16-bit header words, folded, with one word left out
+static function bit [15:0] ones_sum(const ref byte unsigned header[64], input int first,
+                                    input int words, input int skip);
+  int unsigned sum = 0;
+  for (int i = 0; i < words; i++)
+  if (i != skip) sum += {header[first+2*i], header[first+2*i+1]};
+  while (sum > 16'hFFFF) sum = (sum & 16'hFFFF) + (sum >> 16);
+  return 16'(sum);
+endfunction
+
+// Increment and decrement across their wrap, random within a mask, overlapping modifiers,
+// fields cut at the FCS, the checksum corrected for a modifier inside the header
+task test_fbld_modes();
+  int streams[$];
+  longint unsigned keys[$];
+  int counts[$];
+  longint unsigned base;
+  int frames = 14;
+  fbld_recorder recorder;
+  tb_stream_cfg c[8];
+  bit [31:0] want_inc[4][$];
+  bit [31:0] want_dec[4][$];
+  bit [31:0] want_overlap[$];
+  bit [15:0] zero_id;
+  env.loop_on = 0;
+  fbld_setup();
+  recorder = new();
+  env.tx_mon.sinks.push_back(recorder);
+  foreach (c[s]) begin
+    c[s] = fixed_gap_cfg(128, 300, frames, 1000 * s, 0);
+    c[s].word[W_TPL_LEN] = fbld_tpl_len[0];
+  end
+
+  // increment: a byte, a 32-bit field at its top, a plain 16-bit counter and a 3-bit field
+  set_ipv4(c[0], 14);
+  set_modifier(c[0], 0, MOD_INCREMENT, 5, 8, 250, 255, 2);
+  set_modifier(c[0], 1, MOD_INCREMENT, 33, 32, 32'hFFFF_FFF0, 32'hFFFF_FFFF, 3);
+  set_modifier(c[0], 2, MOD_INCREMENT, 35, 16, 0, 16'hFFFF, 16'h4000);
+  set_modifier(c[0], 3, MOD_INCREMENT, 4, 3, 0, 7, 3);
+  want_inc[0] = '{250, 252, 254};
+  want_inc[1] = '{32'hFFFF_FFF0, 32'hFFFF_FFF3, 32'hFFFF_FFF6, 32'hFFFF_FFF9, 32'hFFFF_FFFC,
+                  32'hFFFF_FFFF};
+  want_inc[2] = '{0, 16'h4000, 16'h8000, 16'hC000};
+  want_inc[3] = '{0, 3, 6};
+
+  // decrement: the VLAN ID, a 32-bit field down to 0, a plain counter, START below END
+  c[1].word[W_TPL_BASE] = 1;
+  c[1].word[W_TPL_LEN] = fbld_tpl_len[1];
+  set_ipv4(c[1], 18);
+  set_modifier(c[1], 0, MOD_DECREMENT, 15, 12, 13, 10, 1);
+  set_modifier(c[1], 1, MOD_DECREMENT, 37, 32, 5, 0, 2);
+  set_modifier(c[1], 2, MOD_DECREMENT, 39, 16, 16'hFFFF, 0, 16'h5555);
+  set_modifier(c[1], 3, MOD_DECREMENT, 41, 8, 3, 9, 1);
+  want_dec[0] = '{13, 12, 11, 10};
+  want_dec[1] = '{5, 3, 1};
+  want_dec[2] = '{16'hFFFF, 16'hAAAA, 16'h5555, 0};
+  want_dec[3] = '{3};
+
+  // random within a mask, one seeded with 0
+  set_ipv4(c[2], 14);
+  set_modifier(c[2], 0, MOD_RANDOM, 29, 32, 32'h1234_5678, 0, 0, 32'h00FF_0F01);
+  set_modifier(c[2], 1, MOD_RANDOM, 37, 20, 32'hCAFE_F00D, 0, 0, 32'h000A_5A5A);
+  set_modifier(c[2], 2, MOD_RANDOM, 5, 24, 0, 0, 0, 32'h00FF_FFFF);
+
+  // overlapping fields under two tags: the higher modifier decides, TTL inside the header
+  c[3].word[W_TPL_BASE] = 4;
+  c[3].word[W_TPL_LEN] = fbld_tpl_len[4];
+  set_ipv4(c[3], 22);
+  set_modifier(c[3], 0, MOD_INCREMENT, 41, 16, 16'h0100, 16'h01FF, 16'h11);
+  set_modifier(c[3], 1, MOD_RANDOM, 40, 8, 32'h77, 0, 0, 32'h0F);
+  set_modifier(c[3], 2, MOD_DECREMENT, 42, 24, 24'hABCDEF, 24'hA00000, 24'h010101);
+  set_modifier(c[3], 3, MOD_INCREMENT, 30, 8, 1, 255, 1);
+  for (longint v = 24'hABCDEF; want_overlap.size() < frames;)
+  begin
+    want_overlap.push_back(32'(v));
+    v = (v < 24'hA00000 + 24'h010101) ? 24'hABCDEF : v - 24'h010101;
+  end
+
+  // 64-byte frames without a signature: fields at and past L-4 are not written
+  c[4].set_fixed_gap(64, 300);
+  c[4].set_builder(0, 1, 0, 2, fbld_tpl_len[2], 0, 31'h0);
+  set_ipv4(c[4], 14);
+  set_modifier(c[4], 0, MOD_INCREMENT, 61, 16, 16'h1234, 16'hFFFF, 1);
+  set_modifier(c[4], 1, MOD_INCREMENT, 63, 32, 32'h89AB_CDEF, 32'hFFFF_FFFF, 1);
+  set_modifier(c[4], 2, MOD_INCREMENT, 59, 16, 16'h5A00, 16'hFFFF, 1);
+
+  // an odd offset, the IPv4 ID counting through a checksum of 0x0000, a modifier on the
+  // checksum that the correction replaces
+  c[5].word[W_TPL_BASE] = 3;
+  c[5].word[W_IP_CTRL] = {18'd0, 6'd15, 7'd0, 1'b1};
+  begin
+    byte unsigned header[64];
+    for (int i = 0; i < 64; i++) header[i] = env.model.template_mem[64*3+i];
+    header[16] = 8'(((128 - 18) >> 8) & 8'hFF);
+    header[17] = 8'((128 - 18) & 8'hFF);
+    header[18] = 0;
+    header[19] = 0;
+    header[24] = 0;
+    header[25] = 0;
+    zero_id = ~ones_sum(header, 14, 10, -1);  // makes the header sum 0xFFFF
+  end
+  set_modifier(c[5], 0, MOD_INCREMENT, 19, 16, 32'(zero_id - 3), 16'hFFFF, 1);
+  set_modifier(c[5], 1, MOD_RANDOM, 25, 16, 32'h1, 0, 0, 32'hFFFF);
+
+  // IPv4 header past byte 44: no correction, the modified header keeps its old checksum
+  c[6].word[W_IP_CTRL] = {18'd0, 6'd46, 7'd0, 1'b1};
+  set_modifier(c[6], 0, MOD_INCREMENT, 33, 8, 0, 255, 5);
+
+  // modifiers and correction on stepped lengths through 9,216
+  c[7].word[W_GEN_CTRL][5:4] = 1;
+  c[7].word[W_LEN_A] = 64;
+  c[7].word[W_LEN_B] = 9216;
+  c[7].word[W_LEN_STEP] = 1117;
+  set_ipv4(c[7], 14);
+  set_modifier(c[7], 0, MOD_DECREMENT, 37, 16, 16'hFFFF, 16'hFFF0, 2);
+
+  foreach (c[s]) env.program_stream(s, c[s]);
+  env.regs.commit_streams();
+  base = env.safe_start_key(1000);
+  foreach (c[s]) begin
+    streams.push_back(s);
+    keys.push_back(base + longint'(97 * s));
+    counts.push_back(frames);
+  end
+  expect_streams(streams, keys, counts);
+  foreach (streams[i]) env.start_stream(streams[i], keys[i]);
+  env.drain(100000);
+  env.print_tx_summary();
+  tb_report::check(env.tx_sb.matched == frames * 8, "frames missing");
+
+  // fields of the seen frames against the sequences written out above
+  for (int s = 0; s < 4; s++)
+    tb_report::check(recorder.frames[s].size() == frames, $sformatf(
+                     "[fbld] stream %0d: %0d frames recorded", s, recorder.frames[s].size()));
+  for (int k = 0; k < recorder.frames[0].size(); k++) begin
+    int last[4] = '{5, 33, 35, 4};
+    int width[4] = '{8, 32, 16, 3};
+    for (int m = 0; m < 4; m++) begin
+      bit [31:0] seen = field_of(recorder.frames[0][k], last[m], width[m]);
+      bit [31:0] want = want_inc[m][k%want_inc[m].size()];
+      tb_report::check(seen == want, $sformatf(
+                       "[fbld] increment %0d frame %0d: 0x%0h, expected 0x%0h", m, k, seen, want));
+    end
+  end
+  for (int k = 0; k < recorder.frames[1].size(); k++) begin
+    int last[4] = '{15, 37, 39, 41};
+    int width[4] = '{12, 32, 16, 8};
+    for (int m = 0; m < 4; m++) begin
+      bit [31:0] seen = field_of(recorder.frames[1][k], last[m], width[m]);
+      bit [31:0] want = want_dec[m][k%want_dec[m].size()];
+      tb_report::check(seen == want, $sformatf(
+                       "[fbld] decrement %0d frame %0d: 0x%0h, expected 0x%0h", m, k, seen, want));
+    end
+  end
+  begin
+    int last[3] = '{29, 37, 5};
+    int width[3] = '{32, 20, 24};
+    bit [31:0] mask[3] = '{32'h00FF_0F01, 32'h000A_5A5A, 32'h00FF_FFFF};
+    bit [31:0] changed[3] = '{0, 0, 0};
+    tb_bytes_t template_bytes = new[64];
+    for (int i = 0; i < 64; i++) template_bytes[i] = env.model.template_mem[i];
+    foreach (recorder.frames[2][k]) begin
+      for (int m = 0; m < 3; m++) begin
+        bit [31:0] seen = field_of(recorder.frames[2][k], last[m], width[m]);
+        bit [31:0] kept = field_of(template_bytes, last[m], width[m]);
+        tb_report::check((seen & ~mask[m]) == (kept & ~mask[m]), $sformatf(
+                         "[fbld] random %0d frame %0d: 0x%0h changes bits outside mask 0x%0h",
+                         m,
+                         k,
+                         seen,
+                         mask[m]
+                         ));
+        changed[m] |= seen ^ kept;
+      end
+    end
+    for (int m = 0; m < 3; m++)
+      tb_report::check(changed[m] == mask[m], $sformatf(
+                       "[fbld] random %0d changed bits 0x%0h of mask 0x%0h", m, changed[m], mask[m]));
+  end
+  foreach (recorder.frames[3][k]) begin
+    bit [31:0] seen = field_of(recorder.frames[3][k], 42, 24);
+    tb_report::check(seen == want_overlap[k], $sformatf(
+                     "[fbld] overlap frame %0d: bytes 40 to 42 0x%0h, expected 0x%0h",
+                     k,
+                     seen,
+                     want_overlap[k]
+                     ));
+  end
+  foreach (recorder.frames[5][k]) begin
+    bit [15:0] id = field_of(recorder.frames[5][k], 19, 16);
+    bit [15:0] checksum = field_of(recorder.frames[5][k], 25, 16);
+    if (id == zero_id)
+      tb_report::check(checksum == 0, $sformatf(
+                       "[fbld] IPv4 ID 0x%04x gives checksum 0x%04x, expected 0x0000", id, checksum));
+  end
+  env.check_port_counters();
+endtask
+
+// Modifier sequences across commits, a shadow write without a commit, stop and restart
+task test_fbld_commit();
+  tb_seq_checker follower;
+  tb_stream_cfg a;
+  tb_stream_cfg b;
+  longint unsigned key;
+  setup_traffic();
+  env.write_templates(FBLD_TEMPLATE_WORDS);
+  env.loop_on = 0;
+  follower = new(env.model);
+  env.tx_mon.sinks.delete();
+  env.tx_mon.sinks.push_back(follower);
+
+  a = new();
+  a.set_rate(2500, 0, 0, 128);
+  a.word[W_FIRST_SEQ] = 77;
+  a.set_builder(1, 1, 1, 1, fbld_tpl_len[1], 0, 31'h99);
+  set_ipv4(a, 18);
+  set_modifier(a, 0, MOD_INCREMENT, 15, 12, 1, 40, 1);
+  set_modifier(a, 1, MOD_RANDOM, 33, 32, 32'h0BAD_CAFE, 0, 0, 32'h0000_FFFF);
+  set_modifier(a, 2, MOD_DECREMENT, 39, 16, 6000, 5000, 3);
+  set_modifier(a, 3, MOD_INCREMENT, 37, 32, 32'h0A00_0000, 32'h0AFF_FFFF, 7);
+  env.program_stream(0, a);
+  b = fixed_gap_cfg(200, 500, 0, 9000, 4);
+  b.word[W_TPL_LEN] = fbld_tpl_len[4];
+  set_ipv4(b, 22);
+  set_modifier(b, 0, MOD_RANDOM, 5, 32, 32'h1, 0, 0, 32'h00F0_F0F0);
+  set_modifier(b, 1, MOD_INCREMENT, 27, 16, 16'hFFF0, 16'hFFFF, 1);
+  env.program_stream(1, b);
+  env.regs.commit_streams();
+  key = env.safe_start_key();
+  env.start_stream(0, key);
+  env.start_stream(1, key + 40);
+  follower.expect_stream(0, 77, a);
+  follower.expect_stream(1, 9000, b);
+  env.wait_cycles(3000);
+
+  // written to the shadow bank only: frames keep the active modifiers
+  begin
+    tb_stream_cfg a2 = a.copy();
+    a2.ext[X_MOD_STEP+4*3] = 1000;
+    a2.word[W_MOD_MASK+1] = 32'hFFFF_0000;
+    env.program_stream(0, a2);
+    env.wait_cycles(2500);
+
+    // committed: new step and mask from the next unreleased frame on
+    env.regs.write(REG_CMD, CMD_STREAM_COMMIT);
+    follower.new_config(0, a2);
+    env.regs.wait_commit_idle();
+    env.wait_cycles(2500);
+    a = a2;
+  end
+
+  // modes changed in mid-traffic, twice back to back; the state carries over
+  for (int round = 0; round < 2; round++) begin
+    tb_stream_cfg a2 = a.copy();
+    tb_stream_cfg b2 = b.copy();
+    a2.word[W_MOD_CTRL+1][1:0] = (round == 0) ? MOD_INCREMENT : MOD_RANDOM;
+    a2.ext[X_MOD_END+4*1] = 32'h0BAD_FFFF;
+    a2.ext[X_MOD_STEP+4*1] = 32'h100;
+    b2.word[W_MOD_CTRL+0][1:0] = (round == 0) ? MOD_OFF : MOD_RANDOM;
+    b2.word[W_LEN_A] = (round == 0) ? 300 : 150;
+    b2.word[W_LEN_B] = b2.word[W_LEN_A];
+    env.program_stream(0, a2);
+    env.program_stream(1, b2);
+    env.regs.write(REG_CMD, CMD_STREAM_COMMIT);
+    follower.new_config(0, a2);
+    follower.new_config(1, b2);
+    env.regs.wait_commit_idle();
+    env.wait_cycles(2500);
+    a = a2;
+    b = b2;
+  end
+
+  // lengths only: the modifier sequences run on without a skip
+  begin
+    tb_stream_cfg a2 = a.copy();
+    a2.word[W_LEN_A] = 1000;
+    a2.word[W_LEN_B] = 1000;
+    env.program_stream(0, a2);
+    env.regs.write(REG_CMD, CMD_STREAM_COMMIT);
+    follower.new_config(0, a2);
+    env.regs.wait_commit_idle();
+    env.wait_cycles(3000);
+    a = a2;
+  end
+
+  // stop and restart: the sequences begin again at frame 0
+  env.regs.stream_cmd(1, STREAM_OP_STOP);
+  env.wait_cycles(3000);
+  follower.expect_stream(1, b.word[W_FIRST_SEQ], b);
+  env.start_stream(1, env.safe_start_key());
+  env.wait_cycles(4000);
+  env.regs.stream_cmd(0, STREAM_OP_STOP);
+  env.wait_cycles(3000);
+  follower.expect_stream(0, a.word[W_FIRST_SEQ], a);
+  env.start_stream(0, env.safe_start_key());
+  env.wait_cycles(3000);
+  env.regs.stream_cmd(0, STREAM_OP_STOP);
+  env.regs.stream_cmd(1, STREAM_OP_STOP);
+  env.wait_cycles(2000);
+  follower.report();
+  tb_report::check(follower.unmatched == 0, "frames matched no stream");
+  tb_report::check(follower.frames[0] > 20 && follower.frames[1] > 10,
+                   "streams sent too few frames");
+  tb_report::check(follower.switches[0] == 4 && follower.switches[1] == 2, $sformatf(
+                   "configuration switches %0d and %0d, expected 4 and 2",
+                   follower.switches[0],
+                   follower.switches[1]
+                   ));
+endtask
