@@ -25,7 +25,10 @@ time of day, and predicts the receive records, the sequence classes, the
 latency statistics and the port counters. FCS and signature CRCs are checked
 over DPI against zlib's ``crc32``. Templates are built by a scapy script in
 ``dv/tests/cases``, and the frames of ``all_streams`` are written to pcap and
-dissected by tshark.
+dissected by tshark. The model applies the header modifiers from each frame's
+number since its stream's start and the modifier state carried across commits,
+then the IPv4 length fields and the incremental checksum, in the order the
+specification gives.
 
 Top-level tests
 ---------------
@@ -74,6 +77,26 @@ Top-level tests
    * - ``all_streams``
      - All 256 streams with mixed rates and lengths from 64 to 9,216 bytes,
        FCS and signature CRCs against zlib, pcap dissected by tshark
+   * - ``fbld_streams``
+     - All 256 streams with four header modifiers each (MAC addresses, IPv4
+       addresses, UDP ports, some overlapping) and the IPv4 correction on
+       untagged, single-tagged and double-tagged templates, fixed, stepped and
+       9,216-byte lengths. Every frame's bytes against the model, and the pcap
+       dissected by tshark with IPv4 checksum validation on, the header fields
+       against the model and the IPv4 and UDP lengths against the frame length
+   * - ``fbld_modes``
+     - Increment and decrement across their wrap (8, 12, 16, 32 and 3-bit
+       fields, plain counters, a start beyond the end), random fields that
+       never change a bit outside their mask and reach every bit inside it,
+       three overlapping modifiers, fields at and past ``L-4`` on 64-byte
+       frames, a checksum corrected to 0x0000, a modifier on the checksum,
+       an odd and an out-of-range header offset. The field sequences are also
+       checked against lists written into the test
+   * - ``fbld_commit``
+     - Modifier settings written to the shadow bank without a commit, then
+       committed, mode changes in mid-traffic that carry the state over,
+       length-only commits, stop and restart from frame 0: every frame is the
+       next frame of its stream under its old or new configuration
 
 Unit testbenches
 ----------------
