@@ -1,10 +1,11 @@
 // FRAME BUILDER: HEADER MODIFIERS AND IPV4 CORRECTION
 
-// Template slots and the IPv4 header offset of each
-localparam int FBLD_SLOTS = 5;
+// Template slots with the offsets of their IPv4 and UDP headers
+localparam int FBLD_SLOTS = 6;
 localparam int FBLD_TEMPLATE_WORDS = 16 * FBLD_SLOTS;
-int fbld_tpl_len[FBLD_SLOTS] = '{42, 46, 42, 42, 50};
-int fbld_ip_offset[FBLD_SLOTS] = '{14, 18, 14, 14, 22};
+int fbld_tpl_len[FBLD_SLOTS] = '{42, 46, 42, 42, 50, 46};
+int fbld_ip_offset[FBLD_SLOTS] = '{14, 18, 14, 14, 22, 14};
+int fbld_udp_offset[FBLD_SLOTS] = '{34, 38, 34, 34, 42, 38};
 
 static function void set_modifier(tb_stream_cfg c, int m, int mode, int last, int width,
                                   bit [31:0] start, bit [31:0] end_value = 0,
@@ -49,11 +50,12 @@ task test_fbld_streams();
     tb_stream_cfg c = new();
     int slot = s % FBLD_SLOTS;
     int o = fbld_ip_offset[slot];
+    int u = fbld_udp_offset[slot];
     int kind = s % 8;
     int length;
     bit ip_on = (s % 7) != 3;
     case (kind)
-      0: length = (o == 14) ? 64 : 74 + o - 14;
+      0: length = (fbld_tpl_len[slot] == 42) ? 64 : fbld_tpl_len[slot] + 28;
       1: length = 9216;
       default: length = $urandom_range(80, 1518);
     endcase
@@ -83,8 +85,8 @@ task test_fbld_streams();
     // dissect further; some overlap the IPv4 destination
     if (s % 16 == 5 && ip_on) set_modifier(c, 3, MOD_RANDOM, o + 18, 16, $urandom, 0, 0, 32'h0F0F);
     else if (s % 3 == 0)
-      set_modifier(c, 3, MOD_DECREMENT, o + 21, 16, 16'(3000 + s), 16'(2990 + s), 1);
-    else set_modifier(c, 3, MOD_RANDOM, o + 23, 16, $urandom, 0, 0, 32'h00FF);
+      set_modifier(c, 3, MOD_DECREMENT, u + 1, 16, 16'(3000 + s), 16'(2990 + s), 1);
+    else set_modifier(c, 3, MOD_RANDOM, u + 3, 16, $urandom, 0, 0, 32'h00FF);
     if (s % 64 == 13) c.word[W_BLD_CTRL][4] = 1;  // FCS error
     env.program_stream(s, c);
   end
@@ -140,11 +142,12 @@ task test_fbld_modes();
   longint unsigned base;
   int frames = 14;
   fbld_recorder recorder;
-  tb_stream_cfg c[8];
+  tb_stream_cfg c[9];
   bit [31:0] want_inc[4][$];
   bit [31:0] want_dec[4][$];
   bit [31:0] want_overlap[$];
   bit [15:0] zero_id;
+  int zero_checksums = 0;
   env.loop_on = 0;
   fbld_setup();
   recorder = new();
@@ -229,6 +232,13 @@ task test_fbld_modes();
   c[6].word[W_IP_CTRL] = {18'd0, 6'd46, 7'd0, 1'b1};
   set_modifier(c[6], 0, MOD_INCREMENT, 33, 8, 0, 255, 5);
 
+  // an IPv4 option: the UDP length after it, a modifier on the option word
+  c[8].word[W_TPL_BASE] = 5;
+  c[8].word[W_TPL_LEN] = fbld_tpl_len[5];
+  set_ipv4(c[8], 14);
+  set_modifier(c[8], 0, MOD_INCREMENT, 37, 16, 16'hFFFE, 16'hFFFF, 1);
+  set_modifier(c[8], 1, MOD_DECREMENT, 41, 16, 5006, 5000, 1);
+
   // modifiers and correction on stepped lengths through 9,216
   c[7].word[W_GEN_CTRL][5:4] = 1;
   c[7].word[W_LEN_A] = 64;
@@ -249,7 +259,7 @@ task test_fbld_modes();
   foreach (streams[i]) env.start_stream(streams[i], keys[i]);
   env.drain(100000);
   env.print_tx_summary();
-  tb_report::check(env.tx_sb.matched == frames * 8, "frames missing");
+  tb_report::check(env.tx_sb.matched == frames * $size(c), "frames missing");
 
   // fields of the seen frames against the sequences written out above
   for (int s = 0; s < 4; s++)
@@ -282,7 +292,7 @@ task test_fbld_modes();
     bit [31:0] changed[3] = '{0, 0, 0};
     tb_bytes_t template_bytes = new[64];
     for (int i = 0; i < 64; i++) template_bytes[i] = env.model.template_mem[i];
-    foreach (recorder.frames[2][k]) begin
+    for (int k = 0; k < recorder.frames[2].size(); k++) begin
       for (int m = 0; m < 3; m++) begin
         bit [31:0] seen = field_of(recorder.frames[2][k], last[m], width[m]);
         bit [31:0] kept = field_of(template_bytes, last[m], width[m]);
@@ -300,7 +310,7 @@ task test_fbld_modes();
       tb_report::check(changed[m] == mask[m], $sformatf(
                        "[fbld] random %0d changed bits 0x%0h of mask 0x%0h", m, changed[m], mask[m]));
   end
-  foreach (recorder.frames[3][k]) begin
+  for (int k = 0; k < recorder.frames[3].size(); k++) begin
     bit [31:0] seen = field_of(recorder.frames[3][k], 42, 24);
     tb_report::check(seen == want_overlap[k], $sformatf(
                      "[fbld] overlap frame %0d: bytes 40 to 42 0x%0h, expected 0x%0h",
@@ -309,13 +319,15 @@ task test_fbld_modes();
                      want_overlap[k]
                      ));
   end
-  foreach (recorder.frames[5][k]) begin
+  for (int k = 0; k < recorder.frames[5].size(); k++) begin
     bit [15:0] id = field_of(recorder.frames[5][k], 19, 16);
     bit [15:0] checksum = field_of(recorder.frames[5][k], 25, 16);
-    if (id == zero_id)
-      tb_report::check(checksum == 0, $sformatf(
-                       "[fbld] IPv4 ID 0x%04x gives checksum 0x%04x, expected 0x0000", id, checksum));
+    if (id != zero_id) continue;
+    zero_checksums++;
+    tb_report::check(checksum == 0, $sformatf(
+                     "[fbld] IPv4 ID 0x%04x gives checksum 0x%04x, expected 0x0000", id, checksum));
   end
+  tb_report::check(zero_checksums == 1, "[fbld] no frame had its checksum corrected to 0x0000");
   env.check_port_counters();
 endtask
 
