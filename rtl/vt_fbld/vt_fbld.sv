@@ -28,6 +28,7 @@ module vt_fbld
   fbld_hdr_t   hdr;
   logic        frame_ready;
   fbld_frame_t frame;
+  fbld_hdr_t   frame_hdr;
 
   vt_fbld_cfg u_cfg (
       .i_clk           (i_clk),
@@ -41,6 +42,7 @@ module vt_fbld
       .o_cfg_done_bank (o_cfg_done_bank),
       .o_frame_valid   (frame_valid),
       .o_frame         (frame),
+      .o_frame_hdr     (frame_hdr),
       .i_frame_ready   (frame_ready)
   );
 
@@ -49,6 +51,7 @@ module vt_fbld
       .i_rst_n      (i_rst_n),
       .i_frame_valid(frame_valid),
       .i_frame      (frame),
+      .i_frame_hdr  (frame_hdr),
       .o_frame_ready(frame_ready),
       .i_tpl_win_req(i_tpl_win_req),
       .o_tpl_win_rsp(o_tpl_win_rsp),

@@ -7,6 +7,7 @@ module vt_fbld_beat
     input  logic        i_rst_n,
     input  logic        i_frame_valid,
     input  fbld_frame_t i_frame,
+    input  fbld_hdr_t   i_frame_hdr,
     output logic        o_frame_ready,
     input  win_req_t    i_tpl_win_req,
     output win_rsp_t    o_tpl_win_rsp,
@@ -226,7 +227,7 @@ module vt_fbld_beat
       s1_prbs_r     <= i_frame.prbs;
       s1_state_r    <= prbs_beat;
       s1_info_r     <= i_frame.info;
-      s1_hdr_r      <= i_frame.hdr;
+      s1_hdr_r      <= i_frame_hdr;
     end
   end
 

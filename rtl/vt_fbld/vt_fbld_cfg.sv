@@ -16,6 +16,7 @@ module vt_fbld_cfg
     output logic        o_cfg_done_bank,
     output logic        o_frame_valid,
     output fbld_frame_t o_frame,
+    output fbld_hdr_t   o_frame_hdr,
     input  logic        i_frame_ready
 );
 
@@ -68,6 +69,10 @@ module vt_fbld_cfg
   // MODIFIER STATE
   logic                        mod_valid;
   fbld_hdr_t                   mod_hdr;
+  fbld_hdr_t                   back_hdr_r;
+  fbld_hdr_t                   last_hdr_r;
+  logic                        hdr_ready;
+  logic                        hdr_valid;
 
   // FRAME QUEUE
   logic                        queue_ready;
@@ -209,8 +214,6 @@ module vt_fbld_cfg
     end else begin
       prep_frame_nxt.info.sig_pos = from_end[LEN_W-1:0];
     end
-
-    prep_frame_nxt.hdr = '0;
     prep_frame_nxt.tpl_base = rsp_cfg_r.tpl_base;
     prep_frame_nxt.last_beat = last_byte[LEN_W-1:BEAT_OFS_W];
     prep_frame_nxt.last_bytes = {1'b0, last_byte[BEAT_OFS_W-1:0]} + 1'b1;
@@ -226,7 +229,6 @@ module vt_fbld_cfg
   // the payload start fall under the template and are never sent.
   always_comb begin
     back_frame_nxt = prep_frame_r;
-    back_frame_nxt.hdr = mod_hdr;
     if (prep_frame_r.tpl_tail[0]) begin
       back_frame_nxt.prbs_state = prbs_apply(BACK_1, back_frame_nxt.prbs_state);
     end
@@ -261,6 +263,8 @@ module vt_fbld_cfg
     prep_frame_r <= prep_frame_nxt;
     back_frame_r <= back_frame_nxt;
     last_frame_r <= last_frame_nxt;
+    back_hdr_r   <= mod_hdr;
+    last_hdr_r   <= back_hdr_r;
   end
 
   // FRAME QUEUE
@@ -289,6 +293,23 @@ module vt_fbld_cfg
       .o_data (o_frame),
       .o_count()
   );
+
+  // The header work waits in a queue of its own beside the frame queue, so
+  // that each stays a flop array of at most 4,096 bits.
+  vt_fifo #(
+      .WIDTH($bits(fbld_hdr_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_hdr_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(last_valid_r),
+      .o_ready(hdr_ready),
+      .i_data (last_hdr_r),
+      .o_valid(hdr_valid),
+      .i_ready(i_frame_ready),
+      .o_data (o_frame_hdr),
+      .o_count()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ASSERTIONS
@@ -315,6 +336,9 @@ module vt_fbld_cfg
   else $error("vt_fbld_cfg: table data from the wrong bank");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mod_valid == prep_valid_r)
   else $error("vt_fbld_cfg: modifier state out of step with its frame");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hdr_valid == o_frame_valid) && (hdr_ready == queue_ready))
+  else $error("vt_fbld_cfg: header queue out of step with the frame queue");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) last_valid_r |-> queue_ready)
   else $error("vt_fbld_cfg: frame queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r <= RESERVE_MAX)

@@ -44,6 +44,7 @@ module vt_fbld_hdr
   // IPV4 HEADER AND LENGTHS
   logic                        ip_on;
   logic       [           5:0] ip_byte;
+  logic       [           5:0] proto_byte;
   logic       [           3:0] ihl;
   logic                        s0_ip_r;
   logic       [           4:0] s0_word_r;
@@ -141,9 +142,10 @@ module vt_fbld_hdr
 
   // IPV4 FIELDS
   // IHL and the protocol come from the frame before the modifiers.
-  assign ip_on   = i_beat.sop && i_hdr.ip_en;
-  assign ip_byte = {i_hdr.ip_word, 1'b0};
-  assign ihl     = i_beat.data[8*ip_byte+:4];
+  assign ip_on      = i_beat.sop && i_hdr.ip_en;
+  assign ip_byte    = {i_hdr.ip_word, 1'b0};
+  assign ihl        = i_beat.data[8*ip_byte+:4];
+  assign proto_byte = ip_byte + 6'd9;
 
   always_ff @(posedge i_clk) begin
     if (pipe_en) begin
@@ -151,7 +153,7 @@ module vt_fbld_hdr
       s0_word_r  <= i_hdr.ip_word;
       s0_orig_r  <= i_beat.data;
       s0_ihl_r   <= (ihl < IHL_MIN) ? IHL_MIN : ihl;
-      s0_udp_r   <= (i_beat.data[8*(ip_byte+6'd9)+:8] == PROTO_UDP);
+      s0_udp_r   <= (i_beat.data[8*proto_byte+:8] == PROTO_UDP);
       s0_total_r <= 16'(i_info.desc.len) - 16'(FCS_BYTES) - 16'(ip_byte);
     end
   end

@@ -39,7 +39,6 @@ package vt_fbld_pkg;
 
   typedef struct packed {
     frame_info_t           info;
-    fbld_hdr_t             hdr;
     logic [TPL_ROW_W-1:0]  tpl_base;
     logic [BEAT_IDX_W-1:0] last_beat;
     logic [BEAT_NB_W-1:0]  last_bytes;
