@@ -207,3 +207,65 @@ and fixed.
      - High
      - Both are written as one balanced XOR tree per CRC bit.
      - Synthesis of each unit alone
+
+Header modifiers and IPv4 correction
+------------------------------------
+
+The builder's header modifiers and IPv4 correction were worked through these
+cases by their designer before the RTL was written, and the fixes are part of
+the specification. This addition has not yet had a review by someone who had
+no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 36 18
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Two 64-byte frames of one stream reach the builder in consecutive
+       cycles. The modifier state of the first is written back to its RAM two
+       cycles after it is read, so the second reads the old state and carries
+       the same value.
+     - High
+     - The state stage takes the state of the two frames ahead of it from
+       their stage registers when the stream matches.
+     - ``unit_fbld`` (phases with two and seven streams), ``top_fbld_modes``
+   * - A commit removes two pending frames of a stream with an incrementing
+       field. Had the value been kept in the scheduler's generation state, the
+       regenerated frames would have carried the next two values and two
+       values would be skipped.
+     - High
+     - The modifier state lives in the builder, which sees only released
+       frames, in order and without gaps. Frame 0 after a start re-seeds it.
+     - ``top_fbld_commit``
+   * - A stream is stopped after frame 40 and started again. Without a
+       restart rule its first frame carries the value of frame 41.
+     - Medium
+     - The frame number restarts at 0 with every start, and frame 0 takes
+       ``START`` or the seed.
+     - ``unit_fbld`` (restarts), ``top_fbld_commit``
+   * - A header whose corrected sum is zero in one's complement. The older
+       incremental update ``HC + m + ~m'`` writes 0xFFFF where a full
+       computation gives 0x0000.
+     - Medium
+     - The update is ``~(~HC + ~m + m')`` over every changed word, with the
+       sum kept as an integer and folded at the end, so 0xFFFF is written only
+       when every operand is zero.
+     - ``unit_fbld`` (checksum corners 0x0000 and 0xFFFF)
+   * - The checksum of a 60-byte header adds 61 operands of 16 bits. As one
+       adder tree in one cycle it does not fit in 2.56 ns with the byte
+       placement of the modifiers ahead of it.
+     - High
+     - The header work is eight stages: modifiers, UDP offset, length fields,
+       checksum terms, eight-term groups, the group sum, the first fold, and
+       the last fold with the write.
+     - Synthesis of the builder alone
+   * - An IPv4 offset of 46 puts the checksum at bytes 56 and 57 but the UDP
+       length past the first beat, and an odd offset splits every header word
+       across two frame words.
+     - Low
+     - Only even offsets up to 44 are corrected, and the UDP length only when
+       it lies in bytes 0 to 63.
+     - ``unit_fbld`` (random offsets)
