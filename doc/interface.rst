@@ -432,15 +432,31 @@ updates ``PDV_MIN``, ``PDV_MAX`` and ``PDV_SUM`` (same formats). With no
 sample, a minimum reads all ones in its 40 bits (0xFFFFFFFF, then 0x000000FF)
 and a maximum and sum read zero.
 
+Every valid latency also adds one to exactly one of the stream's 16
+histogram bins. The bins are bounded by 15 edges ``E0`` to ``E14``, shared by
+all streams and set in the analyzer configuration (``AN_LAT_EDGE``). Edges are
+whole nanoseconds. A latency ``L`` goes to bin ``b``, the number of edges with
+``Ei <= floor(L)``. With edges in non-decreasing order, bin 0 holds the
+latencies below ``E0``, bin ``b`` (1 to 14) those from ``E(b-1)`` up to but
+not including ``Eb``, and bin 15 those of ``E14`` and above. A latency equal
+to an edge therefore falls in the bin above that edge. Edges out of order
+are legal and follow the same count. Bins are 40 bits and wrap. A record with
+an invalid latency is counted in ``RANGE_ERR`` only and goes to no bin.
+
+A record is binned with the edges in force when its latency reaches the bin
+compare, 3 cycles after the record reached the analyzer. The edges are reset
+to 0, so until they are set every valid latency goes to bin 15.
+
 RX_STATE_CLEAR clears everything. RX_COUNT_CLEAR clears everything except
-``LAT_LAST`` and whether there is one.
+``LAT_LAST`` and whether there is one. Both zero the histogram bins.
 
 Port counters
 -------------
 
 Port counters are 64 bits and wrap. The host reads them from a snapshot taken
-by the SNAPSHOT command, which copies every counter as of one cycle. PORT_CLEAR
-zeroes the live counters, the last-second values and the running second.
+by the SNAPSHOT command, which copies every counter and histogram bin as of one
+cycle. PORT_CLEAR zeroes the live counters and bins, the last-second values and
+the running second.
 Events in the cycle of a SNAPSHOT are counted after it, and events in the cycle
 of a PORT_CLEAR are counted after the clear. A SNAPSHOT and a PORT_CLEAR in
 one write snapshot the values before the clear. Events in the cycle of a second
@@ -503,6 +519,136 @@ clear the counters.
      - RX_BYTES_LAST_SEC
      - Likewise for RX_BYTES
 
+Port histograms
+~~~~~~~~~~~~~~~
+
+The port keeps a frame-size histogram for each direction and a gap histogram
+for the receive side. Their bins are 64-bit counters of the same kind, read
+from the same snapshot at index ``i`` (``0x400 + 8i``). Every frame counted in
+TX_FRAMES adds one to exactly one transmit size bin, and every record counted
+in RX_FRAMES adds one to exactly one receive size bin and one gap bin, so
+each histogram sums to its frame counter.
+
+A receive record with the runt flag goes to the runt bin and one with the
+oversize flag to the oversize bin (runt first if both are set). Every other
+record and every transmit frame goes to the bin of its length ``L``. A
+transmit frame is a runt below 64 bytes and oversize above 9,216 bytes, which
+the generator never sends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Transmit index
+     - Receive index
+     - Length ``L`` in bytes
+   * - 0
+     - 16
+     - 32
+     - 64
+   * - 1
+     - 17
+     - 33
+     - 65-127
+   * - 2
+     - 18
+     - 34
+     - 128-255
+   * - 3
+     - 19
+     - 35
+     - 256-511
+   * - 4
+     - 20
+     - 36
+     - 512-1023
+   * - 5
+     - 21
+     - 37
+     - 1024-1518
+   * - 6
+     - 22
+     - 38
+     - 1519 to the maximum (``AN_MAX_LEN`` on receive, 9,216 on transmit)
+   * - 7
+     - 23
+     - 39
+     - runt
+   * - 8
+     - 24
+     - 40
+     - oversize
+
+The gap bins take the gap of each record as defined for the decoder (bytes
+from the previous terminate to the start, saturating at 65,535). A stream at
+line rate with a 12-byte gap shows gaps of 12 plus or minus the deficit idle
+count (5 to 19 bytes), which bin 1 holds. Bin 0 holds gaps below that
+minimum, and the last bin holds the saturated value of long idle periods and
+of the first frame after a reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Index
+     - Gap in bytes
+   * - 0
+     - 48
+     - 0-4
+   * - 1
+     - 49
+     - 5-19
+   * - 2
+     - 50
+     - 20-63
+   * - 3
+     - 51
+     - 64-255
+   * - 4
+     - 52
+     - 256-1023
+   * - 5
+     - 53
+     - 1024-4095
+   * - 6
+     - 54
+     - 4096-16383
+   * - 7
+     - 55
+     - 16384-65534
+   * - 8
+     - 56
+     - 65535
+
+Other indices up to 127 (0x480-0x7FC) are reserved and answer SLVERR.
+
+Per-stream snapshot
+~~~~~~~~~~~~~~~~~~~
+
+SNAPSHOT also captures the sequence results, the latency and delay-variation
+results and the latency histograms of all 1,024 streams, as of the same cycle
+as the port counters. A snapshot holds exactly the records counted in the
+RX_FRAMES of that snapshot, whatever stage of the analyzers they were in when
+the command came. The per-stream results and histograms are only read from the
+snapshot, so a read never tears and every word of a stream belongs to one
+snapshot.
+
+The snapshot is taken by copy-on-write. Each stream has a copied flag in
+flip-flops, and every SNAPSHOT clears all of them. The first update of a
+stream after the snapshot first saves the stream's whole row (results and all
+16 bins) into a second RAM and sets the flag. A read of a stream that is not
+yet copied is answered from the live row. The per-stream valid flags of the
+clears are copied with each snapshot, and snapshot reads and saves use that
+copy. An RX_STATE_CLEAR or RX_COUNT_CLEAR therefore never changes what the
+snapshot reads, whether or not the stream has received traffic since.
+
+* A SNAPSHOT together with RX_STATE_CLEAR or RX_COUNT_CLEAR in one write
+  snapshots the state before the clears.
+* Before the first SNAPSHOT after the whole-block reset or a receive path
+  reset, every stream reads its initial state, as after RX_STATE_CLEAR.
+* A second SNAPSHOT replaces the first for every stream, including streams
+  without traffic between the two.
+
 Registers
 ---------
 
@@ -526,7 +672,7 @@ cycle as the last half of a write is performed after the write.
 Accesses to a memory window wait for the unit behind it, for at most the
 bound given with the window. While the transmit path is held in reset, the
 template window and ``STREAM_CMD`` (reads too) answer SLVERR. While the receive path is
-held in reset, the result window answers SLVERR.
+held in reset, the result and histogram windows answer SLVERR.
 
 Map
 ~~~
@@ -548,8 +694,10 @@ Map
      - Template memory, 128 KiB
    * - 0x40000-0x5FFFF
      - Per-stream results, 1,024 streams of 128 bytes
+   * - 0x60000-0x7FFFF
+     - Per-stream latency histograms, 1,024 streams of 128 bytes
    * - others
-     - Unmapped (capture and histogram windows are not built in this release)
+     - Unmapped (the capture window is not built in this release)
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -710,6 +858,11 @@ Control and status
      - 0
      - Counter ``i`` of the last snapshot at ``0x400 + 8i`` (bits 31:0) and
        ``0x404 + 8i`` (bits 63:32)
+   * - 0x480-0x7FC
+     - Port histograms
+     - RO
+     - 0
+     - Bins as counters 16 to 127 (see Port histograms)
 
 Analyzer configuration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -737,6 +890,14 @@ from the next cycle on use the new values.
      - AN_SIG_OFFSET
      - 0
      - [5:0] bytes between the signature's end and the FCS (0 to 63)
+   * - 0x1040 + 4i
+     - AN_LAT_EDGE ``i`` (0 to 14)
+     - 0
+     - Latency histogram edge ``Ei`` in nanoseconds
+   * - 0x107C
+     - reserved
+     - 0
+     - Reads 0, writes are ignored
 
 Stream table
 ~~~~~~~~~~~~
@@ -840,11 +1001,11 @@ Per-stream results
 ~~~~~~~~~~~~~~~~~~
 
 Stream ``s`` occupies 0x40000 + 128s and is read-only. A 48-bit or longer
-value is read as bits 31:0 then the rest. Each read is taken from the live
-state, so values read while the stream receives traffic can tear between
-words. A read takes the state RAM in a cycle without a record and sees every
-record accepted before it. It is answered within 16 cycles when the traffic
-holds frames of 64 bytes or more.
+value is read as bits 31:0 then the rest. Every read returns the last
+snapshot (see Per-stream snapshot). A read that follows a SNAPSHOT command's
+response sees that snapshot. A read takes the state RAM in a cycle without a
+record and is answered within 32 cycles when the traffic holds frames of 64
+bytes or more.
 
 .. list-table::
    :header-rows: 1
@@ -886,6 +1047,13 @@ holds frames of 64 bytes or more.
    * - 30, 31
      - PDV_SUM
 
+Latency histograms
+~~~~~~~~~~~~~~~~~~
+
+Bin ``b`` of stream ``s`` is read at 0x60000 + 128s + 8b (bits 31:0) and the
+word after it ([7:0] bits 39:32, the rest 0), from the last snapshot with the
+same rules and bound as the per-stream results.
+
 Resets
 ------
 
@@ -908,9 +1076,10 @@ Resets
      - All streams idle, no frame pending, no previous frame for the port
        rule, ``D = 0``. Streams restart only on a start command.
    * - Receive path (CTRL.RX_RESET)
-     - Receive port ignored, result window answers SLVERR. Other registers,
+     - Receive port ignored, result and histogram windows answer SLVERR. Other registers,
        the port counters, ToD and the transmit path run on.
-     - Analyzer state as after RX_STATE_CLEAR. The first word decoded is the
+     - Analyzer state as after RX_STATE_CLEAR, and the per-stream snapshot as
+       before the first SNAPSHOT. The first word decoded is the
        one at the receive port in the first cycle after the reset ends, and a
        frame whose start came earlier is discarded and not counted. Frames
        that ended at the port within 16 cycles before the reset asserted may
@@ -938,13 +1107,7 @@ stated here so that the design and the tests follow it when they land.
   absolute-time frames and waits until every released one has launched, then
   applies, and the pending absolute-time frames are generated again from the
   stepped time. Schedule-time streams are never held by a step.
-* The per-stream snapshot of the sequence and latency state. A snapshot is
-  taken by copy-on-write with a per-stream copied flag. The per-stream valid
-  flags are copied with the snapshot, and snapshot reads and the first save of
-  each row after the snapshot use that copy, so an RX_STATE_CLEAR or
-  RX_COUNT_CLEAR after a SNAPSHOT never changes what the snapshot reads.
-* The 16-bin latency histogram per stream, the frame-size and gap histograms
-  of the port, and capture.
+* Capture.
 
 References
 ----------
