@@ -69,7 +69,8 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
      - High
      - A stream's 16 bins form one row, and copied flags in flip-flops are
        cleared by every snapshot. Bins are 40 bits wide.
-     - Not built yet (histograms and the per-stream snapshot)
+     - ``unit_analyzer`` for the bins in one row; the snapshot is not built
+       yet
    * - DR-6
      - A 10 ns rate stream released two frames in two cycles, and a second
        stream's frame keyed between them was released first, so later frames

@@ -9,6 +9,7 @@ rtl/common/vt_crc32_256.sv
 rtl/vt_regs/vt_regs_tbl.sv
 rtl/vt_regs/vt_regs_stream.sv
 rtl/vt_regs/vt_regs_axi.sv
+rtl/vt_regs/vt_regs_an.sv
 rtl/vt_regs/vt_regs.sv
 rtl/vt_tod/vt_tod_col.sv
 rtl/vt_tod/vt_tod.sv

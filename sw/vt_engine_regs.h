@@ -20,6 +20,12 @@
 #define VT_STREAM_ADDR(s, w)        (VT_STREAM_BASE + (s) * VT_STREAM_STRIDE + (w) * 4u)
 #define VT_STREAM_EXT_ADDR(s, w)    (VT_STREAM_EXT_BASE + (s) * VT_STREAM_STRIDE + (w) * 4u)
 #define VT_RESULT_ADDR(s, w)        (VT_RESULT_BASE + (s) * VT_RESULT_STRIDE + (w) * 4u)
+#define VT_LAT_HIST_BASE            0x60000u
+#define VT_LAT_HIST_STRIDE          128u
+#define VT_LAT_HIST_BINS            16u
+#define VT_LAT_HIST_LO_ADDR(s, b)   (VT_LAT_HIST_BASE + (s) * VT_LAT_HIST_STRIDE + (b) * 8u)
+#define VT_LAT_HIST_HI_ADDR(s, b)   (VT_LAT_HIST_BASE + (s) * VT_LAT_HIST_STRIDE + (b) * 8u + 4u)
+#define VT_LAT_HIST_HI_MASK         0x000000FFu
 #define VT_TPL_ADDR(byte)           (VT_TPL_BASE + ((byte) & ~3u))
 #define VT_CNT_LO_ADDR(i)           (VT_CNT_BASE + (i) * VT_CNT_STRIDE)
 #define VT_CNT_HI_ADDR(i)           (VT_CNT_BASE + (i) * VT_CNT_STRIDE + 4u)
@@ -126,6 +132,8 @@
 #define VT_AN_MAX_LEN_DEFAULT       9216u
 #define VT_AN_SIG_OFFSET            0x1008u
 #define VT_AN_SIG_OFFSET_MASK       0x0000003Fu
+#define VT_AN_LAT_EDGE(i)           (0x1040u + (i) * 4u)
+#define VT_AN_LAT_EDGES             15u
 
 /* STREAM TABLE WORDS */
 #define VT_SW_GEN_CTRL              0u

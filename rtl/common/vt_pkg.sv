@@ -271,6 +271,12 @@ package vt_pkg;
     logic [5:0]       sig_offset;  // 0 to 63
   } an_cfg_t;
 
+  // Latency histogram edges, active copy, in whole nanoseconds.
+  localparam int AN_LAT_EDGES = 15;
+  localparam int AN_LAT_EDGE_W = 32;
+  localparam int AN_LAT_EDGE_INDEX_W = 4;  // one reserved slot after the edges
+  typedef logic [AN_LAT_EDGES-1:0][AN_LAT_EDGE_W-1:0] an_edges_t;
+
   // Sequence verdict classes.
   typedef enum logic [2:0] {
     SEQ_IN_ORDER  = 3'd0,

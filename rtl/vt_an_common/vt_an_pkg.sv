@@ -7,6 +7,12 @@ package vt_an_pkg;
   localparam int AN_WORD_W = 5;
   localparam int AN_WB = 6;  // stage that writes the state RAM back
 
+  // Latency histogram
+  localparam int AN_EDGES = AN_LAT_EDGES;
+  localparam int AN_BINS = AN_EDGES + 1;
+  localparam int AN_BIN_W = 40;
+  localparam int AN_BIN_INDEX_W = $clog2(AN_BINS);
+
   // What the forwarding match needs to know of an op in flight
   typedef struct packed {
     logic                   track;

@@ -3,7 +3,8 @@ module vt_an_window
   import vt_pkg::*;
   import vt_an_pkg::*;
 #(
-    parameter logic UNIT_SELECT = 1'b0  // address bit that picks this unit
+    parameter logic UNIT_SELECT = 1'b0,  // address bit that picks this unit
+    parameter logic HIST_WINDOW = 1'b0   // the unit also answers the histogram window
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -16,6 +17,7 @@ module vt_an_window
     output logic                       o_read,
     output logic     [AN_STREAM_W-1:0] o_read_stream,
     output logic     [  AN_WORD_W-1:0] o_read_word,
+    output logic                       o_read_hist,
     output win_rsp_t                   o_win_rsp
 );
 
@@ -27,6 +29,7 @@ module vt_an_window
   localparam int UNIT_BIT = STREAM_LSB - 1;
 
   localparam logic [SPARE_W-1:0] SPARE_ZERO = '0;
+  localparam logic [SPARE_W-1:0] SPARE_HIST = SPARE_W'(1);  // histograms follow the results
 
   // STATE
   logic busy_r;
@@ -37,6 +40,8 @@ module vt_an_window
   logic [AN_STREAM_W-1:0] stream_nxt;
   logic [AN_WORD_W-1:0] word_r;
   logic [AN_WORD_W-1:0] word_nxt;
+  logic hist_r;
+  logic hist_nxt;
   win_rsp_t rsp_r;
   win_rsp_t rsp_nxt;
 
@@ -45,20 +50,25 @@ module vt_an_window
   assign o_read = pending_r && !i_rec_valid;
   assign o_read_stream = stream_r;
   assign o_read_word = word_r;
+  assign o_read_hist = hist_r;
 
   // REQUEST AND ANSWER
   always_comb begin
     logic take;
     logic bad;
+    logic hist;
 
     take = i_win_req.valid && !busy_r && !rsp_r.ack;
-    bad = i_win_req.we || (i_win_req.addr[WIN_AW-1:SPARE_LSB] != SPARE_ZERO) ||
-        (i_win_req.addr[WORD_LSB-1:0] != '0) || (i_win_req.addr[UNIT_BIT] != UNIT_SELECT);
+    hist = HIST_WINDOW && (i_win_req.addr[WIN_AW-1:SPARE_LSB] == SPARE_HIST);
+    bad = i_win_req.we || (i_win_req.addr[WORD_LSB-1:0] != '0) ||
+        (!hist && (i_win_req.addr[WIN_AW-1:SPARE_LSB] != SPARE_ZERO)) ||
+        (!hist && (i_win_req.addr[UNIT_BIT] != UNIT_SELECT));
 
     busy_nxt = busy_r;
     pending_nxt = pending_r && !o_read;
     stream_nxt = stream_r;
     word_nxt = word_r;
+    hist_nxt = hist_r;
     rsp_nxt = '0;
 
     if (take && bad) begin
@@ -69,6 +79,7 @@ module vt_an_window
       pending_nxt = 1'b1;
       stream_nxt = i_win_req.addr[SPARE_LSB-1:STREAM_LSB];
       word_nxt = i_win_req.addr[STREAM_LSB-1:WORD_LSB];
+      hist_nxt = hist;
     end
 
     if (i_answer_valid) begin
@@ -82,6 +93,7 @@ module vt_an_window
   always_ff @(posedge i_clk) begin
     stream_r <= stream_nxt;
     word_r   <= word_nxt;
+    hist_r   <= hist_nxt;
     if (!i_rst_n) begin
       busy_r <= 1'b0;
       pending_r <= 1'b0;

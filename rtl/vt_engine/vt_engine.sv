@@ -78,6 +78,7 @@ module vt_engine
 
   // RECEIVE
   an_cfg_t an_cfg;
+  an_edges_t lat_edges;
   logic rx_state_clear;
   logic rx_cnt_clear;
   logic stat_valid[STAT_LANES];
@@ -142,6 +143,7 @@ module vt_engine
       .i_tpl_win_rsp   (tpl_win_rsp),
       .o_port_ipg      (port_ipg),
       .o_an_cfg        (an_cfg),
+      .o_lat_edges     (lat_edges),
       .o_rx_state_clear(rx_state_clear),
       .o_rx_cnt_clear  (rx_cnt_clear),
       .o_seq_win_req   (seq_win_req),
@@ -263,6 +265,7 @@ module vt_engine
       .i_rst_n      (rx_rst_n),
       .i_rec_valid  (rec_valid),
       .i_rec        (rec),
+      .i_edges      (lat_edges),
       .i_state_clear(rx_state_clear),
       .i_cnt_clear  (rx_cnt_clear),
       .i_win_req    (lat_win_req),

@@ -3,16 +3,17 @@ module vt_lat
   import vt_pkg::*;
   import vt_an_pkg::*;
 (
-    input  logic     i_clk,
-    input  logic     i_rst_n,
-    input  logic     i_rec_valid,
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  logic      i_rec_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input  rx_rec_t  i_rec,          // lengths, flags and the sequence belong to other units
+    input  rx_rec_t   i_rec,          // lengths, flags and the sequence belong to other units
     // verilator lint_on UNUSEDSIGNAL
-    input  logic     i_state_clear,
-    input  logic     i_cnt_clear,
-    input  win_req_t i_win_req,
-    output win_rsp_t o_win_rsp
+    input  an_edges_t i_edges,
+    input  logic      i_state_clear,
+    input  logic      i_cnt_clear,
+    input  win_req_t  i_win_req,
+    output win_rsp_t  o_win_rsp
 );
 
   // CONSTANTS
@@ -33,12 +34,21 @@ module vt_lat
   localparam int ST_SECOND = 3;  // high halves, delay variation
   localparam int ST_PDV = 4;  // delay variation min, max, low half of the sum
   localparam int ST_PDV_HIGH = 5;
+  localparam int ST_HIST = ST_PDV;  // low halves of the bins
+
+  localparam int BINS = AN_BINS;
+  localparam int BIN_HALF_W = AN_BIN_W / 2;
+  localparam int BIN_INDEX_W = AN_BIN_INDEX_W;
 
   localparam logic [SIG_SID_W-1:0] STREAM_LIMIT = SIG_SID_W'(RX_STREAMS);
   localparam logic [SEC_W-1:0] SEC_LIMIT = SEC_MAX;
 
   // TYPES
+  typedef logic [BINS-1:0][BIN_HALF_W-1:0] bin_half_t;
+
   typedef struct packed {
+    bin_half_t               hist_high;
+    bin_half_t               hist_low;
     logic                    has_last;
     logic [LAT_W-1:0]        last;
     logic [RANGE_W-1:0]      range_err;
@@ -57,6 +67,7 @@ module vt_lat
   typedef struct packed {
     logic                 track;
     logic                 read;
+    logic                 hist;
     logic [STREAM_W-1:0]  index;
     logic [WORD_W-1:0]    word;
     logic [SEC_W-1:0]     sec_diff;
@@ -66,29 +77,33 @@ module vt_lat
   } pre_op_t;
 
   typedef struct packed {
-    logic                  track;
-    logic                  read;
-    logic [STREAM_W-1:0]   index;
-    logic [WORD_W-1:0]     word;
-    logic                  lat_ok;
-    logic [LAT_W-1:0]      lat;
-    logic [EPOCH_W-1:0]    state_epoch;
-    logic [EPOCH_W-1:0]    count_epoch;
-    logic                  state_valid;
-    logic                  count_valid;
-    logic [WB:1]           fwd;          // distance to the youngest older update of the stream
-    logic                  fwd_count;    // that update is in the same counter epoch
-    logic                  captured;
-    logic                  use_pdv;
-    logic [LAT_W-1:0]      last_old;
-    logic                  rise_borrow;  // low half of the latency minus the last one
-    logic [PDV_HALF_W-1:0] rise_low;
-    logic                  fall_borrow;  // low half of the last one minus the latency
-    logic [PDV_HALF_W-1:0] fall_low;
-    logic [LAT_W-1:0]      pdv;
-    logic                  carry_count;
-    logic                  carry_sum;
-    logic                  carry_pdv;
+    logic                   track;
+    logic                   read;
+    logic                   hist;
+    logic [STREAM_W-1:0]    index;
+    logic [WORD_W-1:0]      word;
+    logic                   lat_ok;
+    logic [LAT_W-1:0]       lat;
+    logic [AN_EDGES-1:0]    edge_below;   // edges at or below the latency
+    logic [BIN_INDEX_W-1:0] bin;
+    logic                   carry_bin;
+    logic [EPOCH_W-1:0]     state_epoch;
+    logic [EPOCH_W-1:0]     count_epoch;
+    logic                   state_valid;
+    logic                   count_valid;
+    logic [WB:1]            fwd;          // distance to the youngest older update of the stream
+    logic                   fwd_count;    // that update is in the same counter epoch
+    logic                   captured;
+    logic                   use_pdv;
+    logic [LAT_W-1:0]       last_old;
+    logic                   rise_borrow;  // low half of the latency minus the last one
+    logic [PDV_HALF_W-1:0]  rise_low;
+    logic                   fall_borrow;  // low half of the last one minus the latency
+    logic [PDV_HALF_W-1:0]  fall_low;
+    logic [LAT_W-1:0]       pdv;
+    logic                   carry_count;
+    logic                   carry_sum;
+    logic                   carry_pdv;
   } lat_op_t;
 
   localparam int STATE_W = $bits(lat_state_t);
@@ -133,6 +148,25 @@ module vt_lat
       default: value = state.pdv_sum_high;
     endcase
     return value;
+  endfunction
+
+  // Bin b reads as bits 31:0 at word 2b and bits 39:32 at word 2b+1.
+  function automatic logic [31:0] bin_select(input bin_half_t high, input bin_half_t low,
+                                             input logic [WORD_W-1:0] word);
+    logic [BIN_INDEX_W-1:0] bin;
+    logic [AN_BIN_W-1:0] value;
+    bin   = word[WORD_W-1:1];
+    value = {high[bin], low[bin]};
+    return word[0] ? 32'(value[AN_BIN_W-1:32]) : value[31:0];
+  endfunction
+
+  function automatic logic [BIN_INDEX_W-1:0] count_edges(input logic [AN_EDGES-1:0] below);
+    logic [BIN_INDEX_W-1:0] count;
+    count = '0;
+    for (int i = 0; i < AN_EDGES; i++) begin
+      count = count + BIN_INDEX_W'(below[i]);
+    end
+    return count;
   endfunction
 
   // Seconds difference times 10^9 for the valid range
@@ -185,21 +219,31 @@ module vt_lat
 
   // HOST WINDOW
   logic read_in;
+  logic read_hist;
   logic [STREAM_W-1:0] read_stream;
   logic [WORD_W-1:0] read_word;
+  logic [31:0] answer;
+
+  assign answer = op_r[WB].hist ? bin_select(
+      work_r[WB].hist_high, work_r[WB].hist_low, op_r[WB].word
+  ) : word_select(
+      work_r[WB], op_r[WB].word
+  );
 
   vt_an_window #(
-      .UNIT_SELECT(1'b1)
+      .UNIT_SELECT(1'b1),
+      .HIST_WINDOW(1'b1)
   ) u_window (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_win_req     (i_win_req),
       .i_rec_valid   (i_rec_valid),
       .i_answer_valid(op_r[WB].read),
-      .i_answer_data (word_select(work_r[WB], op_r[WB].word)),
+      .i_answer_data (answer),
       .o_read        (read_in),
       .o_read_stream (read_stream),
       .o_read_word   (read_word),
+      .o_read_hist   (read_hist),
       .o_win_rsp     (o_win_rsp)
   );
 
@@ -210,6 +254,7 @@ module vt_lat
     pre = '0;
     pre.track = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
     pre.read = read_in;
+    pre.hist = read_hist;
     pre.index = read_in ? read_stream : i_rec.stream[STREAM_W-1:0];
     pre.word = read_word;
     pre.sec_diff = i_rec.rx_ts.sec - i_rec.tx_ts.sec;
@@ -246,6 +291,7 @@ module vt_lat
     entry_nxt = '0;
     entry_nxt.track = pre.track;
     entry_nxt.read = pre.read;
+    entry_nxt.hist = pre.hist;
     entry_nxt.index = pre.index;
     entry_nxt.word = pre.word;
     entry_nxt.lat_ok = pre.ns_ok && sec_ok && !lat_ns[NS_W];
@@ -279,7 +325,10 @@ module vt_lat
     op.fwd = fwd;
     op.fwd_count = fwd_count;
     op.captured = fwd[WB];
-    op_nxt[0] = op;
+    for (int i = 0; i < AN_EDGES; i++) begin
+      op.edge_below[i] = (i_edges[i] <= op.lat[LAT_W-1:RX_FRAC_W]);
+    end
+    op_nxt[0]   = op;
 
     // The update leaving WB this cycle is not in the RAM read data.
     work_nxt[0] = count_mask(work_r[WB], op.fwd_count);
@@ -303,7 +352,8 @@ module vt_lat
       work = count_mask(work_r[WB], op.fwd_count);
     end
 
-    op_nxt[1]   = op;
+    op.bin = count_edges(op.edge_below);
+    op_nxt[1] = op;
     work_nxt[1] = work;
   end
 
@@ -377,6 +427,8 @@ module vt_lat
       work.pdv_max = captured.pdv_max;
       work.pdv_sum_high = captured.pdv_sum_high;
       work.pdv_sum_low = captured.pdv_sum_low;
+      work.hist_high = captured.hist_high;
+      work.hist_low = captured.hist_low;
     end
 
     for (int k = 1; k < WB - ST_SECOND; k++) begin
@@ -418,6 +470,8 @@ module vt_lat
       work.pdv_max = captured.pdv_max;
       work.pdv_sum_high = captured.pdv_sum_high;
       work.pdv_sum_low = captured.pdv_sum_low;
+      work.hist_high = captured.hist_high;
+      work.hist_low = captured.hist_low;
     end
 
     for (int k = 1; k < WB - ST_PDV; k++) begin
@@ -425,7 +479,18 @@ module vt_lat
         work.pdv_min = op.fwd_count ? work_r[ST_PDV+k].pdv_min : '1;
         work.pdv_max = op.fwd_count ? work_r[ST_PDV+k].pdv_max : '0;
         work.pdv_sum_low = op.fwd_count ? work_r[ST_PDV+k].pdv_sum_low : '0;
+        work.hist_low = op.fwd_count ? work_r[ST_HIST+k].hist_low : '0;
       end
+    end
+
+    // Low halves of the bins, one incrementer per bin
+    op.carry_bin = 1'b0;
+    for (int b = 0; b < BINS; b++) begin
+      logic hit;
+      logic carry;
+      hit = op.track && op.lat_ok && (op.bin == BIN_INDEX_W'(b));
+      {carry, work.hist_low[b]} = {1'b0, work.hist_low[b]} + (BIN_HALF_W + 1)'(hit);
+      op.carry_bin = op.carry_bin | carry;
     end
 
     op.carry_pdv = 1'b0;
@@ -457,6 +522,13 @@ module vt_lat
     captured = count_mask(work_r[WB], op.fwd_count);
     if (op.fwd[WB-ST_PDV_HIGH]) begin
       work.pdv_sum_high = captured.pdv_sum_high;
+      work.hist_high = captured.hist_high;
+    end
+
+    for (int b = 0; b < BINS; b++) begin
+      if (op.carry_bin && (op.bin == BIN_INDEX_W'(b))) begin
+        work.hist_high[b] = work.hist_high[b] + 1'b1;
+      end
     end
 
     sum_add = op.use_pdv ? SUM_HALF_W'(op.pdv[LAT_W-1:SUM_HALF_W]) : '0;

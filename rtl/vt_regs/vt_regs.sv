@@ -55,6 +55,7 @@ module vt_regs
     output logic        [           7:0] o_port_ipg,
     // ANALYZER
     output an_cfg_t                      o_an_cfg,
+    output an_edges_t                    o_lat_edges,
     output logic                         o_rx_state_clear,
     output logic                         o_rx_cnt_clear,
     output win_req_t                     o_seq_win_req,
@@ -130,7 +131,8 @@ module vt_regs
     REG_RUNNING,
     REG_AN_FIRST_SEQ,
     REG_AN_MAX_LEN,
-    REG_AN_SIG_OFFSET
+    REG_AN_SIG_OFFSET,
+    REG_AN_EDGE
   } reg_e;
 
   typedef enum logic [2:0] {
@@ -232,6 +234,8 @@ module vt_regs
   logic                     cmd_wait;
   logic                     tbl_host_en;
   logic        [DATA_W-1:0] csr_rdata;
+  logic        [      31:0] an_edge_rdata;
+  logic                     res_lat;
   logic        [DATA_W-1:0] win_rdata;
   logic                     win_ack;
   logic                     win_err;
@@ -348,12 +352,14 @@ module vt_regs
           2'd2:    dec_reg = REG_AN_SIG_OFFSET;
           default: dec_reg = REG_NONE;
         endcase
+      end else if (op_addr_r[11:6] == 6'h01) begin
+        dec_reg = REG_AN_EDGE;
       end
     end else if ((op_addr_r[19:15] == 5'b0_0001) || (op_addr_r[19:15] == 5'b0_0010)) begin
       dec_area = AREA_TBL;
     end else if (op_addr_r[19:17] == 3'b001) begin
       dec_area = AREA_TPL;
-    end else if (op_addr_r[19:17] == 3'b010) begin
+    end else if (op_addr_r[19:18] == 2'b01) begin
       dec_area = AREA_RES;
     end
 
@@ -376,6 +382,10 @@ module vt_regs
   end
 
   // ENGINE
+  // Latency words of the results and the whole histogram window belong to
+  // the latency unit.
+  assign res_lat = op_addr_r[17] || op_addr_r[6];
+
   assign exec = (state_r == ENG_EXEC) && !err_r;
   assign commit_wait = (reg_r == REG_CMD) && op_wdata_r[CMD_STREAM_COMMIT] && commit_busy;
   // A stream command waits while the scheduler's command queue is full.
@@ -394,7 +404,7 @@ module vt_regs
         win_rdata = i_tpl_win_rsp.rdata;
       end
       AREA_RES: begin
-        if (op_addr_r[6]) begin
+        if (res_lat) begin
           win_ack   = i_lat_win_rsp.ack;
           win_err   = i_lat_win_rsp.err;
           win_rdata = i_lat_win_rsp.rdata;
@@ -541,7 +551,7 @@ module vt_regs
           tpl_req_nxt.wdata = op_wdata_r;
         end
         AREA_RES: begin
-          if (op_addr_r[6]) begin
+          if (res_lat) begin
             lat_req_nxt.valid = 1'b1;
             lat_req_nxt.we = 1'b0;
             lat_req_nxt.addr = op_addr_r - RES_BASE;
@@ -614,6 +624,7 @@ module vt_regs
       REG_AN_FIRST_SEQ: csr_rdata = csr_r.an_shadow.first_seq;
       REG_AN_MAX_LEN: csr_rdata = {18'd0, csr_r.an_shadow.max_len};
       REG_AN_SIG_OFFSET: csr_rdata = {26'd0, csr_r.an_shadow.sig_offset};
+      REG_AN_EDGE: csr_rdata = an_edge_rdata;
       default: csr_rdata = '0;
     endcase
   end
@@ -696,6 +707,18 @@ module vt_regs
       stream_cmd_r <= stream_cmd_nxt;
     end
   end
+
+  // LATENCY HISTOGRAM EDGES
+  vt_regs_an u_an (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_write (csr_go && op_we_r && (reg_r == REG_AN_EDGE)),
+      .i_commit(csr_go && op_we_r && (reg_r == REG_CMD) && op_wdata_r[CMD_AN_COMMIT]),
+      .i_index (op_addr_r[2+:AN_LAT_EDGE_INDEX_W]),
+      .i_wdata (op_wdata_r),
+      .o_rdata (an_edge_rdata),
+      .o_edges (o_lat_edges)
+  );
 
   // OUTPUTS
   // The path resets follow the block reset in the same cycle.

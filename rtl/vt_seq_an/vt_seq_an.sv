@@ -153,6 +153,9 @@ module vt_seq_an
   logic read_in;
   logic [STREAM_W-1:0] read_stream;
   logic [WORD_W-1:0] read_word;
+  // verilator lint_off UNUSEDSIGNAL
+  logic read_hist;  // the histogram window belongs to the latency unit
+  // verilator lint_on UNUSEDSIGNAL
 
   vt_an_window #(
       .UNIT_SELECT(1'b0)
@@ -166,6 +169,7 @@ module vt_seq_an
       .o_read        (read_in),
       .o_read_stream (read_stream),
       .o_read_word   (read_word),
+      .o_read_hist   (read_hist),
       .o_win_rsp     (o_win_rsp)
   );
 

@@ -147,11 +147,16 @@ package analyzer_model_pkg;
     logic [39:0] pdv_min[RX_STREAMS];
     logic [39:0] pdv_max[RX_STREAMS];
     logic [63:0] pdv_sum[RX_STREAMS];
+    logic [39:0] hist[RX_STREAMS][16];
+    logic [31:0] edges[15];
+    int unsigned bin_hits[16];
     int unsigned valid_samples;
     int unsigned range_errors;
 
     function new();
       state_clear();
+      foreach (edges[i]) edges[i] = '0;
+      foreach (bin_hits[b]) bin_hits[b] = 0;
       valid_samples = 0;
       range_errors  = 0;
     endfunction
@@ -174,7 +179,18 @@ package analyzer_model_pkg;
         pdv_min[s] = '1;
         pdv_max[s] = '0;
         pdv_sum[s] = '0;
+        for (int b = 0; b < 16; b++) hist[s][b] = '0;
       end
+    endfunction
+
+    // Bin of a latency: the number of edges at or below its whole nanoseconds
+    function int bin_of(logic [39:0] lat);
+      int bin;
+      bin = 0;
+      foreach (edges[i]) begin
+        if (edges[i] <= lat[39:8]) bin++;
+      end
+      return bin;
     endfunction
 
     // Latency per the borrow rule, -1 when invalid.
@@ -231,6 +247,15 @@ package analyzer_model_pkg;
       end
       lat_last[s] = lat;
       has_last[s] = 1'b1;
+      hist[s][bin_of(lat)] += 1;
+      bin_hits[bin_of(lat)]++;
+    endfunction
+
+    // Word w of a stream's histogram window: bin w/2, low word first
+    function logic [31:0] read_bin_word(int s, int word);
+      logic [39:0] value;
+      value = hist[s][word/2];
+      return (word % 2 == 1) ? 32'(value[39:32]) : value[31:0];
     endfunction
 
     function logic [31:0] read_word(int s, int word);

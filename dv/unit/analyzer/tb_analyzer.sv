@@ -7,6 +7,8 @@ module tb_analyzer;
   localparam int READ_TIMEOUT = 2_000;
   localparam int SEQ_WORDS = 16;
   localparam int LAT_FIRST_WORD = 16;
+  localparam int BIN_FIRST_WORD = 32;  // words 32 to 63 stand for the histogram window
+  localparam int ALL_WORDS = 64;
 
   // TRAFFIC SHAPES
   typedef enum int {
@@ -21,6 +23,7 @@ module tb_analyzer;
   logic rec_valid;
   rx_rec_t rec;
   an_cfg_t cfg;
+  an_edges_t edges;
   logic state_clear;
   logic cnt_clear;
   win_req_t seq_req;
@@ -47,6 +50,7 @@ module tb_analyzer;
       .i_rst_n      (rst_n),
       .i_rec_valid  (rec_valid),
       .i_rec        (rec),
+      .i_edges      (edges),
       .i_state_clear(state_clear),
       .i_cnt_clear  (cnt_clear),
       .i_win_req    (lat_req),
@@ -171,6 +175,81 @@ module tb_analyzer;
     return value;
   endfunction
 
+  // A tracked record whose latency is delay_ns nanoseconds and frac
+  // 256ths, with the transmit time anywhere in a second.
+  function automatic rx_rec_t make_delay_record(input int stream, input logic [SEQ_W-1:0] seq,
+                                                input longint delay_ns, input logic [7:0] frac);
+    rx_rec_t value;
+    longint total;
+    value = make_record(stream, seq);
+    value.tx_ts.sec = 32'd2000;
+    value.tx_ts.ns = $urandom_range(0, 999_999_999);
+    total = longint'(value.tx_ts.ns) + delay_ns;
+    value.rx_ts.sec = value.tx_ts.sec + SEC_W'(total / NS_PER_SECOND);
+    value.rx_ts.ns = NS_W'(total % NS_PER_SECOND);
+    value.rx_ts.frac = frac;
+    return value;
+  endfunction
+
+  // New edges, taken by the unit and the model while no record is in flight.
+  task automatic set_edges(input logic [31:0] values[15]);
+    drain();
+    for (int i = 0; i < 15; i++) begin
+      edges[i] <= values[i];
+      lat_ref.edges[i] = values[i];
+    end
+    idle(1);
+  endtask
+
+  task automatic random_edges();
+    logic [31:0] values[15];
+    foreach (values[i]) begin
+      case ($urandom_range(0, 5))
+        0: values[i] = $urandom_range(0, 1_000);
+        1, 2, 3: values[i] = $urandom_range(100, 20_000);
+        4: values[i] = $urandom_range(20_000, 3_000_000);
+        default: values[i] = $urandom;
+      endcase
+    end
+    values.sort();
+    set_edges(values);
+  endtask
+
+  // Latencies just below, on and just above every edge, for one stream
+  // back to back and for one stream per edge.
+  task automatic edge_cases();
+    logic [31:0] values[15];
+    rx_rec_t none;
+    none = '0;
+    values[0] = 0;
+    for (int i = 1; i < 15; i++) values[i] = values[i-1] + $urandom_range(1, 3000);
+    values[7] = values[6];  // two equal edges leave bin 7 empty
+    set_edges(values);
+    for (int i = 0; i < 15; i++) begin
+      for (int side = 0; side < 3; side++) begin
+        longint delay;
+        logic [7:0] frac;
+        delay = longint'(values[i]) + ((side == 2) ? 1 : 0);
+        frac  = 8'd0;
+        if (side == 0) begin
+          delay = delay - 1;
+          frac  = 8'hFF;
+        end
+        if (delay >= 0) begin
+          drive(1'b1, make_delay_record(60, seqs.next(60), delay, frac), 1'b0, 1'b0);
+          drive(1'b1, make_delay_record(61 + i, seqs.next(61 + i), delay, frac), 1'b0, 1'b0);
+        end
+      end
+      // The last nanosecond before the edge, with every fraction set, is
+      // still below it.
+      drive(1'b1, make_delay_record(60, seqs.next(60), longint'(values[i]), 8'h00), 1'b0, 1'b0);
+    end
+    drive(1'b0, none, 1'b0, 1'b0);
+    drain();
+    check_stream(60);
+    for (int i = 0; i < 15; i++) check_stream(61 + i);
+  endtask
+
   // HOST WINDOW
   // Places a request on a window in the current cycle, without waiting for
   // a clock edge.
@@ -180,7 +259,7 @@ module tb_analyzer;
     request = '0;
     request.valid = 1'b1;
     request.we = write;
-    request.addr = {3'd0, 10'(stream), 5'(word), 2'd0};
+    request.addr = {3'((word >= BIN_FIRST_WORD) ? 1 : 0), 10'(stream), 5'(word), 2'd0};
     request.wdata = 32'hDEAD_BEEF;
     if (lat_unit) lat_req <= request;
     else seq_req <= request;
@@ -233,7 +312,7 @@ module tb_analyzer;
     quiet[stream]++;
     reads_active++;
     window_read(lat_unit, stream, word, 1'b0, data, err);
-    want = lat_unit ? lat_ref.read_word(stream, word) : seq_ref.read_word(stream, word);
+    want = expected_word(stream, word);
     reads_done++;
     if (err || data !== want) begin
       errors++;
@@ -243,13 +322,19 @@ module tb_analyzer;
     reads_active--;
   endtask
 
+  function automatic logic [31:0] expected_word(input int stream, input int word);
+    if (word >= BIN_FIRST_WORD) return lat_ref.read_bin_word(stream, word - BIN_FIRST_WORD);
+    if (word >= LAT_FIRST_WORD) return lat_ref.read_word(stream, word);
+    return seq_ref.read_word(stream, word);
+  endfunction
+
   task automatic check_stream(input int stream);
     fork
       begin
         for (int word = 0; word < SEQ_WORDS; word++) check_word(stream, word);
       end
       begin
-        for (int word = LAT_FIRST_WORD; word < 2 * SEQ_WORDS; word++) check_word(stream, word);
+        for (int word = LAT_FIRST_WORD; word < ALL_WORDS; word++) check_word(stream, word);
       end
     join
   endtask
@@ -274,7 +359,7 @@ module tb_analyzer;
         int stream;
         stream = ($urandom_range(0, 1) != 0) ? $urandom_range(0, 15) :
             $urandom_range(0, RX_STREAMS - 1);
-        check_word(stream, $urandom_range(0, 2 * SEQ_WORDS - 1));
+        check_word(stream, $urandom_range(0, ALL_WORDS - 1));
       end
     end
   end
@@ -568,6 +653,7 @@ module tb_analyzer;
     rec = '0;
     cfg = '0;
     cfg.max_len = LEN_W'(FRAME_MAX);
+    edges = '0;
     state_clear = 1'b0;
     cnt_clear = 1'b0;
     seq_req = '0;
@@ -585,6 +671,10 @@ module tb_analyzer;
     $display("directed cases");
     directed_cases();
     spacing_cases();
+
+    $display("latencies on every histogram edge");
+    edge_cases();
+    random_edges();
 
     $display("one stream, back to back");
     traffic(3000, SHAPE_SINGLE, 30, 1, 100, 0, 1);
@@ -677,6 +767,15 @@ module tb_analyzer;
         class_seen[SEQ_IN_ORDER], class_seen[SEQ_REORDERED], class_seen[SEQ_DUPLICATE],
         class_seen[SEQ_LATE], class_seen[SEQ_UNTRACKED], class_seen[SEQ_NONE]);
     $display("latency samples %0d, range errors %0d", lat_ref.valid_samples, lat_ref.range_errors);
+    $write("latency bins hit:");
+    foreach (lat_ref.bin_hits[b]) begin
+      $write(" %0d", lat_ref.bin_hits[b]);
+      if (lat_ref.bin_hits[b] == 0) begin
+        errors++;
+        $error("latency bin %0d never hit", b);
+      end
+    end
+    $write("\n");
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
     end

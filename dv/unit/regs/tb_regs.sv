@@ -197,6 +197,7 @@ module tb_regs;
       rw[32'h1000] = 0;
       rw[32'h1004] = 9216;
       rw[32'h1008] = 0;
+      for (int a = 32'h1040; a <= 32'h1078; a += 4) rw[a] = 0;
       tpl.delete();
       hv[0].delete();
       hv[1].delete();
@@ -256,7 +257,8 @@ module tb_regs;
       end
       if (is_ro(addr)) return SLVERR;
       if (addr >= 32'h400 && addr <= 32'h47C) return SLVERR;
-      if (addr >= 32'h40000 && addr <= 32'h5FFFF) return SLVERR;
+      if (addr >= 32'h40000 && addr <= 32'h7FFFF) return SLVERR;
+      if (addr == 32'h107C) return OKAY;
       if (addr >= 32'h20000 && addr <= 32'h3FFFF) begin
         if (tx_held()) return SLVERR;
         tpl[addr-32'h20000] = data;
@@ -336,13 +338,17 @@ module tb_regs;
         data = win_hash(WIN_CNT, addr - 32'h400);
         return;
       end
-      if (addr >= 32'h40000 && addr <= 32'h5FFFF) begin
+      if (addr >= 32'h40000 && addr <= 32'h7FFFF) begin
         if (rx_held()) begin
           resp = SLVERR;
           return;
         end
         word = ((addr - 32'h40000) % 128) / 4;
-        data = win_hash(word < 16 ? WIN_SEQ : WIN_LAT, addr - 32'h40000);
+        data = win_hash((word < 16 && addr < 32'h60000) ? WIN_SEQ : WIN_LAT, addr - 32'h40000);
+        return;
+      end
+      if (addr == 32'h107C) begin
+        data = 0;
         return;
       end
       if (addr >= 32'h20000 && addr <= 32'h3FFFF) begin
@@ -584,7 +590,7 @@ module tb_regs;
             win_requests[w]++;
             if (w == WIN_SEQ && win_req[w].addr[6])
               fail("result word 16-31 sent to the sequence window");
-            if (w == WIN_LAT && !win_req[w].addr[6])
+            if (w == WIN_LAT && !win_req[w].addr[6] && !win_req[w].addr[17])
               fail("result word 0-15 sent to the latency window");
             if (w != WIN_TPL && win_req[w].we) fail("write request to a read-only window");
           end
@@ -1509,7 +1515,8 @@ module tb_regs;
   function automatic logic [19:0] random_addr();
     int pick = $urandom_range(0, 99);
     if (pick < 25) return 20'(CSR_LIST[$urandom_range(0, CSR_LIST_N-1)]);
-    if (pick < 30) return 20'(32'h1000 + 4 * $urandom_range(0, 2));
+    if (pick < 28) return 20'(32'h1000 + 4 * $urandom_range(0, 2));
+    if (pick < 30) return 20'(32'h1040 + 4 * $urandom_range(0, 15));
     if (pick < 55) return 20'(32'h8000 + 128 * $urandom_range(0, 255) + 4 * $urandom_range(0, 31));
     if (pick < 65) return 20'(32'h20000 + 4 * $urandom_range(0, 63));
     if (pick < 75) return 20'(32'h40000 + 4 * $urandom_range(0, 32767));
