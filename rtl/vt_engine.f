@@ -38,6 +38,7 @@ rtl/vt_an_common/vt_an_pkg.sv
 rtl/vt_an_common/vt_an_window.sv
 rtl/vt_an_common/vt_an_forward.sv
 rtl/vt_an_common/vt_an_state.sv
+rtl/vt_an_common/vt_an_snap.sv
 rtl/vt_seq_an/vt_seq_an.sv
 rtl/vt_lat/vt_lat.sv
 rtl/vt_pstat/vt_pstat_counter.sv

@@ -21,4 +21,27 @@ package vt_an_pkg;
     logic [AN_EPOCH_W-1:0]  count_epoch;
   } an_tag_t;
 
+  // Where an op in flight stands against the last snapshot: accepted before
+  // it, and whether its state and counter epochs were current then.
+  typedef struct packed {
+    logic pre;
+    logic state_ok;
+    logic count_ok;
+  } an_snap_t;
+
+  // A snapshot marks every op that is past stage 0 in its cycle.
+  function automatic an_snap_t snap_mark(
+      input an_snap_t snap, input logic snapshot, input logic [AN_EPOCH_W-1:0] op_state_epoch,
+      input logic [AN_EPOCH_W-1:0] op_count_epoch, input logic [AN_EPOCH_W-1:0] state_epoch,
+      input logic [AN_EPOCH_W-1:0] count_epoch);
+    an_snap_t result;
+    result = snap;
+    if (snapshot) begin
+      result.pre = 1'b1;
+      result.state_ok = (op_state_epoch == state_epoch);
+      result.count_ok = (op_count_epoch == count_epoch);
+    end
+    return result;
+  endfunction
+
 endpackage

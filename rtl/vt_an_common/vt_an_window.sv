@@ -12,6 +12,7 @@ module vt_an_window
     input  win_req_t                   i_win_req,       // reads only, write data is ignored
     // verilator lint_on UNUSEDSIGNAL
     input  logic                       i_rec_valid,
+    input  logic                       i_hold,          // reads wait for a snapshot to settle
     input  logic                       i_answer_valid,
     input  logic     [           31:0] i_answer_data,
     output logic                       o_read,
@@ -47,7 +48,7 @@ module vt_an_window
 
   // READ SLOT
   // The read takes the state pipeline in a cycle without a record.
-  assign o_read = pending_r && !i_rec_valid;
+  assign o_read = pending_r && !i_rec_valid && !i_hold;
   assign o_read_stream = stream_r;
   assign o_read_word = word_r;
   assign o_read_hist = hist_r;

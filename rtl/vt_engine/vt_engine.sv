@@ -255,6 +255,7 @@ module vt_engine
       .i_cfg        (an_cfg),
       .i_state_clear(rx_state_clear),
       .i_cnt_clear  (rx_cnt_clear),
+      .i_snapshot   (snapshot),
       .i_win_req    (seq_win_req),
       .o_win_rsp    (seq_win_rsp),
       .o_verdict    (seq_verdict)
@@ -268,6 +269,7 @@ module vt_engine
       .i_edges      (lat_edges),
       .i_state_clear(rx_state_clear),
       .i_cnt_clear  (rx_cnt_clear),
+      .i_snapshot   (snapshot),
       .i_win_req    (lat_win_req),
       .o_win_rsp    (lat_win_rsp)
   );

@@ -12,6 +12,7 @@ module vt_lat
     input  an_edges_t i_edges,
     input  logic      i_state_clear,
     input  logic      i_cnt_clear,
+    input  logic      i_snapshot,
     input  win_req_t  i_win_req,
     output win_rsp_t  o_win_rsp
 );
@@ -94,6 +95,7 @@ module vt_lat
     logic [WB:1]            fwd;          // distance to the youngest older update of the stream
     logic                   fwd_count;    // that update is in the same counter epoch
     logic                   captured;
+    an_snap_t               snap;
     logic                   use_pdv;
     logic [LAT_W-1:0]       last_old;
     logic                   rise_borrow;  // low half of the latency minus the last one
@@ -189,6 +191,7 @@ module vt_lat
   logic [EPOCH_W-1:0] count_epoch;
   logic [PRE_N-1:0] state_clear_r;
   logic [PRE_N-1:0] count_clear_r;
+  logic [PRE_N-1:0] snapshot_r;
 
   pre_op_t pre_r[1:PRE_N-1];
   pre_op_t pre_nxt[0:PRE_N-2];
@@ -202,9 +205,15 @@ module vt_lat
 
   logic clear_state;
   logic clear_count;
+  logic snapshot;
   logic [STATE_W-1:0] ram_rdata;
   logic ram_re;
   logic ram_we;
+  logic [STATE_W-1:0] snap_rdata;
+  logic snap_hold;
+  logic read_copied;
+  logic read_state_valid;
+  logic read_count_valid;
 
   always_comb begin
     for (int k = 1; k <= WB; k++) begin
@@ -213,9 +222,11 @@ module vt_lat
   end
 
   // Clears and records meet the state pipeline PRE_N cycles after
-  // acceptance, so the clears are delayed to keep their order with records.
+  // acceptance, so the clears and the snapshot are delayed to keep their
+  // order with records.
   assign clear_state = state_clear_r[PRE_N-1];
   assign clear_count = count_clear_r[PRE_N-1];
+  assign snapshot = snapshot_r[PRE_N-1];
 
   // HOST WINDOW
   logic read_in;
@@ -238,6 +249,7 @@ module vt_lat
       .i_rst_n       (i_rst_n),
       .i_win_req     (i_win_req),
       .i_rec_valid   (i_rec_valid),
+      .i_hold        (snap_hold),
       .i_answer_valid(op_r[WB].read),
       .i_answer_data (answer),
       .o_read        (read_in),
@@ -304,8 +316,9 @@ module vt_lat
 
   assign ram_re = entry_r.track || entry_r.read;
 
+  // Reads take the snapshot, never an update in flight.
   vt_an_forward u_forward (
-      .i_enable     (ram_re),
+      .i_enable     (entry_r.track),
       .i_stream     (entry_r.index),
       .i_state_epoch(state_epoch),
       .i_count_epoch(count_epoch),
@@ -335,17 +348,26 @@ module vt_lat
   end
 
   // STAGE 1: BASE STATE
+  // A host read takes the stream's saved row once it is copied, and the live
+  // row before that, with the valid flags of the snapshot.
   always_comb begin
     lat_op_t op;
     lat_state_t work;
+    lat_state_t row;
+    logic state_valid_base;
+    logic count_valid_base;
 
     op = op_r[1];
+    row = lat_state_t'((op.read && read_copied) ? snap_rdata : ram_rdata);
+    state_valid_base = op.read ? read_state_valid : op.state_valid;
+    count_valid_base = op.read ? read_count_valid : op.count_valid;
+
     if (op.captured) begin
       work = work_r[1];
-    end else if (!op.state_valid) begin
+    end else if (!state_valid_base) begin
       work = count_mask('0, 1'b0);
     end else begin
-      work = count_mask(lat_state_t'(ram_rdata), op.count_valid);
+      work = count_mask(row, count_valid_base);
     end
 
     if (op.fwd[WB-1]) begin
@@ -558,7 +580,33 @@ module vt_lat
       .o_write      (ram_we)
   );
 
+  // SNAPSHOT
+  vt_an_snap #(
+      .WIDTH(STATE_W)
+  ) u_snap (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_request         (i_snapshot),
+      .i_snapshot        (snapshot),
+      .i_state_epoch     (state_epoch),
+      .i_count_epoch     (count_epoch),
+      .i_state_valid     (state_valid),
+      .i_count_valid     (count_valid),
+      .i_ram_rdata       (ram_rdata),
+      .i_write_tag       (stage_tag[WB]),
+      .i_write_snap      (op_r[WB].snap),
+      .i_write_data      (work_r[WB]),
+      .i_read            (entry_r.read),
+      .i_read_stream     (entry_r.index),
+      .o_hold            (snap_hold),
+      .o_read_copied     (read_copied),
+      .o_read_state_valid(read_state_valid),
+      .o_read_count_valid(read_count_valid),
+      .o_read_data       (snap_rdata)
+  );
+
   // REGISTERS
+  // Ops past stage 0 in the cycle of a snapshot were accepted before it.
   always_ff @(posedge i_clk) begin
     for (int j = 1; j < PRE_N; j++) begin
       pre_r[j] <= pre_nxt[j-1];
@@ -568,10 +616,21 @@ module vt_lat
       op_r[j]   <= op_nxt[j-1];
       work_r[j] <= work_nxt[j-1];
     end
+    for (int j = 2; j <= WB; j++) begin
+      op_r[j].snap <= snap_mark(
+          op_nxt[j-1].snap,
+          snapshot,
+          op_nxt[j-1].state_epoch,
+          op_nxt[j-1].count_epoch,
+          state_epoch,
+          count_epoch
+      );
+    end
 
     if (!i_rst_n) begin
       state_clear_r <= '0;
       count_clear_r <= '0;
+      snapshot_r <= '0;
       for (int j = 1; j < PRE_N; j++) begin
         pre_r[j].track <= 1'b0;
         pre_r[j].read  <= 1'b0;
@@ -585,6 +644,7 @@ module vt_lat
     end else begin
       state_clear_r <= {state_clear_r[PRE_N-2:0], i_state_clear};
       count_clear_r <= {count_clear_r[PRE_N-2:0], i_cnt_clear};
+      snapshot_r <= {snapshot_r[PRE_N-2:0], i_snapshot};
     end
   end
 

@@ -12,6 +12,7 @@ module vt_seq_an
     // verilator lint_on UNUSEDSIGNAL
     input  logic         i_state_clear,
     input  logic         i_cnt_clear,
+    input  logic         i_snapshot,
     input  win_req_t     i_win_req,
     output win_rsp_t     o_win_rsp,
     output seq_verdict_t o_verdict
@@ -77,6 +78,7 @@ module vt_seq_an
     logic [WB:1]          fwd;          // distance to the youngest older update of the stream
     logic                 fwd_count;    // that update is in the same counter epoch
     logic                 captured;
+    an_snap_t             snap;
     logic [SEQ_W-1:0]     diff;
     seq_class_e           cls;
     logic [SEQ_W-1:0]     lost_added;
@@ -131,6 +133,11 @@ module vt_seq_an
   logic [STATE_W-1:0] ram_rdata;
   logic ram_re;
   logic ram_we;
+  logic [STATE_W-1:0] snap_rdata;
+  logic snap_hold;
+  logic read_copied;
+  logic read_state_valid;
+  logic read_count_valid;
 
   seq_op_t op_r[1:WB];
   seq_op_t op_nxt[0:WB-1];
@@ -164,6 +171,7 @@ module vt_seq_an
       .i_rst_n       (i_rst_n),
       .i_win_req     (i_win_req),
       .i_rec_valid   (i_rec_valid),
+      .i_hold        (snap_hold),
       .i_answer_valid(op_r[WB].read),
       .i_answer_data (word_select(work_r[WB], op_r[WB].word)),
       .o_read        (read_in),
@@ -182,8 +190,9 @@ module vt_seq_an
   assign track_in = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
   assign index_in = read_in ? read_stream : i_rec.stream[STREAM_W-1:0];
 
+  // Reads take the snapshot, never an update in flight.
   vt_an_forward u_forward (
-      .i_enable     (track_in || read_in),
+      .i_enable     (track_in),
       .i_stream     (index_in),
       .i_state_epoch(state_epoch),
       .i_count_epoch(count_epoch),
@@ -228,24 +237,30 @@ module vt_seq_an
   end
 
   // STAGE 1: BASE STATE
+  // A host read takes the stream's saved row once it is copied, and the live
+  // row before that, with the valid flags of the snapshot.
   always_comb begin
     seq_op_t op;
     seq_state_t ram_state;
     seq_state_t work;
+    logic state_valid_base;
+    logic count_valid_base;
 
     op = op_r[1];
-    ram_state = seq_state_t'(ram_rdata);
+    ram_state = seq_state_t'((op.read && read_copied) ? snap_rdata : ram_rdata);
+    state_valid_base = op.read ? read_state_valid : op.state_valid;
+    count_valid_base = op.read ? read_count_valid : op.count_valid;
 
     if (op.captured) begin
       work = work_r[1];
-    end else if (!op.state_valid) begin
+    end else if (!state_valid_base) begin
       work = '0;
       work.expected = op.first_seq;
       work.window = '1;
       work.fill = FILL_FULL;
-      work = count_mask(work, op.count_valid);
+      work = count_mask(work, count_valid_base);
     end else begin
-      work = count_mask(ram_state, op.count_valid);
+      work = count_mask(ram_state, count_valid_base);
     end
 
     if (op.fwd[WB-1]) begin
@@ -444,11 +459,47 @@ module vt_seq_an
       .o_write      (ram_we)
   );
 
+  // SNAPSHOT
+  vt_an_snap #(
+      .WIDTH(STATE_W)
+  ) u_snap (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_request         (i_snapshot),
+      .i_snapshot        (i_snapshot),
+      .i_state_epoch     (state_epoch),
+      .i_count_epoch     (count_epoch),
+      .i_state_valid     (state_valid),
+      .i_count_valid     (count_valid),
+      .i_ram_rdata       (ram_rdata),
+      .i_write_tag       (stage_tag[WB]),
+      .i_write_snap      (op_r[WB].snap),
+      .i_write_data      (work_r[WB]),
+      .i_read            (read_in),
+      .i_read_stream     (read_stream),
+      .o_hold            (snap_hold),
+      .o_read_copied     (read_copied),
+      .o_read_state_valid(read_state_valid),
+      .o_read_count_valid(read_count_valid),
+      .o_read_data       (snap_rdata)
+  );
+
   // REGISTERS
+  // Ops past stage 0 in the cycle of a snapshot were accepted before it.
   always_ff @(posedge i_clk) begin
     for (int j = 1; j <= WB; j++) begin
       op_r[j]   <= op_nxt[j-1];
       work_r[j] <= work_nxt[j-1];
+    end
+    for (int j = 2; j <= WB; j++) begin
+      op_r[j].snap <= snap_mark(
+          op_nxt[j-1].snap,
+          i_snapshot,
+          op_nxt[j-1].state_epoch,
+          op_nxt[j-1].count_epoch,
+          state_epoch,
+          count_epoch
+      );
     end
 
     if (!i_rst_n) begin

@@ -26,6 +26,7 @@ module tb_analyzer;
   an_edges_t edges;
   logic state_clear;
   logic cnt_clear;
+  logic snapshot;
   win_req_t seq_req;
   win_rsp_t seq_rsp;
   win_req_t lat_req;
@@ -40,6 +41,7 @@ module tb_analyzer;
       .i_cfg        (cfg),
       .i_state_clear(state_clear),
       .i_cnt_clear  (cnt_clear),
+      .i_snapshot   (snapshot),
       .i_win_req    (seq_req),
       .o_win_rsp    (seq_rsp),
       .o_verdict    (verdict)
@@ -53,6 +55,7 @@ module tb_analyzer;
       .i_edges      (edges),
       .i_state_clear(state_clear),
       .i_cnt_clear  (cnt_clear),
+      .i_snapshot   (snapshot),
       .i_win_req    (lat_req),
       .o_win_rsp    (lat_rsp)
   );
@@ -60,6 +63,10 @@ module tb_analyzer;
   // TESTBENCH STATE
   seq_model seq_ref;
   lat_model lat_ref;
+  seq_model seq_snap;  // the models as of the last snapshot
+  lat_model lat_snap;
+  bit snap_request;
+  int snapshots;
   seq_source seqs;
   stamp_source stamps;
   verdict_t expected_verdicts[$];
@@ -118,8 +125,8 @@ module tb_analyzer;
   end
 
   // DRIVER
-  // One call is one cycle. The models see the records of a cycle before its
-  // clears, which is the order the units must keep.
+  // One call is one cycle. The models take a snapshot of the cycle first,
+  // then its record, then its clears, which is the order the units must keep.
   task automatic drive(input bit valid, input rx_rec_t value, input bit state_clr,
                        input bit count_clr);
     @(posedge clk);
@@ -132,8 +139,16 @@ module tb_analyzer;
     rec <= value;
     state_clear <= state_clr;
     cnt_clear <= count_clr;
+    snapshot <= snap_request;
     if (!rst_drive) begin
+      snap_request = 1'b0;
       return;
+    end
+    if (snap_request) begin
+      seq_snap = new seq_ref;
+      lat_snap = new lat_ref;
+      snapshots++;
+      snap_request = 1'b0;
     end
     if (valid) begin
       records_driven++;
@@ -309,7 +324,6 @@ module tb_analyzer;
     bit err;
     bit lat_unit;
     lat_unit = (word >= LAT_FIRST_WORD);
-    quiet[stream]++;
     reads_active++;
     window_read(lat_unit, stream, word, 1'b0, data, err);
     want = expected_word(stream, word);
@@ -318,17 +332,34 @@ module tb_analyzer;
       errors++;
       $error("stream %0d word %0d read %h (err %0d), expected %h", stream, word, data, err, want);
     end
-    quiet[stream]--;
     reads_active--;
   endtask
 
+  // Reads return the last snapshot. X of a stream without a record since
+  // its state clear follows the first sequence in force at the read.
   function automatic logic [31:0] expected_word(input int stream, input int word);
-    if (word >= BIN_FIRST_WORD) return lat_ref.read_bin_word(stream, word - BIN_FIRST_WORD);
-    if (word >= LAT_FIRST_WORD) return lat_ref.read_word(stream, word);
-    return seq_ref.read_word(stream, word);
+    seq_snap.first_seq = seq_ref.first_seq;
+    if (word >= BIN_FIRST_WORD) return lat_snap.read_bin_word(stream, word - BIN_FIRST_WORD);
+    if (word >= LAT_FIRST_WORD) return lat_snap.read_word(stream, word);
+    return seq_snap.read_word(stream, word);
   endfunction
 
+  // Snapshot in the next cycle
+  task automatic take_snapshot();
+    rx_rec_t none;
+    none = '0;
+    snap_request = 1'b1;
+    drive(1'b0, none, 1'b0, 1'b0);
+    drive(1'b0, none, 1'b0, 1'b0);
+  endtask
+
   task automatic check_stream(input int stream);
+    take_snapshot();
+    check_saved_stream(stream);
+  endtask
+
+  // Every word of a stream from the snapshot already taken
+  task automatic check_saved_stream(input int stream);
     fork
       begin
         for (int word = 0; word < SEQ_WORDS; word++) check_word(stream, word);
@@ -342,6 +373,7 @@ module tb_analyzer;
   task automatic expect_word(input int stream, input int word, input logic [31:0] want);
     logic [31:0] data;
     bit err;
+    take_snapshot();
     window_read(word >= LAT_FIRST_WORD, stream, word, 1'b0, data, err);
     reads_done++;
     if (err || data !== want) begin
@@ -409,6 +441,7 @@ module tb_analyzer;
       if (reads_active == 0) begin
         state_clr = ($urandom_range(0, 999) < clear_rate / 2);
         count_clr = ($urandom_range(0, 999) < clear_rate);
+        snap_request = ($urandom_range(0, 999) < 5);
       end
       drive(valid, value, state_clr, count_clr);
       if (state_clr) seqs.restart(cfg.first_seq);
@@ -435,6 +468,10 @@ module tb_analyzer;
     expected_verdicts.delete();
     seq_ref.state_clear();
     lat_ref.state_clear();
+    seq_snap = new();
+    lat_snap = new();
+    lat_snap.edges = lat_ref.edges;
+    seq_snap.first_seq = seq_ref.first_seq;
     seqs.restart(cfg.first_seq);
     rst_n <= 1'b1;
     rst_drive = 1'b1;
@@ -627,6 +664,52 @@ module tb_analyzer;
     check_stream(20);
   endtask
 
+  // A snapshot with records of one stream, or of two alternating streams, in
+  // every stage of both pipelines, and a clear before, with or after it.
+  // Stream 302 gets records only after the snapshot. The reads come from the
+  // snapshot taken in mid-traffic.
+  task automatic snapshot_cases();
+    for (int at = 0; at < 12; at++) begin
+      for (int clear_at = -1; clear_at < 14; clear_at += 3) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          for (int n = 0; n < 16; n++) begin
+            int stream;
+            bit state_clr;
+            bit count_clr;
+            stream = (n > at && n % 4 == 3) ? 302 : 300 + (n % 2) * (at % 2);
+            state_clr = (kind != 1) && (n == clear_at);
+            count_clr = (kind != 0) && (n == clear_at);
+            snap_request = (n == at);
+            drive(1'b1, make_record(stream, seqs.next(stream)), state_clr, count_clr);
+            if (state_clr) seqs.restart(cfg.first_seq);
+          end
+          drain();
+          for (int stream = 300; stream < 303; stream++) check_saved_stream(stream);
+        end
+      end
+    end
+  endtask
+
+  // Two snapshots with an idle stream between them, then a state clear
+  // between two snapshots.
+  task automatic idle_stream_cases();
+    traffic(200, SHAPE_FEW, 310, 2, 100, 0, 1);
+    drain();
+    check_stream(311);
+    traffic(200, SHAPE_SINGLE, 310, 1, 100, 0, 1);
+    drain();
+    check_stream(311);
+    check_saved_stream(310);
+    drive(1'b0, '0, 1'b1, 1'b0);
+    seqs.restart(cfg.first_seq);
+    check_saved_stream(311);
+    check_stream(311);
+    traffic(200, SHAPE_SINGLE, 310, 1, 100, 0, 1);
+    drive(1'b0, '0, 1'b0, 1'b1);
+    check_stream(310);
+    check_stream(311);
+  endtask
+
   // MAIN
   initial begin
     int phase_records;
@@ -636,6 +719,11 @@ module tb_analyzer;
 
     seq_ref = new();
     lat_ref = new();
+    seq_snap = new();
+    lat_snap = new();
+    snap_request = 1'b0;
+    snapshots = 0;
+    snapshot = 1'b0;
     seqs = new();
     stamps = new();
     errors = 0;
@@ -671,6 +759,10 @@ module tb_analyzer;
     $display("directed cases");
     directed_cases();
     spacing_cases();
+
+    $display("snapshots across the pipelines");
+    snapshot_cases();
+    idle_stream_cases();
 
     $display("latencies on every histogram edge");
     edge_cases();
@@ -740,8 +832,8 @@ module tb_analyzer;
     window_request(1'b0, 202, 0, 1'b0);
     window_request(1'b1, 202, 24, 1'b0);
     fork
-      expect_answer(1'b0, 202, 0, seq_ref.read_word(202, 0));
-      expect_answer(1'b1, 202, 24, lat_ref.read_word(202, 24));
+      expect_answer(1'b0, 202, 0, expected_word(202, 0));
+      expect_answer(1'b1, 202, 24, expected_word(202, 24));
       idle(1);
     join
     quiet[202] = 0;
@@ -760,8 +852,8 @@ module tb_analyzer;
       errors++;
       $error("%0d verdicts missing", expected_verdicts.size());
     end
-    $display("records %0d, verdicts %0d, reads %0d, cycles %0d", records_driven, verdicts_seen,
-             reads_done, cycle);
+    $display("records %0d, verdicts %0d, reads %0d, snapshots %0d, cycles %0d", records_driven,
+             verdicts_seen, reads_done, snapshots, cycle);
     $display(
         "classes: in order %0d, reordered %0d, duplicate %0d, late %0d, untracked %0d, none %0d",
         class_seen[SEQ_IN_ORDER], class_seen[SEQ_REORDERED], class_seen[SEQ_DUPLICATE],
