@@ -76,6 +76,7 @@ class tb_env;
       int stream;
       if (rx_recording) begin
         model.receive(f, tracked, stream);
+        model.an.rx_record(f, model.an_max_len, model.rx_state);
         if (tracked) tracked_frames++;
       end
       rx_index++;
@@ -151,6 +152,7 @@ class tb_env;
     regs.write(REG_AN_MAX_LEN, max_len);
     regs.write(REG_AN_SIG_OFFSET, sig_offset);
     regs.write(REG_CMD, CMD_AN_COMMIT);
+    model.an.commit();
     model.an_first_seq = first_seq;
     model.an_max_len = max_len;
     model.an_sig_offset = sig_offset;
@@ -180,6 +182,7 @@ class tb_env;
   task check_port_counters(bit check_last_second = 1);
     bit [63:0] value[PC_COUNT];
     regs.snapshot_counters(value);
+    model.an.take_snapshot(model.rx_state);
     for (int i = 0; i < PC_COUNT; i++) begin
       tb_port_counter_e index = tb_port_counter_e'(i);
       if (i >= PC_TX_FRAMES_LAST_SEC && !check_last_second) continue;
@@ -191,6 +194,12 @@ class tb_env;
         "[counters] tx %0d frames %0d bytes, rx %0d frames %0d bytes, fcs %0d sig %0d untracked %0d",
         value[PC_TX_FRAMES], value[PC_TX_BYTES], value[PC_RX_FRAMES], value[PC_RX_BYTES],
         value[PC_RX_FCS_ERR], value[PC_RX_SIG_ERR], value[PC_RX_UNTRACKED]);
+  endtask
+
+  // Per-stream results are read from the snapshot
+  task take_snapshot(bit [31:0] with_clears = 0);
+    regs.write(REG_CMD, CMD_SNAPSHOT | with_clears);
+    model.an.take_snapshot(model.rx_state);
   endtask
 
   task read_result(int stream, int word, int words, output bit [63:0] value);
@@ -217,7 +226,12 @@ class tb_env;
 
   // full: every word; otherwise sequence counters, COUNT, LAT_MIN and LAT_MAX
   task check_stream_results(int stream, bit full = 1);
-    tb_rx_state st = model.rx_state[stream];
+    if (model.an.stale) take_snapshot();
+    compare_stream(stream, model.an.snap[stream], full);
+  endtask
+
+  // Results and, with full, the latency histogram of the snapshot against a model state
+  task compare_stream(int stream, tb_rx_state st, bit full = 1);
     bit [63:0] m48 = 64'hFFFF_FFFF_FFFF;
     bit [63:0] m40 = 64'hFF_FFFF_FFFF;
     compare_result(stream, "EXPECTED", R_EXPECTED, 1, 64'(st.expected), 64'hFFFF_FFFF);
@@ -238,6 +252,19 @@ class tb_env;
     compare_result(stream, "PDV_MIN", R_PDV_MIN, 2, 64'(st.pdv_min), m40);
     compare_result(stream, "PDV_MAX", R_PDV_MAX, 2, 64'(st.pdv_max), m40);
     compare_result(stream, "PDV_SUM", R_PDV_SUM, 2, st.pdv_sum, '1);
+    for (int b = 0; b < 16; b++) begin
+      bit [31:0] low;
+      bit [31:0] high;
+      regs.read(HIST_BASE + 20'(stream * STREAM_STRIDE + 8 * b), low);
+      regs.read(HIST_BASE + 20'(stream * STREAM_STRIDE + 8 * b + 4), high);
+      tb_report::check({high, low} == 64'(st.hist[b]), $sformatf(
+                       "[results] stream %0d latency bin %0d reads 0x%0h, model 0x%0h",
+                       stream,
+                       b,
+                       {high, low},
+                       st.hist[b]
+                       ));
+    end
   endtask
 
   // Every frame a stream sent is counted once as in order, reordered or lost

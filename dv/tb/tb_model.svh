@@ -154,6 +154,7 @@ class tb_rx_state;
   bit [39:0] pdv_max;
   bit [63:0] pdv_sum;
   bit touched;
+  bit [39:0] hist[16];
 
   function void state_clear(bit [31:0] first_seq);
     expected = first_seq;
@@ -181,6 +182,32 @@ class tb_rx_state;
     pdv_max = 0;
     pdv_sum = 0;
     fill = 0;
+    foreach (hist[b]) hist[b] = 0;
+  endfunction
+
+  function tb_rx_state copy();
+    tb_rx_state other = new();
+    other.expected = expected;
+    other.window = window;
+    other.fill = fill;
+    other.in_order = in_order;
+    other.lost = lost;
+    other.reordered = reordered;
+    other.duplicate = duplicate;
+    other.late = late;
+    other.count = count;
+    other.range_err = range_err;
+    other.lat_min = lat_min;
+    other.lat_max = lat_max;
+    other.lat_sum = lat_sum;
+    other.lat_last = lat_last;
+    other.has_last = has_last;
+    other.pdv_min = pdv_min;
+    other.pdv_max = pdv_max;
+    other.pdv_sum = pdv_sum;
+    other.touched = touched;
+    other.hist = hist;
+    return other;
   endfunction
 endclass
 
@@ -199,9 +226,11 @@ class tb_model;
   int unsigned rollover_frames;  // tracked frames whose stamps lie in different seconds
   int unsigned sig_split_one;  // good signatures with one byte in the next receive word
   bit [63:0] counter[PC_COUNT];
+  tb_an_model an;
 
   function new(tb_tod_model tod);
     this.tod = tod;
+    an = new();
     for (int s = 0; s < NUM_TX_STREAMS; s++) cfg[s] = new();
     for (int s = 0; s < NUM_RX_STREAMS; s++) rx_state[s] = new();
     whole_reset();
@@ -215,14 +244,17 @@ class tb_model;
     foreach (counter[i]) counter[i] = 0;
     rx_state_clear();
     tod.reset();
+    an.whole_reset();
   endfunction
 
   function void rx_state_clear();
     for (int s = 0; s < NUM_RX_STREAMS; s++) rx_state[s].state_clear(an_first_seq);
+    an.stale = 1;
   endfunction
 
   function void rx_count_clear();
     for (int s = 0; s < NUM_RX_STREAMS; s++) rx_state[s].count_clear();
+    an.stale = 1;
   endfunction
 
   // KEYS AND LENGTHS
@@ -385,6 +417,7 @@ class tb_model;
       if (tod.rx_stamp_ns8(f.cycle, f.column) / 256 / NS_PER_SEC != 72'(tx_sec)) rollover_frames++;
       sequence_update(rx_state[stream], seq);
       latency_update(rx_state[stream], tod.rx_stamp_ns8(f.cycle, f.column), tx_sec, tx_ns);
+      an.latency_record(rx_state[stream], tod.rx_stamp_ns8(f.cycle, f.column), tx_sec, tx_ns);
     end
   endfunction
 

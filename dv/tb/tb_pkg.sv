@@ -5,10 +5,14 @@ package tb_pkg;
   `include "tb_tod.svh"
   `include "tb_axil.svh"
   `include "tb_regs.svh"
+  typedef class tb_an_model;
   `include "tb_model.svh"
+  `include "tb_model_an.svh"
   `include "tb_wire.svh"
   `include "tb_scoreboard.svh"
   `include "tb_seq_checker.svh"
   `include "tb_env.svh"
+  typedef class tb_tests_an;
   `include "tb_tests.svh"
+  `include "tb_tests_an.svh"
 endpackage

@@ -65,7 +65,12 @@ class tb_tests;
       "rx_clear": test_rx_clear();
       "tod": test_tod();
       "stream_ctrl": test_stream_ctrl();
-      default: tb_report::error($sformatf("unknown test %s", name));
+      default: begin
+        tb_tests_an analyzer_tests = new(this);
+        bit known;
+        analyzer_tests.run(name, known);
+        if (!known) tb_report::error($sformatf("unknown test %s", name));
+      end
     endcase
     tb_report::final_result(name);
   endtask

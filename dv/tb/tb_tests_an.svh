@@ -1,0 +1,599 @@
+// Top-level tests of the latency histogram, the per-stream snapshot and the port histograms.
+class tb_tests_an;
+  tb_tests base;
+  tb_env env;
+  virtual tb_if vif;
+  bit varying;  // a thread steps the channel delay
+  bit [31:0] sent[NUM_TX_STREAMS];  // next sequence number of each stream
+
+  function new(tb_tests base);
+    this.base = base;
+    env = base.env;
+    vif = base.vif;
+  endfunction
+
+  task run(string name, output bit known);
+    known = 1;
+    case (name)
+      "an_registers": test_registers();
+      "an_snapshot_clear": test_snapshot_clear();
+      "an_two_snapshots": test_two_snapshots();
+      "an_snapshot_traffic": test_snapshot_traffic();
+      "an_lat_edges": test_lat_edges();
+      "an_latency_hist": test_latency_hist();
+      "an_loopback_all": test_loopback_all();
+      "an_port_hist": test_port_hist();
+      default: known = 0;
+    endcase
+  endtask
+
+  // HELPERS
+  task set_edges(bit [31:0] edges[LAT_EDGES], bit commit = 1);
+    foreach (edges[i]) env.regs.write(REG_AN_LAT_EDGE + 20'(4 * i), edges[i]);
+    env.model.an.edge_shadow = edges;
+    if (commit) begin
+      env.regs.write(REG_CMD, CMD_AN_COMMIT);
+      env.model.an.commit();
+    end
+  endtask
+
+  // Evenly spaced edges from first_ns
+  function void even_edges(int first_ns, int step_ns, output bit [31:0] edges[LAT_EDGES]);
+    foreach (edges[i]) edges[i] = 32'(first_ns + step_ns * i);
+  endfunction
+
+  // Picks a new channel delay every few frames until varying is cleared
+  task vary_delay(int low, int high, int every_frames);
+    varying = 1;
+    fork
+      begin
+        int unsigned next = 0;
+        while (varying) begin
+          if (env.tx_sb.matched >= next) begin
+            env.channel.delay_columns = $urandom_range(low, high);
+            next = env.tx_sb.matched + every_frames;
+          end
+          @(posedge vif.clk);
+        end
+      end
+    join_none
+  endtask
+
+  // Fixed-gap frames on each stream, sequences continuing from the last burst
+  task burst(int streams[$], int frames, int length, int gap);
+    longint unsigned keys[$];
+    int counts[$];
+    longint unsigned key;
+    foreach (streams[i]) begin
+      tb_stream_cfg c = base.fixed_gap_cfg(length + 8 * i, gap, frames, sent[streams[i]],
+                                           streams[i] % 4);
+      env.program_stream(streams[i], c);
+    end
+    env.regs.commit_streams();
+    key = env.safe_start_key();
+    foreach (streams[i]) begin
+      keys.push_back(key + longint'(97 * i));
+      counts.push_back(frames);
+    end
+    base.expect_streams(streams, keys, counts);
+    foreach (streams[i]) begin
+      env.start_stream(streams[i], keys[i]);
+      sent[streams[i]] += 32'(frames);
+    end
+  endtask
+
+  task compare_snapshot(int streams[$], string label);
+    $display("[snapshot] %s", label);
+    foreach (streams[i]) env.compare_stream(streams[i], env.model.an.snap[streams[i]], 1);
+  endtask
+
+  // Port histograms of the last snapshot against the model, and each against its counter
+  task check_port_hist(tb_port_hist rx_model, tb_port_hist tx_model, string label);
+    bit [63:0] value;
+    bit [63:0] tx_frames;
+    bit [63:0] rx_frames;
+    bit [63:0] tx_sum = 0;
+    bit [63:0] rx_sum = 0;
+    bit [63:0] gap_sum = 0;
+    env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_TX_FRAMES), tx_frames);
+    env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_RX_FRAMES), rx_frames);
+    for (int i = PH_TX_SIZE; i <= PH_LAST; i++) begin
+      bit [63:0] expected;
+      tb_port_hist m = (i < PH_RX_SIZE) ? tx_model : rx_model;
+      if (m.bin_of_index(i, expected) < 0) continue;
+      env.regs.read64(REG_PORT_COUNTERS + 20'(8 * i), value);
+      tb_report::check(value == expected, $sformatf(
+                       "[port-hist] %s: index %0d reads %0d, model %0d", label, i, value, expected));
+      if (i < PH_RX_SIZE) tx_sum += value;
+      else if (i < PH_GAP) rx_sum += value;
+      else gap_sum += value;
+    end
+    tb_report::check(tx_sum == tx_frames, $sformatf(
+                     "[port-hist] %s: transmit sizes sum to %0d, TX_FRAMES %0d", label, tx_sum,
+                     tx_frames));
+    tb_report::check(rx_sum == rx_frames && gap_sum == rx_frames, $sformatf(
+                     "[port-hist] %s: receive sizes sum to %0d and gaps to %0d, RX_FRAMES %0d",
+                     label, rx_sum, gap_sum, rx_frames));
+    $display("[port-hist] %s: tx sizes %p", label, tx_model.tx_size);
+    $display("[port-hist] %s: rx sizes %p", label, rx_model.rx_size);
+    $display("[port-hist] %s: gaps %p", label, rx_model.gap);
+  endtask
+
+  // 1. REGISTERS
+  task test_registers();
+    bit [31:0] data;
+    bit [31:0] edges[LAT_EDGES];
+    int sample_streams[4] = '{0, 1, 517, 1023};
+
+    // reset values, shadow read-back, the reserved word
+    for (int i = 0; i < LAT_EDGES; i++)
+      env.regs.check_read(REG_AN_LAT_EDGE + 20'(4 * i), 0, '1, "AN_LAT_EDGE after reset");
+    foreach (edges[i]) edges[i] = $urandom;
+    set_edges(edges, 0);
+    for (int i = 0; i < LAT_EDGES; i++)
+      env.regs.check_read(REG_AN_LAT_EDGE + 20'(4 * i), edges[i], '1, "AN_LAT_EDGE shadow");
+    env.regs.write(REG_AN_RESERVED, 32'hFFFF_FFFF);
+    env.regs.check_read(REG_AN_RESERVED, 0, '1, "reserved word 0x107C");
+    env.regs.write(REG_CMD, CMD_AN_COMMIT);
+    for (int i = 0; i < LAT_EDGES; i++)
+      env.regs.check_read(REG_AN_LAT_EDGE + 20'(4 * i), edges[i], '1, "AN_LAT_EDGE after commit");
+
+    // histogram window before the first snapshot: zero, read-only
+    foreach (sample_streams[k]) begin
+      int stream = sample_streams[k];
+      for (int w = 0; w < 32; w++)
+        env.regs.check_read(HIST_BASE + 20'(stream * STREAM_STRIDE + 4 * w), 0, '1,
+                            $sformatf("stream %0d histogram word %0d after reset", stream, w));
+    end
+    env.regs.write(HIST_BASE, 32'h1, RESP_SLVERR);
+    env.regs.write(HIST_BASE + 20'h1FFFC, 32'h1, RESP_SLVERR);
+    env.regs.read(HIST_BASE + 20'h2, data, RESP_SLVERR);
+
+    // port histograms: zero, reserved indices answer SLVERR
+    env.regs.write(REG_CMD, CMD_SNAPSHOT);
+    for (int i = PH_TX_SIZE; i <= PH_LAST; i++) begin
+      bit [63:0] unused;
+      if (env.model.an.hist.bin_of_index(i, unused) < 0) begin
+        env.regs.read(REG_PORT_COUNTERS + 20'(8 * i), data, RESP_SLVERR);
+        env.regs.read(REG_PORT_COUNTERS + 20'(8 * i + 4), data, RESP_SLVERR);
+      end else begin
+        env.regs.check_read(REG_PORT_COUNTERS + 20'(8 * i), 0, '1, "port histogram bin");
+        env.regs.check_read(REG_PORT_COUNTERS + 20'(8 * i + 4), 0, '1, "port histogram bin");
+      end
+      env.regs.write(REG_PORT_COUNTERS + 20'(8 * i), 32'h1, RESP_SLVERR);
+    end
+
+    // receive path reset: the histogram window answers SLVERR while it is held
+    env.regs.write(REG_CTRL, 2);
+    env.regs.read(HIST_BASE + 20'(4 * STREAM_STRIDE), data, RESP_SLVERR);
+    env.regs.write(REG_CTRL, 0);
+    env.regs.check_read(HIST_BASE + 20'(4 * STREAM_STRIDE + 8 * 15), 0, '1,
+                        "bin 15 right after RX_RESET", 1);
+    env.regs.check_read(REG_AN_LAT_EDGE + 20'(4 * 14), edges[14], '1, "AN_LAT_EDGE after RX_RESET");
+  endtask
+
+  // 2. SNAPSHOT, THEN CLEARS
+  // Reads after the clears still return the snapshot, with and without traffic since
+  task test_snapshot_clear();
+    int all[$] = '{0, 1, 2, 3};
+    bit [31:0] edges[LAT_EDGES];
+    base.setup_traffic();
+    even_edges(130, 20, edges);
+    set_edges(edges);
+    vary_delay(200, 700, 3);
+
+    // before the first snapshot every stream reads its initial state
+    compare_snapshot(all, "initial state before the first snapshot");
+
+    burst('{0, 1}, 60, 128, 600);
+    env.drain(100000);
+    env.take_snapshot();
+    compare_snapshot(all, "after traffic on streams 0 and 1");
+    tb_report::check(env.model.an.snap[0].hist.sum() > 0, "no latency sample");
+
+    // clears leave the snapshot
+    env.regs.write(REG_CMD, CMD_RX_STATE_CLEAR);
+    env.model.rx_state_clear();
+    compare_snapshot(all, "after RX_STATE_CLEAR");
+    env.regs.write(REG_CMD, CMD_RX_COUNT_CLEAR);
+    env.model.rx_count_clear();
+    compare_snapshot(all, "after RX_COUNT_CLEAR");
+
+    // traffic on stream 0 only, stream 1 idle since the snapshot
+    sent[0] = 0;
+    burst('{0}, 40, 200, 500);
+    env.drain(100000);
+    compare_snapshot(all, "after the clears and traffic on stream 0");
+    env.take_snapshot();
+    compare_snapshot(all, "second snapshot");
+
+    // a snapshot and both clears in one write take the state before the clears
+    burst('{1, 2}, 30, 100, 700);
+    env.drain(100000);
+    env.take_snapshot(CMD_RX_STATE_CLEAR | CMD_RX_COUNT_CLEAR);
+    env.model.rx_state_clear();
+    env.model.rx_count_clear();
+    compare_snapshot(all, "snapshot written with both clears");
+    sent[1] = 0;
+    burst('{1}, 20, 100, 700);
+    env.drain(100000);
+    compare_snapshot(all, "snapshot with both clears, traffic since");
+    env.take_snapshot();
+    compare_snapshot(all, "after the clears");
+
+    // counter clear alone after a snapshot
+    burst('{1}, 20, 300, 700);
+    env.drain(100000);
+    env.take_snapshot();
+    env.regs.write(REG_CMD, CMD_RX_COUNT_CLEAR);
+    env.model.rx_count_clear();
+    burst('{1, 3}, 20, 300, 700);
+    env.drain(100000);
+    compare_snapshot(all, "RX_COUNT_CLEAR after a snapshot, traffic since");
+    env.take_snapshot();
+    compare_snapshot(all, "after RX_COUNT_CLEAR and traffic");
+
+    // a receive path reset puts the snapshot back to the initial state
+    env.regs.write(REG_CTRL, 2);
+    env.regs.write(REG_CTRL, 0);
+    env.model.rx_state_clear();
+    env.model.an.rx_reset(env.model.an_first_seq);
+    compare_snapshot(all, "after RX_RESET");
+    varying = 0;
+    env.print_tx_summary();
+    env.check_port_counters();
+  endtask
+
+  // 3. TWO SNAPSHOTS WITH AN IDLE STREAM BETWEEN THEM
+  task test_two_snapshots();
+    int both[$] = '{0, 1};
+    bit [31:0] edges[LAT_EDGES];
+    base.setup_traffic();
+    even_edges(150, 25, edges);
+    set_edges(edges);
+    vary_delay(220, 700, 2);
+
+    burst(both, 40, 100, 500);
+    env.drain(100000);
+    env.take_snapshot();
+    compare_snapshot(both, "first snapshot");
+
+    // both streams update, so each saves its row once
+    burst(both, 40, 150, 500);
+    env.drain(100000);
+    compare_snapshot(both, "first snapshot, traffic since");
+    env.take_snapshot();
+    compare_snapshot(both, "second snapshot");
+
+    // stream 1 idle between the second and third snapshots
+    burst('{0}, 40, 150, 500);
+    env.drain(100000);
+    compare_snapshot(both, "second snapshot, traffic on stream 0 since");
+    env.take_snapshot();
+    compare_snapshot(both, "third snapshot");
+
+    // no traffic at all between two snapshots
+    env.take_snapshot();
+    compare_snapshot(both, "fourth snapshot");
+
+    // stream 0 idle this time, stream 1 updates twice across two snapshots
+    burst('{1}, 30, 90, 500);
+    env.drain(100000);
+    env.take_snapshot();
+    burst('{1}, 30, 90, 500);
+    env.drain(100000);
+    compare_snapshot(both, "fifth snapshot, traffic on stream 1 since");
+    env.take_snapshot();
+    compare_snapshot(both, "sixth snapshot");
+    varying = 0;
+    env.print_tx_summary();
+    env.check_port_counters();
+  endtask
+
+  // 4. SNAPSHOTS DURING TRAFFIC
+  // The snapshot holds exactly the records counted in its RX_FRAMES: find that cut in the
+  // model and compare the watched streams and the port histograms with it.
+  task test_snapshot_traffic();
+    int watch[$] = '{0, 1, 2, 3};
+    int streams[$];
+    longint unsigned keys[$];
+    int counts[$];
+    longint unsigned base_key;
+    bit [31:0] edges[LAT_EDGES];
+    int frames = 1400;
+    int cuts = 0;
+    base.setup_traffic();
+    even_edges(140, 22, edges);
+    set_edges(edges);
+    vary_delay(220, 600, 5);
+    for (int s = 0; s < 4; s++) begin
+      tb_stream_cfg c = new();
+      c.set_rate(longint'(4 * 120 + 8 * s), 0, 0, 64 + 16 * s);
+      c.word[W_REPEAT] = frames;
+      c.set_builder(1, 1, 0, s, 42, 0, 31'h0);
+      env.program_stream(s, c);
+    end
+    env.regs.commit_streams();
+    base_key = env.safe_start_key(1000);
+    for (int s = 0; s < 4; s++) begin
+      streams.push_back(s);
+      keys.push_back(base_key + longint'(120 * s));
+      counts.push_back(frames);
+    end
+    env.model.an.start_log(watch, env.model.rx_state);
+    base.expect_streams(streams, keys, counts);
+    foreach (streams[i]) env.start_stream(streams[i], keys[i]);
+    while (env.tx_sb.matched < 100) env.wait_cycles(1);
+
+    while (env.tx_sb.matched < 4 * frames - 300) begin
+      bit [63:0] rx_frames;
+      bit [63:0] tx_frames;
+      tb_an_checkpoint cut;
+      tb_port_hist tx_cut;
+      env.wait_cycles($urandom_range(10, 400));
+      env.regs.write(REG_CMD, CMD_SNAPSHOT);
+      env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_RX_FRAMES), rx_frames);
+      env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_TX_FRAMES), tx_frames);
+      cut = env.model.an.rx_cut(rx_frames);
+      if (cut == null) begin
+        tb_report::error($sformatf(
+                         "[snapshot] RX_FRAMES %0d matches no record count of the model", rx_frames));
+        continue;
+      end
+      $display("[snapshot] cut %0d during traffic at RX_FRAMES %0d, TX_FRAMES %0d", cuts,
+               rx_frames, tx_frames);
+      foreach (watch[i]) env.compare_stream(watch[i], cut.streams[watch[i]], 1);
+      tx_cut = env.model.an.tx_cut(tx_frames);
+      if (tx_cut == null)
+        tb_report::error($sformatf(
+                         "[snapshot] TX_FRAMES %0d matches no frame count of the model", tx_frames));
+      else check_port_hist(cut.hist, tx_cut, $sformatf("cut %0d", cuts));
+      cuts++;
+    end
+    env.drain(200000);
+    varying = 0;
+    env.model.an.stop_log();
+    env.print_tx_summary();
+    tb_report::check(cuts >= 4, $sformatf("only %0d snapshots during traffic", cuts));
+    foreach (watch[i]) env.check_stream_results(watch[i], 1);
+    check_port_hist(env.model.an.hist, env.model.an.hist, "after the traffic");
+    env.check_port_counters();
+  endtask
+
+  // 5. LATENCIES ON THE EDGES
+  // Launches on columns 25k and delays of 25m columns give latencies of exactly 16m ns.
+  // The delay steps through each edge minus a column, the edge, plus a column and the middle.
+  task test_lat_edges();
+    bit [31:0] edges[LAT_EDGES];
+    int delays[$];
+    int expected_bin[$];
+    int frames_per_delay = 2;
+    int first_unit = 4;
+    longint unsigned expected_hist[LAT_BINS];
+    base.setup_traffic();
+    env.channel.set_rates(0, 0, 0, 0);
+    for (int i = 0; i < LAT_EDGES; i++) edges[i] = 32'(16 * (first_unit + 2 * i));
+    set_edges(edges);
+    delays.push_back(25 * first_unit - 25);
+    for (int i = 0; i < LAT_EDGES; i++) begin
+      int on_edge = 25 * (first_unit + 2 * i);
+      delays.push_back(on_edge - 1);
+      delays.push_back(on_edge);
+      delays.push_back(on_edge + 1);
+      delays.push_back(on_edge + 25);
+    end
+    foreach (delays[i]) begin
+      int floor_ns = delays[i] * 64 / 100;
+      int b = 0;
+      foreach (edges[e]) if (edges[e] <= floor_ns) b++;
+      expected_bin.push_back(b);
+    end
+    for (int pass = 0; pass < 2; pass++) begin
+      tb_stream_cfg c = new();
+      longint unsigned key;
+      int unsigned first_frame;
+      int total = frames_per_delay * delays.size();
+      foreach (expected_hist[b]) expected_hist[b] = 0;
+      foreach (delays[i]) expected_hist[expected_bin[i]] += frames_per_delay;
+      c.set_rate(4000, 0, 0, 128);
+      c.word[W_REPEAT] = total;
+      c.set_builder(1, 1, 0, 0, 42, 0, 31'h0);
+      env.program_stream(0, c);
+      env.regs.commit_streams();
+      key = (env.safe_start_key() + 199) / 200 * 200;
+      base.expect_streams('{0}, '{key}, '{total});
+      env.channel.delay_columns = delays[0];
+      first_frame = env.tx_sb.matched;
+      env.start_stream(0, key);
+      for (int j = 1; j < total; j++) begin
+        while (env.tx_sb.matched < first_frame + j) env.wait_cycles(1);
+        env.channel.delay_columns = delays[j/frames_per_delay];
+      end
+      env.drain(100000);
+      tb_report::check(env.channel.placed_late == 0, "the channel placed a frame late");
+      tb_report::check(env.model.rx_state[0].lat_min == 40'(16 * (first_unit - 1)) << 8,
+                       $sformatf("model latency at %0d columns is 0x%0h, not a whole nanosecond",
+                                 delays[0], env.model.rx_state[0].lat_min));
+      if (pass == 0)
+        foreach (expected_hist[b])
+          tb_report::check(env.model.rx_state[0].hist[b] == 40'(expected_hist[b]), $sformatf(
+                           "[model] bin %0d holds %0d, the edge rule gives %0d",
+                           b,
+                           env.model.rx_state[0].hist[b],
+                           expected_hist[b]
+                           ));
+      env.check_stream_results(0, 1);
+      $display("[lat_edges] pass %0d bins %p", pass, env.model.rx_state[0].hist);
+
+      // edges out of order, some repeated, on the same latencies
+      for (int i = 0; i < LAT_EDGES; i++) edges[i] = 32'(16 * (first_unit + 2 * ((i * 7) % 15)));
+      edges[3] = edges[4];
+      set_edges(edges);
+      env.regs.write(REG_CMD, CMD_RX_STATE_CLEAR);
+      env.model.rx_state_clear();
+    end
+    env.print_tx_summary();
+    env.check_port_counters();
+  endtask
+
+  // 6. LATENCY RUN OVER ALL RECEIVE STREAMS
+  // The latency test with edges around the channel delay, then every bin of every stream
+  task test_latency_hist();
+    bit [31:0] edges[LAT_EDGES] = '{
+        100, 200, 400, 600, 630, 637, 638, 639, 640, 641, 642, 643, 650, 700, 1000
+    };
+    set_edges(edges, 0);
+    base.test_latency();
+    env.bus.random_timing = 0;
+    env.take_snapshot();
+    for (int s = 0; s < NUM_RX_STREAMS; s++) env.compare_stream(s, env.model.an.snap[s], 1);
+    check_port_hist(env.model.an.hist, env.model.an.hist, "latency run");
+  endtask
+
+  // 7. LOOPBACK OVER ALL RECEIVE STREAMS
+  // 256 streams spread over 1,024 receive streams, a stepped delay and channel faults
+  task test_loopback_all();
+    int streams[$];
+    longint unsigned keys[$];
+    int counts[$];
+    longint unsigned base_key;
+    bit [31:0] edges[LAT_EDGES];
+    int frames = 12;
+    base.setup_traffic(0, 0);
+    env.channel.spread_streams = 1;
+    env.channel.set_rates(20, 20, 20, 10);
+    env.channel.truncate_permille = 10;
+    env.channel.skew_permille = 10;
+    even_edges(200, 40, edges);
+    set_edges(edges);
+    vary_delay(300, 1200, 40);
+    for (int s = 0; s < NUM_TX_STREAMS; s++) begin
+      tb_stream_cfg c = new();
+      c.set_rate(longint'(NUM_TX_STREAMS) * 500 + longint'($urandom_range(0, 4000)),
+                 $urandom_range(999), 1000, $urandom_range(64, 400));
+      c.word[W_GEN_CTRL][5:4] = 1;
+      c.word[W_LEN_B] = 700;
+      c.word[W_LEN_STEP] = $urandom_range(1, 200);
+      c.word[W_REPEAT] = frames;
+      c.word[W_FIRST_SEQ] = 0;
+      c.set_builder(1, 1, s % 2, s % 4, 42, 0, 31'($urandom));
+      env.program_stream(s, c);
+    end
+    env.regs.commit_streams();
+    base_key = env.safe_start_key(NUM_TX_STREAMS * 40);
+    for (int s = 0; s < NUM_TX_STREAMS; s++) begin
+      streams.push_back(s);
+      keys.push_back(base_key + longint'($urandom_range(0, 100000)));
+      counts.push_back(frames);
+    end
+    base.expect_streams(streams, keys, counts);
+    foreach (streams[i]) env.start_stream(streams[i], keys[i]);
+    env.drain(400000);
+    varying = 0;
+    env.print_tx_summary();
+    $display("[channel] dropped %0d duplicated %0d reordered %0d corrupted %0d runts %0d skewed %0d",
+             env.channel.dropped, env.channel.duplicated, env.channel.reordered,
+             env.channel.corrupted, env.channel.truncated, env.channel.skewed);
+    env.bus.random_timing = 0;
+    env.take_snapshot();
+    for (int s = 0; s < NUM_RX_STREAMS; s++) env.compare_stream(s, env.model.an.snap[s], 1);
+    check_port_hist(env.model.an.hist, env.model.an.hist, "loopback over all streams");
+    env.check_port_counters();
+  endtask
+
+  // 8. FRAME-SIZE AND GAP HISTOGRAMS
+  task test_port_hist();
+    int streams[$];
+    longint unsigned keys[$];
+    int counts[$];
+    longint unsigned base_key;
+    tb_stream_cfg c;
+    bit [63:0] value;
+    int n_streams = 8;
+    int frames = 40;
+    base.setup_traffic(0, 0);
+    env.analyzer_config(0, 9000, 0);
+
+    // line rate: 64-byte frames, 12-byte gap, gaps of 8 and 16 on the wire
+    env.channel.delay_columns = 400;
+    env.channel.check_exact = 1;
+    c = base.fixed_gap_cfg(64, 12, 2000);
+    env.program_stream(0, c);
+    env.regs.commit_streams();
+    base_key = env.safe_start_key();
+    base.expect_streams('{0}, '{base_key}, '{2000});
+    env.start_stream(0, base_key);
+    env.drain(100000);
+    tb_report::check(env.channel.exact_mismatches == 0,
+                     "channel did not reproduce the transmit words");
+    env.channel.check_exact = 0;
+    env.check_port_counters();
+    check_port_hist(env.model.an.hist, env.model.an.hist, "line rate");
+    tb_report::check(env.model.an.hist.gap[1] == 1999 && env.model.an.hist.gap[8] == 1,
+                     "[model] line-rate gaps are not all in bin 1");
+
+    // stepped lengths from 64 to 9,216 with runts, code errors and oversize frames
+    env.channel.set_rates(10, 10, 10, 20);
+    env.channel.truncate_permille = 40;
+    env.channel.code_error_permille = 20;
+    for (int s = 0; s < n_streams; s++) begin
+      c = new();
+      c.set_rate(longint'($urandom_range(40000, 120000)), 0, 0, $urandom_range(64, 300));
+      c.word[W_GEN_CTRL][5:4] = 1;
+      c.word[W_LEN_B] = 9216;
+      c.word[W_LEN_STEP] = $urandom_range(150, 1600);
+      c.word[W_REPEAT] = frames;
+      c.word[W_FIRST_SEQ] = 0;
+      c.set_builder(1, 1, s % 2, 0, 42, 0, 31'($urandom));
+      env.program_stream(s, c);
+    end
+    env.regs.commit_streams();
+    base_key = env.safe_start_key(1000);
+    for (int s = 0; s < n_streams; s++) begin
+      streams.push_back(s);
+      keys.push_back(base_key + longint'($urandom_range(0, 20000)));
+      counts.push_back(frames);
+    end
+    base.expect_streams(streams, keys, counts);
+    foreach (streams[i]) env.start_stream(streams[i], keys[i]);
+    env.drain(400000);
+    env.check_port_counters();
+    check_port_hist(env.model.an.hist, env.model.an.hist, "random lengths");
+
+    // a backlog in the channel: frames of 64 to 71 bytes back to back, gaps of 1 to 8 bytes
+    env.channel.set_rates(0, 0, 0, 0);
+    env.channel.truncate_permille = 0;
+    env.channel.code_error_permille = 0;
+    env.channel.delay_columns = 3000;
+    c = base.fixed_gap_cfg(64, 40, 400);
+    c.word[W_GEN_CTRL][5:4] = 1;
+    c.word[W_LEN_B] = 71;
+    c.word[W_LEN_STEP] = 1;
+    env.program_stream(0, c);
+    env.program_stream(1, base.fixed_gap_cfg(128, 3000, 15, 0, 1));
+    env.regs.commit_streams();
+    base_key = env.safe_start_key();
+    base.expect_streams('{0, 1}, '{base_key, base_key + 500}, '{400, 15});
+    env.start_stream(0, base_key);
+    env.start_stream(1, base_key + 500);
+    while (env.tx_sb.matched < 200) env.wait_cycles(1);
+    env.channel.delay_columns = 200;
+    env.drain(100000);
+    tb_report::check(env.channel.placed_late > 50, "the channel built no backlog");
+    env.check_port_counters();
+    check_port_hist(env.model.an.hist, env.model.an.hist, "backlog");
+    for (int b = 0; b < GAP_BINS; b++)
+      tb_report::check(env.model.an.hist.gap[b] != 0, $sformatf("[model] gap bin %0d never hit", b));
+    for (int b = 0; b < SIZE_BINS; b++)
+      tb_report::check(env.model.an.hist.rx_size[b] != 0, $sformatf(
+                       "[model] receive size bin %0d never hit", b));
+
+    // PORT_CLEAR zeroes every bin
+    env.regs.write(REG_CMD, CMD_PORT_CLEAR);
+    foreach (env.model.counter[i]) env.model.counter[i] = 0;
+    env.model.an.port_clear();
+    env.check_port_counters();
+    check_port_hist(env.model.an.hist, env.model.an.hist, "after PORT_CLEAR");
+    env.print_tx_summary();
+  endtask
+endclass
