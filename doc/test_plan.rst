@@ -22,7 +22,10 @@ what it did. The reference model plans every stream's keys, merges them in
 key order, places each frame by the port rule with the DIC, builds its bytes
 (template, payload, signature, FCS) and its transmit stamp from a model of the
 time of day, and predicts the receive records, the sequence classes, the
-latency statistics and the port counters. FCS and signature CRCs are checked
+latency statistics and the port counters. It also bins every latency and every
+frame size and gap, and keeps a copy of the per-stream state at each snapshot.
+Per-stream results are read from a snapshot, so every top-level test that
+reads them writes SNAPSHOT first and compares the stream's 16 bins as well. FCS and signature CRCs are checked
 over DPI against zlib's ``crc32``. Templates are built by a scapy script in
 ``dv/tests/cases``, and the frames of ``all_streams`` are written to pcap and
 dissected by tshark.
@@ -74,6 +77,43 @@ Top-level tests
    * - ``all_streams``
      - All 256 streams with mixed rates and lengths from 64 to 9,216 bytes,
        FCS and signature CRCs against zlib, pcap dissected by tshark
+   * - ``an_registers``
+     - Latency edges (reset, shadow, commit), the reserved analyzer word, the
+       histogram window and port histograms after reset, reserved histogram
+       indices, the histogram window during a receive path reset
+   * - ``an_snapshot_clear``
+     - Snapshot, then RX_STATE_CLEAR and RX_COUNT_CLEAR, then reads of streams
+       with and without traffic since; a snapshot written together with both
+       clears; the initial state before the first snapshot and after a receive
+       path reset
+   * - ``an_two_snapshots``
+     - Snapshots with a stream idle between two of them (design review DR-5),
+       and with no traffic at all between them
+   * - ``an_snapshot_traffic``
+     - Snapshots during traffic near line rate with the delay stepped across
+       the edges: each snapshot's RX_FRAMES names one cut of the model's record
+       order, and every result, latency bin and port histogram read during the
+       traffic matches the model at that cut
+   * - ``an_lat_edges``
+     - Latencies of exactly each edge, one column below and above it and
+       between edges, with the channel delay stepped through them (launches on
+       every 25th column give whole nanoseconds); the bins against the edge
+       rule and the model, then with edges out of order and repeated
+   * - ``an_latency_hist``, ``an_loopback_all``
+     - The latency run with edges around the channel delay, and a loopback of
+       256 streams spread over all 1,024 receive streams with drops,
+       duplicates, reorders, corruption, runts, stamps out of range and a
+       stepped delay: every result word and bin of every stream against the
+       model
+   * - ``an_line_rate``
+     - Back-to-back records of one stream at line rate whose latencies
+       straddle an edge, every bin against the model
+   * - ``an_port_hist``
+     - Frame-size and gap histograms against the model and against their
+       frame counters: the 64-byte line-rate stream (every gap in one bin),
+       stepped lengths from 64 to 9,216 bytes with runts, code errors and
+       oversize frames, a channel backlog with gaps of 1 to 8 bytes, long
+       idle periods, then PORT_CLEAR
 
 Unit testbenches
 ----------------
@@ -118,11 +158,6 @@ These enter the suite with the features they test.
   released and frames of a fixed-gap stream behind it. The fixed-gap stream
   keeps its spacing, and the step applies once the released absolute-time
   frame has launched.
-* Per-stream snapshot: snapshot, then RX_STATE_CLEAR and RX_COUNT_CLEAR, then
-  reads of streams with and without traffic since the snapshot. Every read
-  returns the snapshot.
-* Latency histogram: a snapshot during traffic that hits several bins, and two
-  snapshots with an idle stream between them.
 * Timed start in time of day: one stream, and 256 streams with one start time.
   First launch error and stream order.
 * Capture: pre- and post-trigger depth, triggers on each error class and on a

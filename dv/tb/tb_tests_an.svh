@@ -23,6 +23,7 @@ class tb_tests_an;
       "an_latency_hist": test_latency_hist();
       "an_loopback_all": test_loopback_all();
       "an_port_hist": test_port_hist();
+      "an_line_rate": test_line_rate();
       default: known = 0;
     endcase
   endtask
@@ -448,6 +449,19 @@ class tb_tests_an;
     env.take_snapshot();
     for (int s = 0; s < NUM_RX_STREAMS; s++) env.compare_stream(s, env.model.an.snap[s], 1);
     check_port_hist(env.model.an.hist, env.model.an.hist, "latency run");
+  endtask
+
+  // Back-to-back records of one stream at line rate, split between neighbouring bins
+  task test_line_rate();
+    bit [31:0] edges[LAT_EDGES] = '{
+        100, 200, 250, 253, 254, 255, 256, 257, 258, 260, 300, 400, 500, 1000, 5000
+    };
+    set_edges(edges, 0);
+    base.test_line_rate();
+    $display("[line_rate] stream 0 bins %p", env.model.rx_state[0].hist);
+    tb_report::check(env.model.rx_state[0].hist[6] != 0 && env.model.rx_state[0].hist[7] != 0,
+                     "[model] line-rate latencies do not straddle an edge");
+    check_port_hist(env.model.an.hist, env.model.an.hist, "line rate");
   endtask
 
   // 7. LOOPBACK OVER ALL RECEIVE STREAMS
