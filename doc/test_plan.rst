@@ -25,8 +25,8 @@ time of day, and predicts the receive records, the sequence classes, the
 latency statistics and the port counters. It also bins every latency and every
 frame size and gap, and keeps a copy of the per-stream state at each snapshot.
 Per-stream results are read from a snapshot, so every top-level test that
-reads them writes SNAPSHOT first and compares the stream's 16 bins as well. FCS and signature CRCs are checked
-over DPI against zlib's ``crc32``. Templates are built by a scapy script in
+reads them writes SNAPSHOT first and compares the stream's 16 bins as well.
+FCS and signature CRCs are checked over DPI against zlib's ``crc32``. Templates are built by a scapy script in
 ``dv/tests/cases``, and the frames of ``all_streams`` are written to pcap and
 dissected by tshark.
 
