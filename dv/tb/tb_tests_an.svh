@@ -309,7 +309,7 @@ class tb_tests_an;
     vary_delay(220, 600, 5);
     for (int s = 0; s < 4; s++) begin
       tb_stream_cfg c = new();
-      c.set_rate(longint'(4 * 120 + 8 * s), 0, 0, 64 + 16 * s);
+      c.set_rate(longint'(400 + 8 * s), 0, 0, 64 + 4 * s);
       c.word[W_REPEAT] = frames;
       c.set_builder(1, 1, 0, s, 42, 0, 31'h0);
       env.program_stream(s, c);
