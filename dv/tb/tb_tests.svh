@@ -818,8 +818,10 @@ class tb_tests;
     env.wait_cycles(3000);
 
     // the channel holds its frames while the receive path is in reset
+    // Stop between frames and wait past the 16 cycles in which an ended frame may still be dropped.
+    while (env.channel.out_data.size() != 0) env.wait_cycles(1);
     env.loop_on = 0;
-    env.wait_cycles(4);
+    env.wait_cycles(20);
     env.regs.write(REG_CTRL, 2);
     env.regs.read(env.regs.result_addr(0, R_EXPECTED), data, RESP_SLVERR);
     env.regs.check_read(REG_STATUS, 4, 32'h6, "STATUS with RX_RESET");
