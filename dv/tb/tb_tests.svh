@@ -65,7 +65,12 @@ class tb_tests;
       "rx_clear": test_rx_clear();
       "tod": test_tod();
       "stream_ctrl": test_stream_ctrl();
-      default: tb_report::error($sformatf("unknown test %s", name));
+      default: begin
+        tb_tests_an analyzer_tests = new(this);
+        bit known;
+        analyzer_tests.run(name, known);
+        if (!known) tb_report::error($sformatf("unknown test %s", name));
+      end
     endcase
     tb_report::final_result(name);
   endtask
@@ -813,8 +818,10 @@ class tb_tests;
     env.wait_cycles(3000);
 
     // the channel holds its frames while the receive path is in reset
+    // Stop between frames and wait past the 16 cycles in which an ended frame may still be dropped.
+    while (env.channel.out_data.size() != 0) env.wait_cycles(1);
     env.loop_on = 0;
-    env.wait_cycles(4);
+    env.wait_cycles(20);
     env.regs.write(REG_CTRL, 2);
     env.regs.read(env.regs.result_addr(0, R_EXPECTED), data, RESP_SLVERR);
     env.regs.check_read(REG_STATUS, 4, 32'h6, "STATUS with RX_RESET");
