@@ -69,8 +69,8 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
      - High
      - A stream's 16 bins form one row, and copied flags in flip-flops are
        cleared by every snapshot. Bins are 40 bits wide.
-     - ``unit_analyzer`` for the bins in one row; the snapshot is not built
-       yet
+     - ``unit_analyzer``, ``top_an_snapshot_traffic``,
+       ``top_an_two_snapshots``
    * - DR-6
      - A 10 ns rate stream released two frames in two cycles, and a second
        stream's frame keyed between them was released first, so later frames
@@ -136,7 +136,7 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
      - High
      - The valid flags are copied with each snapshot and snapshot reads use
        the copy.
-     - Not built yet (per-stream snapshot). The rule is in the specification.
+     - ``unit_analyzer``, ``top_an_snapshot_clear``
    * - R2-4
      - Frame 101 arrives before 100 (lost 1), the host clears the counters,
        then 100 arrives and is classed reordered, taking lost from 0 to all

@@ -648,6 +648,10 @@ snapshot reads, whether or not the stream has received traffic since.
   reset, every stream reads its initial state, as after RX_STATE_CLEAR.
 * A second SNAPSHOT replaces the first for every stream, including streams
   without traffic between the two.
+* ``X`` of a stream without a record since its last state clear before the
+  snapshot reads the AN_FIRST_SEQ in force at the read, as in the live rule.
+* Reads wait 6 cycles after a SNAPSHOT reaches the analyzers, until every
+  record taken into the snapshot has been saved.
 
 Registers
 ---------
