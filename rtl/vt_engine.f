@@ -9,6 +9,7 @@ rtl/common/vt_crc32_256.sv
 rtl/vt_regs/vt_regs_tbl.sv
 rtl/vt_regs/vt_regs_stream.sv
 rtl/vt_regs/vt_regs_axi.sv
+rtl/vt_regs/vt_regs_an.sv
 rtl/vt_regs/vt_regs.sv
 rtl/vt_tod/vt_tod_col.sv
 rtl/vt_tod/vt_tod.sv
@@ -39,6 +40,7 @@ rtl/vt_an_common/vt_an_pkg.sv
 rtl/vt_an_common/vt_an_window.sv
 rtl/vt_an_common/vt_an_forward.sv
 rtl/vt_an_common/vt_an_state.sv
+rtl/vt_an_common/vt_an_snap.sv
 rtl/vt_seq_an/vt_seq_an.sv
 rtl/vt_lat/vt_lat.sv
 rtl/vt_pstat/vt_pstat_counter.sv

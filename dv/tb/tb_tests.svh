@@ -68,7 +68,12 @@ class tb_tests;
       "fbld_streams": test_fbld_streams();
       "fbld_modes": test_fbld_modes();
       "fbld_commit": test_fbld_commit();
-      default: tb_report::error($sformatf("unknown test %s", name));
+      default: begin
+        tb_tests_an analyzer_tests = new(this);
+        bit known;
+        analyzer_tests.run(name, known);
+        if (!known) tb_report::error($sformatf("unknown test %s", name));
+      end
     endcase
     tb_report::final_result(name);
   endtask
@@ -816,8 +821,10 @@ class tb_tests;
     env.wait_cycles(3000);
 
     // the channel holds its frames while the receive path is in reset
+    // Stop between frames and wait past the 16 cycles in which an ended frame may still be dropped.
+    while (env.channel.out_data.size() != 0) env.wait_cycles(1);
     env.loop_on = 0;
-    env.wait_cycles(4);
+    env.wait_cycles(20);
     env.regs.write(REG_CTRL, 2);
     env.regs.read(env.regs.result_addr(0, R_EXPECTED), data, RESP_SLVERR);
     env.regs.check_read(REG_STATUS, 4, 32'h6, "STATUS with RX_RESET");

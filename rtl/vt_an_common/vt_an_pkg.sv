@@ -7,6 +7,12 @@ package vt_an_pkg;
   localparam int AN_WORD_W = 5;
   localparam int AN_WB = 6;  // stage that writes the state RAM back
 
+  // Latency histogram
+  localparam int AN_EDGES = AN_LAT_EDGES;
+  localparam int AN_BINS = AN_EDGES + 1;
+  localparam int AN_BIN_W = 40;
+  localparam int AN_BIN_INDEX_W = $clog2(AN_BINS);
+
   // What the forwarding match needs to know of an op in flight
   typedef struct packed {
     logic                   track;
@@ -14,5 +20,28 @@ package vt_an_pkg;
     logic [AN_EPOCH_W-1:0]  state_epoch;
     logic [AN_EPOCH_W-1:0]  count_epoch;
   } an_tag_t;
+
+  // Where an op in flight stands against the last snapshot: accepted before
+  // it, and whether its state and counter epochs were current then.
+  typedef struct packed {
+    logic pre;
+    logic state_ok;
+    logic count_ok;
+  } an_snap_t;
+
+  // A snapshot marks every op that is past stage 0 in its cycle.
+  function automatic an_snap_t snap_mark(
+      input an_snap_t snap, input logic snapshot, input logic [AN_EPOCH_W-1:0] op_state_epoch,
+      input logic [AN_EPOCH_W-1:0] op_count_epoch, input logic [AN_EPOCH_W-1:0] state_epoch,
+      input logic [AN_EPOCH_W-1:0] count_epoch);
+    an_snap_t result;
+    result = snap;
+    if (snapshot) begin
+      result.pre = 1'b1;
+      result.state_ok = (op_state_epoch == state_epoch);
+      result.count_ok = (op_count_epoch == count_epoch);
+    end
+    return result;
+  endfunction
 
 endpackage

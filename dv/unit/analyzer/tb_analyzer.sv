@@ -7,6 +7,8 @@ module tb_analyzer;
   localparam int READ_TIMEOUT = 2_000;
   localparam int SEQ_WORDS = 16;
   localparam int LAT_FIRST_WORD = 16;
+  localparam int BIN_FIRST_WORD = 32;  // words 32 to 63 stand for the histogram window
+  localparam int ALL_WORDS = 64;
 
   // TRAFFIC SHAPES
   typedef enum int {
@@ -21,8 +23,10 @@ module tb_analyzer;
   logic rec_valid;
   rx_rec_t rec;
   an_cfg_t cfg;
+  an_edges_t edges;
   logic state_clear;
   logic cnt_clear;
+  logic snapshot;
   win_req_t seq_req;
   win_rsp_t seq_rsp;
   win_req_t lat_req;
@@ -37,6 +41,7 @@ module tb_analyzer;
       .i_cfg        (cfg),
       .i_state_clear(state_clear),
       .i_cnt_clear  (cnt_clear),
+      .i_snapshot   (snapshot),
       .i_win_req    (seq_req),
       .o_win_rsp    (seq_rsp),
       .o_verdict    (verdict)
@@ -47,8 +52,10 @@ module tb_analyzer;
       .i_rst_n      (rst_n),
       .i_rec_valid  (rec_valid),
       .i_rec        (rec),
+      .i_edges      (edges),
       .i_state_clear(state_clear),
       .i_cnt_clear  (cnt_clear),
+      .i_snapshot   (snapshot),
       .i_win_req    (lat_req),
       .o_win_rsp    (lat_rsp)
   );
@@ -56,6 +63,10 @@ module tb_analyzer;
   // TESTBENCH STATE
   seq_model seq_ref;
   lat_model lat_ref;
+  seq_model seq_snap;  // the models as of the last snapshot
+  lat_model lat_snap;
+  bit snap_request;
+  int snapshots;
   seq_source seqs;
   stamp_source stamps;
   verdict_t expected_verdicts[$];
@@ -114,8 +125,8 @@ module tb_analyzer;
   end
 
   // DRIVER
-  // One call is one cycle. The models see the records of a cycle before its
-  // clears, which is the order the units must keep.
+  // One call is one cycle. The models take a snapshot of the cycle first,
+  // then its record, then its clears, which is the order the units must keep.
   task automatic drive(input bit valid, input rx_rec_t value, input bit state_clr,
                        input bit count_clr);
     @(posedge clk);
@@ -128,8 +139,16 @@ module tb_analyzer;
     rec <= value;
     state_clear <= state_clr;
     cnt_clear <= count_clr;
+    snapshot <= snap_request;
     if (!rst_drive) begin
+      snap_request = 1'b0;
       return;
+    end
+    if (snap_request) begin
+      seq_snap = new seq_ref;
+      lat_snap = new lat_ref;
+      snapshots++;
+      snap_request = 1'b0;
     end
     if (valid) begin
       records_driven++;
@@ -171,6 +190,81 @@ module tb_analyzer;
     return value;
   endfunction
 
+  // A tracked record whose latency is delay_ns nanoseconds and frac
+  // 256ths, with the transmit time anywhere in a second.
+  function automatic rx_rec_t make_delay_record(input int stream, input logic [SEQ_W-1:0] seq,
+                                                input longint delay_ns, input logic [7:0] frac);
+    rx_rec_t value;
+    longint total;
+    value = make_record(stream, seq);
+    value.tx_ts.sec = 32'd2000;
+    value.tx_ts.ns = $urandom_range(0, 999_999_999);
+    total = longint'(value.tx_ts.ns) + delay_ns;
+    value.rx_ts.sec = value.tx_ts.sec + SEC_W'(total / NS_PER_SECOND);
+    value.rx_ts.ns = NS_W'(total % NS_PER_SECOND);
+    value.rx_ts.frac = frac;
+    return value;
+  endfunction
+
+  // New edges, taken by the unit and the model while no record is in flight.
+  task automatic set_edges(input logic [31:0] values[15]);
+    drain();
+    for (int i = 0; i < 15; i++) begin
+      edges[i] <= values[i];
+      lat_ref.edges[i] = values[i];
+    end
+    idle(1);
+  endtask
+
+  task automatic random_edges();
+    logic [31:0] values[15];
+    foreach (values[i]) begin
+      case ($urandom_range(0, 5))
+        0: values[i] = $urandom_range(0, 1_000);
+        1, 2, 3: values[i] = $urandom_range(100, 20_000);
+        4: values[i] = $urandom_range(20_000, 3_000_000);
+        default: values[i] = $urandom;
+      endcase
+    end
+    values.sort();
+    set_edges(values);
+  endtask
+
+  // Latencies just below, on and just above every edge, for one stream
+  // back to back and for one stream per edge.
+  task automatic edge_cases();
+    logic [31:0] values[15];
+    rx_rec_t none;
+    none = '0;
+    values[0] = 0;
+    for (int i = 1; i < 15; i++) values[i] = values[i-1] + $urandom_range(1, 3000);
+    values[7] = values[6];  // two equal edges leave bin 7 empty
+    set_edges(values);
+    for (int i = 0; i < 15; i++) begin
+      for (int side = 0; side < 3; side++) begin
+        longint delay;
+        logic [7:0] frac;
+        delay = longint'(values[i]) + ((side == 2) ? 1 : 0);
+        frac  = 8'd0;
+        if (side == 0) begin
+          delay = delay - 1;
+          frac  = 8'hFF;
+        end
+        if (delay >= 0) begin
+          drive(1'b1, make_delay_record(60, seqs.next(60), delay, frac), 1'b0, 1'b0);
+          drive(1'b1, make_delay_record(61 + i, seqs.next(61 + i), delay, frac), 1'b0, 1'b0);
+        end
+      end
+      // The last nanosecond before the edge, with every fraction set, is
+      // still below it.
+      drive(1'b1, make_delay_record(60, seqs.next(60), longint'(values[i]), 8'h00), 1'b0, 1'b0);
+    end
+    drive(1'b0, none, 1'b0, 1'b0);
+    drain();
+    check_stream(60);
+    for (int i = 0; i < 15; i++) check_stream(61 + i);
+  endtask
+
   // HOST WINDOW
   // Places a request on a window in the current cycle, without waiting for
   // a clock edge.
@@ -180,7 +274,7 @@ module tb_analyzer;
     request = '0;
     request.valid = 1'b1;
     request.we = write;
-    request.addr = {3'd0, 10'(stream), 5'(word), 2'd0};
+    request.addr = {3'((word >= BIN_FIRST_WORD) ? 1 : 0), 10'(stream), 5'(word), 2'd0};
     request.wdata = 32'hDEAD_BEEF;
     if (lat_unit) lat_req <= request;
     else seq_req <= request;
@@ -230,26 +324,48 @@ module tb_analyzer;
     bit err;
     bit lat_unit;
     lat_unit = (word >= LAT_FIRST_WORD);
-    quiet[stream]++;
     reads_active++;
     window_read(lat_unit, stream, word, 1'b0, data, err);
-    want = lat_unit ? lat_ref.read_word(stream, word) : seq_ref.read_word(stream, word);
+    want = expected_word(stream, word);
     reads_done++;
     if (err || data !== want) begin
       errors++;
       $error("stream %0d word %0d read %h (err %0d), expected %h", stream, word, data, err, want);
     end
-    quiet[stream]--;
     reads_active--;
   endtask
 
+  // Reads return the last snapshot. X of a stream without a record since
+  // its state clear follows the first sequence in force at the read.
+  function automatic logic [31:0] expected_word(input int stream, input int word);
+    seq_snap.first_seq = seq_ref.first_seq;
+    if (word >= BIN_FIRST_WORD) return lat_snap.read_bin_word(stream, word - BIN_FIRST_WORD);
+    if (word >= LAT_FIRST_WORD) return lat_snap.read_word(stream, word);
+    return seq_snap.read_word(stream, word);
+  endfunction
+
+  // Snapshot in the next cycle
+  task automatic take_snapshot();
+    rx_rec_t none;
+    none = '0;
+    snap_request = 1'b1;
+    drive(1'b0, none, 1'b0, 1'b0);
+    drive(1'b0, none, 1'b0, 1'b0);
+  endtask
+
   task automatic check_stream(input int stream);
+    take_snapshot();
+    check_saved_stream(stream);
+  endtask
+
+  // Every word of a stream from the snapshot already taken
+  task automatic check_saved_stream(input int stream);
     fork
       begin
         for (int word = 0; word < SEQ_WORDS; word++) check_word(stream, word);
       end
       begin
-        for (int word = LAT_FIRST_WORD; word < 2 * SEQ_WORDS; word++) check_word(stream, word);
+        for (int word = LAT_FIRST_WORD; word < ALL_WORDS; word++) check_word(stream, word);
       end
     join
   endtask
@@ -257,6 +373,7 @@ module tb_analyzer;
   task automatic expect_word(input int stream, input int word, input logic [31:0] want);
     logic [31:0] data;
     bit err;
+    take_snapshot();
     window_read(word >= LAT_FIRST_WORD, stream, word, 1'b0, data, err);
     reads_done++;
     if (err || data !== want) begin
@@ -274,7 +391,7 @@ module tb_analyzer;
         int stream;
         stream = ($urandom_range(0, 1) != 0) ? $urandom_range(0, 15) :
             $urandom_range(0, RX_STREAMS - 1);
-        check_word(stream, $urandom_range(0, 2 * SEQ_WORDS - 1));
+        check_word(stream, $urandom_range(0, ALL_WORDS - 1));
       end
     end
   end
@@ -324,6 +441,7 @@ module tb_analyzer;
       if (reads_active == 0) begin
         state_clr = ($urandom_range(0, 999) < clear_rate / 2);
         count_clr = ($urandom_range(0, 999) < clear_rate);
+        snap_request = ($urandom_range(0, 999) < 5);
       end
       drive(valid, value, state_clr, count_clr);
       if (state_clr) seqs.restart(cfg.first_seq);
@@ -350,6 +468,10 @@ module tb_analyzer;
     expected_verdicts.delete();
     seq_ref.state_clear();
     lat_ref.state_clear();
+    seq_snap = new();
+    lat_snap = new();
+    lat_snap.edges = lat_ref.edges;
+    seq_snap.first_seq = seq_ref.first_seq;
     seqs.restart(cfg.first_seq);
     rst_n <= 1'b1;
     rst_drive = 1'b1;
@@ -542,6 +664,52 @@ module tb_analyzer;
     check_stream(20);
   endtask
 
+  // A snapshot with records of one stream, or of two alternating streams, in
+  // every stage of both pipelines, and a clear before, with or after it.
+  // Stream 302 gets records only after the snapshot. The reads come from the
+  // snapshot taken in mid-traffic.
+  task automatic snapshot_cases();
+    for (int at = 0; at < 12; at++) begin
+      for (int clear_at = -1; clear_at < 14; clear_at += 3) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          for (int n = 0; n < 16; n++) begin
+            int stream;
+            bit state_clr;
+            bit count_clr;
+            stream = (n > at && n % 4 == 3) ? 302 : 300 + (n % 2) * (at % 2);
+            state_clr = (kind != 1) && (n == clear_at);
+            count_clr = (kind != 0) && (n == clear_at);
+            snap_request = (n == at);
+            drive(1'b1, make_record(stream, seqs.next(stream)), state_clr, count_clr);
+            if (state_clr) seqs.restart(cfg.first_seq);
+          end
+          drain();
+          for (int stream = 300; stream < 303; stream++) check_saved_stream(stream);
+        end
+      end
+    end
+  endtask
+
+  // Two snapshots with an idle stream between them, then a state clear
+  // between two snapshots.
+  task automatic idle_stream_cases();
+    traffic(200, SHAPE_FEW, 310, 2, 100, 0, 1);
+    drain();
+    check_stream(311);
+    traffic(200, SHAPE_SINGLE, 310, 1, 100, 0, 1);
+    drain();
+    check_stream(311);
+    check_saved_stream(310);
+    drive(1'b0, '0, 1'b1, 1'b0);
+    seqs.restart(cfg.first_seq);
+    check_saved_stream(311);
+    check_stream(311);
+    traffic(200, SHAPE_SINGLE, 310, 1, 100, 0, 1);
+    drive(1'b0, '0, 1'b0, 1'b1);
+    check_stream(310);
+    check_stream(311);
+  endtask
+
   // MAIN
   initial begin
     int phase_records;
@@ -551,6 +719,11 @@ module tb_analyzer;
 
     seq_ref = new();
     lat_ref = new();
+    seq_snap = new();
+    lat_snap = new();
+    snap_request = 1'b0;
+    snapshots = 0;
+    snapshot = 1'b0;
     seqs = new();
     stamps = new();
     errors = 0;
@@ -568,6 +741,7 @@ module tb_analyzer;
     rec = '0;
     cfg = '0;
     cfg.max_len = LEN_W'(FRAME_MAX);
+    edges = '0;
     state_clear = 1'b0;
     cnt_clear = 1'b0;
     seq_req = '0;
@@ -585,6 +759,14 @@ module tb_analyzer;
     $display("directed cases");
     directed_cases();
     spacing_cases();
+
+    $display("snapshots across the pipelines");
+    snapshot_cases();
+    idle_stream_cases();
+
+    $display("latencies on every histogram edge");
+    edge_cases();
+    random_edges();
 
     $display("one stream, back to back");
     traffic(3000, SHAPE_SINGLE, 30, 1, 100, 0, 1);
@@ -650,8 +832,8 @@ module tb_analyzer;
     window_request(1'b0, 202, 0, 1'b0);
     window_request(1'b1, 202, 24, 1'b0);
     fork
-      expect_answer(1'b0, 202, 0, seq_ref.read_word(202, 0));
-      expect_answer(1'b1, 202, 24, lat_ref.read_word(202, 24));
+      expect_answer(1'b0, 202, 0, expected_word(202, 0));
+      expect_answer(1'b1, 202, 24, expected_word(202, 24));
       idle(1);
     join
     quiet[202] = 0;
@@ -670,13 +852,22 @@ module tb_analyzer;
       errors++;
       $error("%0d verdicts missing", expected_verdicts.size());
     end
-    $display("records %0d, verdicts %0d, reads %0d, cycles %0d", records_driven, verdicts_seen,
-             reads_done, cycle);
+    $display("records %0d, verdicts %0d, reads %0d, snapshots %0d, cycles %0d", records_driven,
+             verdicts_seen, reads_done, snapshots, cycle);
     $display(
         "classes: in order %0d, reordered %0d, duplicate %0d, late %0d, untracked %0d, none %0d",
         class_seen[SEQ_IN_ORDER], class_seen[SEQ_REORDERED], class_seen[SEQ_DUPLICATE],
         class_seen[SEQ_LATE], class_seen[SEQ_UNTRACKED], class_seen[SEQ_NONE]);
     $display("latency samples %0d, range errors %0d", lat_ref.valid_samples, lat_ref.range_errors);
+    $write("latency bins hit:");
+    foreach (lat_ref.bin_hits[b]) begin
+      $write(" %0d", lat_ref.bin_hits[b]);
+      if (lat_ref.bin_hits[b] == 0) begin
+        errors++;
+        $error("latency bin %0d never hit", b);
+      end
+    end
+    $write("\n");
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
     end
