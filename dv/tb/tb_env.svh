@@ -252,6 +252,10 @@ class tb_env;
     compare_result(stream, "PDV_MIN", R_PDV_MIN, 2, 64'(st.pdv_min), m40);
     compare_result(stream, "PDV_MAX", R_PDV_MAX, 2, 64'(st.pdv_max), m40);
     compare_result(stream, "PDV_SUM", R_PDV_SUM, 2, st.pdv_sum, '1);
+    compare_bins(stream, st);
+  endtask
+
+  task compare_bins(int stream, tb_rx_state st);
     for (int b = 0; b < 16; b++) begin
       bit [31:0] low;
       bit [31:0] high;
