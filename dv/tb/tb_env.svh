@@ -234,7 +234,9 @@ class tb_env;
   task compare_stream(int stream, tb_rx_state st, bit full = 1);
     bit [63:0] m48 = 64'hFFFF_FFFF_FFFF;
     bit [63:0] m40 = 64'hFF_FFFF_FFFF;
-    compare_result(stream, "EXPECTED", R_EXPECTED, 1, 64'(st.expected), 64'hFFFF_FFFF);
+    // a stream without a record since its state clear reads the AN_FIRST_SEQ in force
+    compare_result(stream, "EXPECTED", R_EXPECTED, 1, 64'(st.touched ? st.expected :
+                                                          model.an_first_seq), 64'hFFFF_FFFF);
     compare_result(stream, "IN_ORDER", R_IN_ORDER, 2, 64'(st.in_order), m48);
     compare_result(stream, "LOST", R_LOST, 2, 64'(st.lost), m48);
     compare_result(stream, "COUNT", R_COUNT, 2, {st.range_err, 48'(st.count)}, '1);

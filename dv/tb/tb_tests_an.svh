@@ -234,6 +234,17 @@ class tb_tests_an;
     env.take_snapshot();
     compare_snapshot(all, "after RX_COUNT_CLEAR and traffic");
 
+    // streams without a record since their state clear read the AN_FIRST_SEQ in force
+    env.regs.write(REG_AN_FIRST_SEQ, 32'h0BAD_F00D);
+    env.regs.write(REG_CMD, CMD_AN_COMMIT);
+    env.model.an.commit();
+    env.model.an_first_seq = 32'h0BAD_F00D;
+    compare_snapshot(all, "AN_FIRST_SEQ changed after the snapshot");
+    env.regs.write(REG_AN_FIRST_SEQ, 0);
+    env.regs.write(REG_CMD, CMD_AN_COMMIT);
+    env.model.an.commit();
+    env.model.an_first_seq = 0;
+
     // a receive path reset puts the snapshot back to the initial state
     env.regs.write(REG_CTRL, 2);
     env.regs.write(REG_CTRL, 0);
@@ -331,7 +342,7 @@ class tb_tests_an;
       bit [63:0] tx_frames;
       tb_an_checkpoint cut;
       tb_port_hist tx_cut;
-      env.wait_cycles($urandom_range(10, 400));
+      env.wait_cycles($urandom_range(1, 100));
       env.regs.write(REG_CMD, CMD_SNAPSHOT);
       env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_RX_FRAMES), rx_frames);
       env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_TX_FRAMES), tx_frames);
