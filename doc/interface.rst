@@ -503,6 +503,218 @@ clear the counters.
      - RX_BYTES_LAST_SEC
      - Likewise for RX_BYTES
 
+Capture
+-------
+
+The capture unit writes received frames into a ring of 65,536 bytes. Each
+frame becomes a record of a 16-byte header followed by the frame's first
+bytes. The host arms the capture, a trigger marks one record, and the ring
+stops a programmed number of records later. The host then reads the records
+through the capture window.
+
+Records
+~~~~~~~
+
+A record starts at a ring offset that is a multiple of 8. It holds the
+header, then the first ``S = min(L, SLICE)`` bytes of the frame, then zero
+bytes up to the next multiple of 8, so it occupies ``16 + 8 * ceil(S / 8)``
+bytes. The next record starts right after it. Offsets wrap from 65,535 to 0,
+and a record may wrap. Frame byte ``i`` is at record offset ``16 + i``, and
+ring byte ``o`` is bits ``8(o mod 4)+7`` to ``8(o mod 4)`` of the window word
+at ``0x80000 + 4 * floor(o / 4)``. The header is four such 32-bit words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bits
+     - Field
+   * - 0
+     - 31:0
+     - RX_SEC, receive stamp seconds
+   * - 4
+     - 31:0
+     - RX_NS, receive stamp nanoseconds
+   * - 8
+     - 13:0
+     - LEN, the frame length ``L``
+   * - 8
+     - 14
+     - LOST, the sequence verdict is in order with ``d > 0``
+   * - 8
+     - 15
+     - LAT_RANGE, the frame is tracked and its latency is invalid
+   * - 8
+     - 29:16
+     - STORED, ``S``
+   * - 8
+     - 30
+     - TRIGGER, this record is the trigger record
+   * - 8
+     - 31
+     - 0
+   * - 12
+     - 15:0
+     - STREAM, the signature's stream number, 0 without a good signature
+   * - 12
+     - 23:16
+     - RX_FRAC, the 8 fraction bits of the receive stamp
+   * - 12
+     - 24
+     - FCS_ERR
+   * - 12
+     - 25
+     - RUNT
+   * - 12
+     - 26
+     - OVERSIZE
+   * - 12
+     - 27
+     - CODE_ERR
+   * - 12
+     - 28
+     - SIG_OK, the signature is good
+   * - 12
+     - 31:29
+     - SEQ, the sequence class: 0 in order, 1 reordered, 2 duplicate, 3 late,
+       4 untracked (good signature, stream 1,024 or more), 7 none
+
+The stamp, ``L`` and the five flags of word 12 are those of the frame's record
+under Delineation. SEQ is 7 for every frame that is not tracked or untracked.
+The bytes are the frame bytes as delivered at the receive port after the SFD,
+with the FCS when it lies within ``S``.
+
+Frames that are not written
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While the capture runs, every delineated frame gives a record, except in two
+cases. Each is counted and the frame takes no room in the ring.
+
+* A frame that ends in the same receive word as an earlier frame is counted
+  in CAP_SKIP_WORD. Its end is the byte that ends it under Delineation. Only
+  frames of 23 bytes or less can end second in a word.
+* A frame that starts while the capture holds 32 records whose headers are not
+  yet written is counted in CAP_SKIP_BUSY. This does not happen with frames of
+  64 bytes or more at any gap, so with 64-byte frames at line rate and any
+  slice every frame is written.
+
+Arming, triggers and stop
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The capture is idle after reset. ARM sets the ring to empty, takes every capture
+configuration register as it is at that moment, and starts the capture. Later
+writes to the configuration act at the next ARM. An ARM while the capture runs
+restarts it. The records written since the ARM are numbered ``r = 0, 1, 2,
+...``. Record ``r`` starts at ``P_r``, with ``P_0 = 0`` and ``P_{r+1} = P_r +``
+the size of record ``r``, modulo 65,536.
+
+A record completes when its sequence and latency verdicts are in. Records
+complete in record order, and each is judged for a trigger when it completes.
+The first record ``T`` with ``T >= PRE`` that meets one of these conditions
+while the capture is armed and not yet triggered is the trigger record:
+
+* it has a class selected in CAP_TRIG_MASK,
+* MATCH is selected and the frame matches the field pattern,
+* a host TRIGGER is pending.
+
+Records before record ``PRE`` never trigger and are written like any other,
+and a host TRIGGER written before then waits for record ``PRE``. Record ``T``
+has its TRIGGER bit set. The capture then writes ``POST`` more records and
+stops, so with ``POST = 0`` it stops at record ``T``.
+
+.. list-table:: Trigger classes
+   :header-rows: 1
+
+   * - Bit
+     - Class
+     - Condition
+   * - 0
+     - FCS
+     - FCS_ERR
+   * - 1
+     - runt
+     - RUNT
+   * - 2
+     - oversize
+     - OVERSIZE
+   * - 3
+     - code error
+     - CODE_ERR
+   * - 4
+     - lost
+     - LOST
+   * - 5
+     - duplicate
+     - SEQ = 2
+   * - 6
+     - reordered
+     - SEQ = 1
+   * - 7
+     - late
+     - SEQ = 3
+   * - 8
+     - latency out of range
+     - LAT_RANGE
+   * - 9
+     - field match
+     - The frame matches the pattern
+
+With ``m_i`` and ``d_i`` the bytes ``i = 0`` to 15 of CAP_MATCH_MASK and
+CAP_MATCH_DATA and ``k`` the CAP_MATCH_OFFSET, a frame matches when for every
+``i`` with ``m_i != 0``, ``k + i < L`` and ``(b[k+i] & m_i) = (d_i & m_i)``,
+where ``b`` are the frame bytes as received (the slice does not apply). An
+all-zero mask matches every frame.
+
+STOP stops the capture at once. Records that completed before it are kept,
+and no record is written after it.
+
+When the capture stops after a trigger, the ring holds the ``PRE + 1 + POST``
+records ``T - PRE`` to ``T + POST``. CAP_FIRST_POS is ``P_{T-PRE}``,
+CAP_TRIG_POS is ``P_T`` and CAP_WRITE_POS is the end of record ``T + POST``.
+When it stops on STOP without a trigger, the ring holds the last ``min(PRE,
+N)`` records of the ``N`` written, from CAP_FIRST_POS to CAP_WRITE_POS. These
+records are whole only if ``PRE + POST + 2`` records fit in 61,440 bytes, that
+is ``(PRE + POST + 2) * (16 + 8 * ceil(SLICE / 8))`` is at most 61,440 for the
+longest frames received. The host must keep to this. Otherwise the oldest of
+them may be overwritten. The other 4 KiB holds the records in flight.
+
+Status and host reads
+~~~~~~~~~~~~~~~~~~~~~
+
+CAP_STATUS shows ARMED from ARM until the capture stops, TRIGGERED from the
+completion of record ``T`` until the next ARM, STOPPED from the stop until the
+next ARM, and WRAPPED once a record written since the ARM reaches past ring
+offset 65,535. CAP_WRITE_POS is the end of the last record that completed,
+CAP_RECORDS the number of records written since the ARM and CAP_TRIG_INDEX is
+``T``. CAP_TRIG_POS and CAP_TRIG_INDEX are valid while TRIGGERED is set, and
+CAP_FIRST_POS while TRIGGERED or STOPPED is set. STOPPED is shown, and ARMED
+cleared, only once every header of the kept records is in the ring.
+
+A read of the ring returns its contents at the time of the read. While the
+capture runs, the frame bytes of a record are written as they arrive and the
+header when the record completes, and newer records overwrite older ones. A
+read of a record before it completes can therefore return an old header, and a
+record may change between two reads. Reads never change the ring. Once
+STOPPED is set the ring does not change until the next ARM. A ring read is
+answered within 8 cycles, and a register access within 2 cycles.
+
+Command timing
+~~~~~~~~~~~~~~
+
+Every CAP_CMD bit acts in one cycle between the acceptance of the write and
+its response. A record completes after its frame has ended at the receive
+port and no more than 64 cycles later.
+
+* ARM: frames whose start character reaches the receive port after the
+  response are captured. Frames whose start came before the acceptance are
+  not.
+* STOP and TRIGGER: a frame that ended at the receive port 64 cycles or more
+  before the acceptance has completed before the command acts, and a frame
+  that ends after the response completes after it.
+* TRIGGER while the capture is not armed, or already triggered, is ignored.
+  STOP while it is not running does nothing. STOP or TRIGGER written together
+  with ARM are ignored.
+
 Registers
 ---------
 
@@ -526,7 +738,8 @@ cycle as the last half of a write is performed after the write.
 Accesses to a memory window wait for the unit behind it, for at most the
 bound given with the window. While the transmit path is held in reset, the
 template window and ``STREAM_CMD`` (reads too) answer SLVERR. While the receive path is
-held in reset, the result window answers SLVERR.
+held in reset, the result window and the capture registers and ring answer
+SLVERR.
 
 Map
 ~~~
@@ -548,8 +761,10 @@ Map
      - Template memory, 128 KiB
    * - 0x40000-0x5FFFF
      - Per-stream results, 1,024 streams of 128 bytes
+   * - 0x80000-0x8FFFF
+     - Capture ring, 64 KiB, read-only
    * - others
-     - Unmapped (capture and histogram windows are not built in this release)
+     - Unmapped (histogram windows are not built in this release)
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -710,6 +925,11 @@ Control and status
      - 0
      - Counter ``i`` of the last snapshot at ``0x400 + 8i`` (bits 31:0) and
        ``0x404 + 8i`` (bits 63:32)
+   * - 0x200-0x2FF
+     - Capture registers
+     -
+     -
+     - See below
 
 Analyzer configuration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -886,6 +1106,111 @@ holds frames of 64 bytes or more.
    * - 30, 31
      - PDV_SUM
 
+Capture registers
+~~~~~~~~~~~~~~~~~
+
+Configuration registers are read back as written and act at the next ARM.
+Other offsets in 0x200-0x2FF are unmapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200
+     - CAP_CMD
+     - WO
+     -
+     - Write 1 to act: [0] ARM, [1] STOP, [2] TRIGGER
+   * - 0x204
+     - CAP_STATUS
+     - RO
+     - 0
+     - [0] ARMED, [1] TRIGGERED, [2] STOPPED, [3] WRAPPED
+   * - 0x208
+     - CAP_SLICE
+     - RW
+     - 16383
+     - [13:0] bytes stored per frame, 0 for the header alone
+   * - 0x20C
+     - CAP_PRE
+     - RW
+     - 0
+     - [10:0] pre-trigger depth in records
+   * - 0x210
+     - CAP_POST
+     - RW
+     - 0
+     - [11:0] post-trigger depth in records
+   * - 0x214
+     - CAP_TRIG_MASK
+     - RW
+     - 0
+     - [9:0] trigger classes
+   * - 0x218
+     - CAP_MATCH_OFFSET
+     - RW
+     - 0
+     - [13:0] frame byte of pattern byte 0
+   * - 0x220-0x22C
+     - CAP_MATCH_DATA
+     - RW
+     - 0
+     - Pattern byte ``i`` in bits ``8(i mod 4)+7`` to ``8(i mod 4)`` of word
+       ``floor(i / 4)``
+   * - 0x230-0x23C
+     - CAP_MATCH_MASK
+     - RW
+     - 0
+     - Mask bytes, laid out as CAP_MATCH_DATA
+   * - 0x240
+     - CAP_TRIG_POS
+     - RO
+     - 0
+     - [15:0] ring offset of the trigger record
+   * - 0x244
+     - CAP_FIRST_POS
+     - RO
+     - 0
+     - [15:0] ring offset of the first record kept
+   * - 0x248
+     - CAP_WRITE_POS
+     - RO
+     - 0
+     - [15:0] ring offset after the last record that completed
+   * - 0x24C
+     - CAP_RECORDS
+     - RO
+     - 0
+     - Records written since ARM
+   * - 0x250
+     - CAP_TRIG_INDEX
+     - RO
+     - 0
+     - Number of the trigger record since ARM
+   * - 0x254
+     - CAP_SKIP_WORD
+     - RO
+     - 0
+     - Frames not written, ended second in a receive word, since ARM
+   * - 0x258
+     - CAP_SKIP_BUSY
+     - RO
+     - 0
+     - Frames not written, header queue full, since ARM
+
+The counts wrap at 2^32. Every status and count register is cleared by ARM.
+
+Capture ring
+~~~~~~~~~~~~
+
+The word at 0x80000 + 4i holds ring bytes ``4i`` to ``4i+3``. The window is
+read-only, and a write answers SLVERR. The contents are undefined after the
+whole-block reset and the receive-path reset until records are written.
+
 Resets
 ------
 
@@ -908,13 +1233,15 @@ Resets
      - All streams idle, no frame pending, no previous frame for the port
        rule, ``D = 0``. Streams restart only on a start command.
    * - Receive path (CTRL.RX_RESET)
-     - Receive port ignored, result window answers SLVERR. Other registers,
-       the port counters, ToD and the transmit path run on.
+     - Receive port ignored, result window and capture window answer SLVERR.
+       Other registers, the port counters, ToD and the transmit path run on.
      - Analyzer state as after RX_STATE_CLEAR. The first word decoded is the
        one at the receive port in the first cycle after the reset ends, and a
        frame whose start came earlier is discarded and not counted. Frames
        that ended at the port within 16 cycles before the reset asserted may
-       be discarded too.
+       be discarded too. The capture is idle with every status and count
+       register at 0, its configuration registers keep their values, and the
+       ring contents are undefined.
 
 If a frame is being sent when any reset of the transmit path is asserted, the
 word in the first cycle of the reset carries the error character in every byte
@@ -943,8 +1270,8 @@ stated here so that the design and the tests follow it when they land.
   flags are copied with the snapshot, and snapshot reads and the first save of
   each row after the snapshot use that copy, so an RX_STATE_CLEAR or
   RX_COUNT_CLEAR after a SNAPSHOT never changes what the snapshot reads.
-* The 16-bin latency histogram per stream, the frame-size and gap histograms
-  of the port, and capture.
+* The 16-bin latency histogram per stream and the frame-size and gap
+  histograms of the port.
 
 References
 ----------

@@ -198,4 +198,74 @@
 #define VT_RW_PDV_MAX               28u
 #define VT_RW_PDV_SUM               30u
 
+/* CAPTURE */
+#define VT_CAP_RING_BASE            0x80000u
+#define VT_CAP_RING_SIZE            0x10000u
+#define VT_CAP_RING_ADDR(off)       (VT_CAP_RING_BASE + ((off) & 0xFFFCu))
+
+#define VT_CAP_CMD                  0x200u
+#define VT_CAP_CMD_ARM              (1u << 0)
+#define VT_CAP_CMD_STOP             (1u << 1)
+#define VT_CAP_CMD_TRIGGER          (1u << 2)
+
+#define VT_CAP_STATUS               0x204u
+#define VT_CAP_STATUS_ARMED         (1u << 0)
+#define VT_CAP_STATUS_TRIGGERED     (1u << 1)
+#define VT_CAP_STATUS_STOPPED       (1u << 2)
+#define VT_CAP_STATUS_WRAPPED       (1u << 3)
+
+#define VT_CAP_SLICE                0x208u
+#define VT_CAP_SLICE_MASK           0x00003FFFu
+#define VT_CAP_SLICE_DEFAULT        16383u
+#define VT_CAP_PRE                  0x20Cu
+#define VT_CAP_PRE_MASK             0x000007FFu
+#define VT_CAP_POST                 0x210u
+#define VT_CAP_POST_MASK            0x00000FFFu
+#define VT_CAP_TRIG_MASK            0x214u
+#define VT_CAP_TRIG_FCS             (1u << 0)
+#define VT_CAP_TRIG_RUNT            (1u << 1)
+#define VT_CAP_TRIG_OVERSIZE        (1u << 2)
+#define VT_CAP_TRIG_CODE            (1u << 3)
+#define VT_CAP_TRIG_LOST            (1u << 4)
+#define VT_CAP_TRIG_DUPLICATE       (1u << 5)
+#define VT_CAP_TRIG_REORDERED       (1u << 6)
+#define VT_CAP_TRIG_LATE            (1u << 7)
+#define VT_CAP_TRIG_LAT_RANGE       (1u << 8)
+#define VT_CAP_TRIG_MATCH           (1u << 9)
+#define VT_CAP_MATCH_OFFSET         0x218u
+#define VT_CAP_MATCH_OFFSET_MASK    0x00003FFFu
+#define VT_CAP_MATCH_DATA(w)        (0x220u + (w) * 4u)
+#define VT_CAP_MATCH_MASK(w)        (0x230u + (w) * 4u)
+#define VT_CAP_TRIG_POS             0x240u
+#define VT_CAP_FIRST_POS            0x244u
+#define VT_CAP_WRITE_POS            0x248u
+#define VT_CAP_RECORDS              0x24Cu
+#define VT_CAP_TRIG_INDEX           0x250u
+#define VT_CAP_SKIP_WORD            0x254u
+#define VT_CAP_SKIP_BUSY            0x258u
+
+/* CAPTURE RECORD HEADER, byte offsets in a record */
+#define VT_CAP_HDR_BYTES            16u
+#define VT_CAP_HDR_RX_SEC           0u
+#define VT_CAP_HDR_RX_NS            4u
+#define VT_CAP_HDR_LEN              8u
+#define VT_CAP_HDR_LEN_MASK         0x00003FFFu
+#define VT_CAP_HDR_LOST             (1u << 14)
+#define VT_CAP_HDR_LAT_RANGE        (1u << 15)
+#define VT_CAP_HDR_STORED_SHIFT     16
+#define VT_CAP_HDR_STORED_MASK      0x3FFF0000u
+#define VT_CAP_HDR_TRIGGER          (1u << 30)
+#define VT_CAP_HDR_INFO             12u
+#define VT_CAP_HDR_STREAM_MASK      0x0000FFFFu
+#define VT_CAP_HDR_FRAC_SHIFT       16
+#define VT_CAP_HDR_FRAC_MASK        0x00FF0000u
+#define VT_CAP_HDR_FCS_ERR          (1u << 24)
+#define VT_CAP_HDR_RUNT             (1u << 25)
+#define VT_CAP_HDR_OVERSIZE         (1u << 26)
+#define VT_CAP_HDR_CODE_ERR         (1u << 27)
+#define VT_CAP_HDR_SIG_OK           (1u << 28)
+#define VT_CAP_HDR_SEQ_SHIFT        29
+#define VT_CAP_HDR_SEQ_MASK         0xE0000000u
+#define VT_CAP_RECORD_BYTES(stored) (VT_CAP_HDR_BYTES + (((stored) + 7u) & ~7u))
+
 #endif
