@@ -8,6 +8,7 @@ class tb_env;
   tb_tx_monitor tx_mon;
   tb_channel channel;
   tb_tx_scoreboard tx_sb;
+  tb_cap_model cap;
 
   bit armed;
   bit loop_on;  // channel drives the receive port
@@ -27,6 +28,7 @@ class tb_env;
     tx_mon = new();
     channel = new();
     tx_sb = new(model);
+    cap = new();
     tx_mon.sinks.push_back(tx_sb);
     tx_mon.sinks.push_back(channel);
     loop_on = 1;
@@ -77,6 +79,7 @@ class tb_env;
       if (rx_recording) begin
         model.receive(f, tracked, stream);
         if (tracked) tracked_frames++;
+        cap.receive(f, model.verdict);
       end
       rx_index++;
     end
@@ -94,6 +97,7 @@ class tb_env;
     repeat (cycles) @(posedge vif.clk);
     vif.rst_n <= 1;
     model.whole_reset();
+    cap.whole_reset();
     tx_mon.reset();
     channel.reset();
     tx_sb.reset_port();

@@ -196,6 +196,7 @@ class tb_model;
   int an_sig_offset;
 
   tb_rx_state rx_state[NUM_RX_STREAMS];
+  tb_rx_verdict verdict;  // flags and classes of the last record, for the capture model
   int unsigned rollover_frames;  // tracked frames whose stamps lie in different seconds
   int unsigned sig_split_one;  // good signatures with one byte in the next receive word
   bit [63:0] counter[PC_COUNT];
@@ -342,6 +343,7 @@ class tb_model;
     bit oversize;
     bit sig_good;
     int pos;
+    verdict = new();
     tracked = 0;
     stream_out = -1;
     counter[PC_RX_FRAMES]++;
@@ -365,6 +367,7 @@ class tb_model;
           crc == {f.data[pos+19], f.data[pos+18], f.data[pos+17], f.data[pos+16]};
     end
     if (length >= 64 && !f.code_error && !fcs_error && !sig_good) counter[PC_RX_SIG_ERR]++;
+    verdict.set_flags(f, fcs_error, runt, oversize, sig_good, tod.rx_stamp_ns8(f.cycle, f.column));
     if (sig_good) begin
       // signature across two receive words with one byte in the last
       int last_byte = COLUMN_BYTES * f.column + 8 + pos + SIGNATURE_BYTES - 1;
@@ -376,6 +379,8 @@ class tb_model;
       bit [31:0] seq = {f.data[pos+10], f.data[pos+11], f.data[pos+12], f.data[pos+13]};
       bit [31:0] tx_sec = {f.data[pos], f.data[pos+1], f.data[pos+2], f.data[pos+3]};
       bit [31:0] tx_ns = {f.data[pos+4], f.data[pos+5], f.data[pos+6], f.data[pos+7]};
+      verdict.sig_stream = stream;
+      verdict.sig_seq = seq;
       if (stream >= NUM_RX_STREAMS) begin
         counter[PC_RX_UNTRACKED]++;
         return;
@@ -383,8 +388,10 @@ class tb_model;
       tracked = 1;
       stream_out = stream;
       if (tod.rx_stamp_ns8(f.cycle, f.column) / 256 / NS_PER_SEC != 72'(tx_sec)) rollover_frames++;
+      verdict.keep_counters(rx_state[stream]);
       sequence_update(rx_state[stream], seq);
       latency_update(rx_state[stream], tod.rx_stamp_ns8(f.cycle, f.column), tx_sec, tx_ns);
+      verdict.classify(rx_state[stream], stream);
     end
   endfunction
 

@@ -6,9 +6,11 @@ package tb_pkg;
   `include "tb_axil.svh"
   `include "tb_regs.svh"
   `include "tb_model.svh"
+  `include "tb_model_cap.svh"
   `include "tb_wire.svh"
   `include "tb_scoreboard.svh"
   `include "tb_seq_checker.svh"
   `include "tb_env.svh"
+  `include "tb_tests_cap.svh"
   `include "tb_tests.svh"
 endpackage

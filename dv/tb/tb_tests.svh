@@ -65,6 +65,11 @@ class tb_tests;
       "rx_clear": test_rx_clear();
       "tod": test_tod();
       "stream_ctrl": test_stream_ctrl();
+      "cap_regs", "cap_classes", "cap_match", "cap_depth", "cap_wrap", "cap_slice",
+          "cap_line_rate", "cap_reset_rx": begin
+        tb_cap_tests cap_tests = new(env, vif, template_path);
+        cap_tests.run(name);
+      end
       default: tb_report::error($sformatf("unknown test %s", name));
     endcase
     tb_report::final_result(name);

@@ -141,6 +141,7 @@ typedef enum int {
 
 typedef byte unsigned tb_bytes_t[];
 typedef class tb_stream_cfg;
+typedef class tb_rx_verdict;
 
 // DPI
 import "DPI-C" function int unsigned tb_zlib_crc32(

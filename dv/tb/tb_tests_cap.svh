@@ -1,0 +1,640 @@
+// Top-level capture tests, selected by +TEST=name through tb_tests.
+class tb_cap_tests;
+  tb_env env;
+  virtual tb_if vif;
+  tb_cap_channel channel;
+  tb_cap_model cap;
+  string template_path;
+  int unsigned ring_reads;
+  int unsigned max_ring_latency;
+  int unsigned crossing_matches;  // matching trigger records whose pattern spans two receive words
+
+  function new(tb_env env, virtual tb_if vif, string template_path);
+    this.env = env;
+    this.vif = vif;
+    this.template_path = template_path;
+    cap = env.cap;
+    channel = new();
+    channel.delay_columns = env.channel.delay_columns;
+    env.channel = channel;
+    env.tx_mon.sinks[1] = channel;
+  endfunction
+
+  task run(string name);
+    case (name)
+      "cap_regs": test_regs();
+      "cap_classes": test_classes();
+      "cap_match": test_match();
+      "cap_depth": test_depth();
+      "cap_wrap": test_wrap();
+      "cap_slice": test_slice();
+      "cap_line_rate": test_line_rate();
+      "cap_reset_rx": test_reset_rx();
+      default: tb_report::error($sformatf("unknown capture test %s", name));
+    endcase
+  endtask
+
+  // A check of the model's own prediction, shown even past the error limit
+  function void expect_model(bit condition, string message);
+    if (condition) return;
+    $display("[cap] model: %s", message);
+    tb_report::error(message);
+  endfunction
+
+  // SETUP
+  task setup(int max_len = 9216, bit [31:0] first_seq = 0);
+    env.load_templates(template_path);
+    env.write_templates(64);
+    env.analyzer_config(first_seq, max_len, 0);
+  endtask
+
+  function tb_stream_cfg stream_cfg(int length, int gap, int repeat_count,
+                                    bit [31:0] first_seq = 0, int last_length = 0,
+                                    int length_step = 0);
+    tb_stream_cfg c = new();
+    c.set_fixed_gap(length, gap);
+    c.word[W_REPEAT] = repeat_count;
+    c.word[W_FIRST_SEQ] = first_seq;
+    if (length_step != 0) begin
+      c.word[W_GEN_CTRL][5:4] = 1;
+      c.word[W_LEN_B] = last_length;
+      c.word[W_LEN_STEP] = length_step;
+    end
+    c.set_builder(1, 1, 0, 0, 42, 0, 31'h0);
+    return c;
+  endfunction
+
+  // Programs one stream, starts it and plans its frames for the transmit scoreboard
+  task send(int stream, tb_stream_cfg c, int frames);
+    tb_tx_desc plan[$];
+    longint unsigned key;
+    env.program_stream(stream, c);
+    env.regs.commit_streams();
+    key = env.safe_start_key();
+    env.model.plan_stream(stream, key, frames, plan);
+    foreach (plan[i]) env.tx_sb.expected.push_back(plan[i]);
+    env.start_stream(stream, key);
+  endtask
+
+  // Every frame sent and delivered, every record completed
+  task settle(int limit_cycles = 400000);
+    env.drain(limit_cycles);
+    env.wait_cycles(100);
+  endtask
+
+  // CAPTURE REGISTERS
+  task configure(int slice, int pre, int post, bit [9:0] trig_mask, int match_offset = 0);
+    env.regs.write(REG_CAP_SLICE, slice);
+    env.regs.write(REG_CAP_PRE, pre);
+    env.regs.write(REG_CAP_POST, post);
+    env.regs.write(REG_CAP_TRIG_MASK, 32'(trig_mask));
+    env.regs.write(REG_CAP_MATCH_OFFSET, match_offset);
+    cap.reg_slice = 14'(slice);
+    cap.reg_pre = 11'(pre);
+    cap.reg_post = 12'(post);
+    cap.reg_trig_mask = trig_mask;
+    cap.reg_match_offset = 14'(match_offset);
+  endtask
+
+  task set_pattern(byte unsigned data[16], byte unsigned mask[16]);
+    for (int w = 0; w < 4; w++) begin
+      env.regs.write(REG_CAP_MATCH_DATA + 20'(4 * w), {
+                     data[4*w+3], data[4*w+2], data[4*w+1], data[4*w]});
+      env.regs.write(REG_CAP_MATCH_MASK + 20'(4 * w), {
+                     mask[4*w+3], mask[4*w+2], mask[4*w+1], mask[4*w]});
+    end
+    cap.reg_match_data = data;
+    cap.reg_match_mask = mask;
+  endtask
+
+  task command(bit [31:0] value);
+    env.regs.write(REG_CAP_CMD, value);
+    cap.command(value);
+  endtask
+
+  // A command in traffic: the channel pauses between frames until every record has completed
+  task quiet_command(bit [31:0] value);
+    while (env.channel.out_data.size() != 0) env.wait_cycles(1);
+    env.loop_on = 0;
+    env.wait_cycles(80);
+    command(value);
+    env.loop_on = 1;
+  endtask
+
+  // STATUS AGAINST THE MODEL
+  task check_status(string label);
+    bit [31:0] expected_status = cap.status();
+    env.regs.check_read(REG_CAP_STATUS, expected_status, 32'hF, {label, ": CAP_STATUS"});
+    env.regs.check_read(REG_CAP_RECORDS, cap.records, '1, {label, ": CAP_RECORDS"});
+    env.regs.check_read(REG_CAP_WRITE_POS, 32'(cap.write_pos), 32'hFFFF,
+                        {label, ": CAP_WRITE_POS"});
+    env.regs.check_read(REG_CAP_SKIP_WORD, cap.skip_word, '1, {label, ": CAP_SKIP_WORD"});
+    env.regs.check_read(REG_CAP_SKIP_BUSY, cap.skip_busy, '1, {label, ": CAP_SKIP_BUSY"});
+    if (cap.triggered) begin
+      env.regs.check_read(REG_CAP_TRIG_POS, 32'(cap.trig_pos), 32'hFFFF,
+                          {label, ": CAP_TRIG_POS"});
+      env.regs.check_read(REG_CAP_TRIG_INDEX, cap.trig_index, '1, {label, ": CAP_TRIG_INDEX"});
+    end
+    if (cap.triggered || cap.stopped)
+      env.regs.check_read(REG_CAP_FIRST_POS, 32'(cap.first_pos()), 32'hFFFF,
+                          {label, ": CAP_FIRST_POS"});
+    $display("[cap] %s: status 0x%0h, %0d records, trigger record %0d at %0d, first %0d, write %0d",
+             label, expected_status, cap.records, cap.triggered ? int'(cap.trig_index) : -1,
+             cap.trig_pos, cap.first_pos(), cap.write_pos);
+  endtask
+
+  // One ring word through the window, with its answer time
+  task read_ring_word(int offset, output bit [31:0] data);
+    longint unsigned latency;
+    env.regs.read(CAP_RING_BASE + 20'(offset & 16'hFFFC), data);
+    latency = env.bus.last_read_resp_cycle - env.bus.last_read_addr_cycle;
+    if (!env.bus.random_timing && latency > max_ring_latency) max_ring_latency = int'(latency);
+    ring_reads++;
+  endtask
+
+  // Kept records through the window: header, slice and padding against the model
+  task check_ring(string label, bit quick_bus = 1);
+    int first = cap.first_index();
+    int errors = 0;
+    bit saved_timing = env.bus.random_timing;
+    env.bus.random_timing = !quick_bus;
+    for (int r = first; r < int'(cap.records); r++) begin
+      tb_cap_record record = cap.history[r];
+      for (int w = 0; w < record.size / 4; w++) begin
+        bit [31:0] seen;
+        bit [31:0] expected;
+        for (int b = 0; b < 4; b++) expected[8*b+:8] = record.data[4*w+b];
+        read_ring_word((record.pos + 4 * w) % CAP_RING_BYTES, seen);
+        if (seen != expected) begin
+          errors++;
+          if (errors <= 8)
+            tb_report::error($sformatf(
+                             "[cap] %s: record %0d (length %0d, stored %0d at %0d) byte %0d reads 0x%08x, model 0x%08x",
+                             label,
+                             r,
+                             record.length,
+                             record.stored,
+                             record.pos,
+                             4 * w,
+                             seen,
+                             expected
+                             ));
+        end
+      end
+    end
+    env.bus.random_timing = saved_timing;
+    $display("[cap] %s: %0d records %0d to %0d read through the window, %0d words differ", label,
+             int'(cap.records) - first, first, int'(cap.records) - 1, errors);
+  endtask
+
+  task check_stopped_ring(string label);
+    expect_model(cap.stopped, {label, ": the capture did not stop"});
+    check_status(label);
+    check_ring(label);
+  endtask
+
+  // Whole records kept by the spec for this depth and the longest frame
+  function int kept_bytes(int max_length);
+    return (int'(cap.reg_pre) + int'(cap.reg_post) + 2) * cap.max_record_bytes(max_length);
+  endfunction
+
+  // 1. REGISTERS
+  task test_regs();
+    bit [31:0] data;
+    bit [19:0] config_addrs[] = '{
+        REG_CAP_SLICE,
+        REG_CAP_PRE,
+        REG_CAP_POST,
+        REG_CAP_TRIG_MASK,
+        REG_CAP_MATCH_OFFSET,
+        REG_CAP_MATCH_DATA,
+        REG_CAP_MATCH_DATA + 4,
+        REG_CAP_MATCH_DATA + 8,
+        REG_CAP_MATCH_DATA + 12,
+        REG_CAP_MATCH_MASK,
+        REG_CAP_MATCH_MASK + 4,
+        REG_CAP_MATCH_MASK + 8,
+        REG_CAP_MATCH_MASK + 12
+    };
+    bit [31:0] config_masks[] = '{
+        32'h3FFF,
+        32'h7FF,
+        32'hFFF,
+        32'h3FF,
+        32'h3FFF,
+        '1,
+        '1,
+        '1,
+        '1,
+        '1,
+        '1,
+        '1,
+        '1
+    };
+    bit [19:0] read_only[] = '{
+        REG_CAP_STATUS,
+        REG_CAP_TRIG_POS,
+        REG_CAP_FIRST_POS,
+        REG_CAP_WRITE_POS,
+        REG_CAP_RECORDS,
+        REG_CAP_TRIG_INDEX,
+        REG_CAP_SKIP_WORD,
+        REG_CAP_SKIP_BUSY
+    };
+    bit [19:0] unmapped[] = '{20'h0021C, 20'h0025C, 20'h00260, 20'h002FC};
+    bit [31:0] written[13];
+
+    // reset values, write-only command, read-only status
+    env.regs.check_read(REG_CAP_SLICE, 16383, 32'h3FFF, "CAP_SLICE after reset", 1);
+    env.regs.check_read(REG_CAP_CMD, 0, '1, "CAP_CMD");
+    foreach (config_addrs[i])
+      if (i > 0) env.regs.check_read(config_addrs[i], 0, config_masks[i], "capture configuration");
+    foreach (read_only[i]) begin
+      env.regs.check_read(read_only[i], 0, '1, "capture status after reset");
+      env.regs.write(read_only[i], 32'h1234_5678, RESP_SLVERR);
+    end
+    foreach (unmapped[i]) begin
+      env.regs.read(unmapped[i], data, RESP_SLVERR);
+      env.regs.write(unmapped[i], 32'h1, RESP_SLVERR);
+    end
+    env.regs.write(CAP_RING_BASE, 32'h55, RESP_SLVERR);
+    env.regs.write(CAP_RING_BASE + 20'hFFFC, 32'h55, RESP_SLVERR);
+    env.regs.read(CAP_RING_BASE + 20'h2, data, RESP_SLVERR);
+    env.regs.read(CAP_RING_BASE + 20'hFFFC, data);
+
+    // read back
+    foreach (config_addrs[i]) begin
+      written[i] = $urandom;
+      env.regs.write(config_addrs[i], written[i]);
+    end
+    foreach (config_addrs[i])
+      env.regs.check_read(config_addrs[i], written[i], config_masks[i], "capture configuration");
+
+    // commands while idle change nothing
+    command(CAP_CMD_STOP);
+    command(CAP_CMD_TRIGGER);
+    env.regs.check_read(REG_CAP_STATUS, 0, '1, "CAP_STATUS after STOP and TRIGGER while idle");
+
+    // ARM with STOP and TRIGGER: the ARM alone acts
+    configure(64, 0, 0, 0);
+    command(CAP_CMD_ARM | CAP_CMD_STOP | CAP_CMD_TRIGGER);
+    env.regs.check_read(REG_CAP_STATUS, CAP_ARMED, '1, "CAP_STATUS after ARM with STOP and TRIGGER");
+    command(CAP_CMD_STOP);
+    check_status("STOP without records");
+
+    // receive-path reset keeps the configuration and clears the status
+    env.regs.write(REG_CTRL, 2);
+    env.regs.read(REG_CAP_STATUS, data, RESP_SLVERR);
+    env.regs.read(REG_CAP_SLICE, data, RESP_SLVERR);
+    env.regs.read(CAP_RING_BASE, data, RESP_SLVERR);
+    env.regs.write(REG_CAP_CMD, CAP_CMD_ARM, RESP_SLVERR);
+    env.regs.write(REG_CTRL, 0);
+    cap.rx_reset();
+    env.regs.check_read(REG_CAP_STATUS, 0, '1, "CAP_STATUS right after RX_RESET", 1);
+    env.regs.check_read(REG_CAP_SLICE, 64, 32'h3FFF, "CAP_SLICE after RX_RESET");
+    foreach (read_only[i]) env.regs.check_read(read_only[i], 0, '1, "capture status after RX_RESET");
+  endtask
+
+  // 2. EACH TRIGGER CLASS ALONE
+  // Faults of every kind sit in the traffic; only the selected class may trigger.
+  task test_classes();
+    int slices[] = '{0, 8, 61, 256, 16383};
+    int frames = 160;
+    setup(1000);
+    for (int c = CAP_TRIG_FCS; c <= CAP_TRIG_LAT_RANGE; c++) begin
+      tb_cap_class_e class_id = tb_cap_class_e'(c);
+      tb_cap_channel::fault_e kinds[] = '{
+          tb_cap_channel::FAULT_CORRUPT,
+          tb_cap_channel::FAULT_TRUNCATE,
+          tb_cap_channel::FAULT_DROP,
+          tb_cap_channel::FAULT_CODE_ERROR,
+          tb_cap_channel::FAULT_DROP,
+          tb_cap_channel::FAULT_DUPLICATE,
+          tb_cap_channel::FAULT_REORDER,
+          tb_cap_channel::FAULT_PARK,
+          tb_cap_channel::FAULT_SKEW
+      };
+      int slice = slices[c%slices.size()];
+      int pre = $urandom_range(1, 12);
+      int post = $urandom_range(0, 12);
+      int fault_index = pre + $urandom_range(4, 30);
+      int park_index = -1;
+      int unsigned sent_before;
+      string label = class_id.name();
+      env.analyzer_config(0, 1000, 0);
+      channel.planned.delete();
+      configure(slice, pre, post, 10'(1 << c));
+      if (kept_bytes(1100) > CAP_SAFE_BYTES) configure(slice, 4, 4, 10'(1 << c));
+
+      // the selected fault ahead of PRE, at the trigger and later; others around them
+      if (class_id != CAP_TRIG_OVERSIZE && class_id != CAP_TRIG_LATE) begin
+        channel.plan(0, kinds[c]);
+        channel.plan(fault_index, kinds[c]);
+        channel.plan(fault_index + 20, kinds[c]);
+      end
+      if (class_id == CAP_TRIG_LATE) begin
+        park_index = fault_index - 70 > 0 ? fault_index - 70 : 1;
+        channel.plan(park_index, tb_cap_channel::FAULT_PARK);
+      end
+      for (int k = 0; k < kinds.size(); k++) begin
+        int index = 2 + 3 * k;
+        if (k != c && kinds[k] != kinds[c] && kinds[k] != tb_cap_channel::FAULT_PARK &&
+            index != park_index)
+          channel.plan(index, kinds[k]);
+      end
+
+      command(CAP_CMD_ARM);
+      sent_before = env.tx_sb.matched;
+      send(0, stream_cfg(64, 400, frames, 0, 1100, 97), frames);
+      if (class_id == CAP_TRIG_LATE) begin
+        while (env.tx_sb.matched < sent_before + park_index + 72) env.wait_cycles(1);
+        channel.release_parked();
+      end
+      settle();
+      expect_model(cap.triggered, $sformatf("%s: the model never triggered", label));
+      if (cap.triggered)
+        expect_model(cap.history[cap.trig_index].classes[c], $sformatf(
+                     "%s: model trigger record lacks its class", label));
+      check_stopped_ring(label);
+    end
+    env.print_tx_summary();
+  endtask
+
+  // 3. FIELD MATCH
+  // 200-byte frames, signature 24 bytes from the end: sequence in bytes 186 to 189
+  task test_match();
+    int offsets[] = '{174, 177, 179, 181, 184, 187, 189};
+    int length = 200;
+    int frames = 70;
+    setup();
+    foreach (offsets[n]) begin
+      byte unsigned data[16];
+      byte unsigned mask[16];
+      int offset = offsets[n];
+      int pre = $urandom_range(0, 8);
+      int post = $urandom_range(0, 8);
+      int target = pre + $urandom_range(1, 40);
+      bit [31:0] first_seq = 32'h0102_0300 + 32'(n);
+      bit [31:0] seq = first_seq + 32'(target);
+      string label = $sformatf("match at %0d", offset);
+      env.analyzer_config(first_seq, 9216, 0);
+      for (int i = 0; i < 16; i++) begin
+        int b = offset + i;
+        byte unsigned value;
+        byte unsigned bits;
+        bits = 8'($urandom);
+        if (b >= 186 && b <= 189) begin
+          value = seq[8*(189-b)+:8];
+          bits  = 8'hFF;
+        end else if (b == 190 || b == 191) value = (b == 190) ? 8'h56 : 8'h54;
+        else if (b >= 42 && b < 176) value = 8'(b);
+        else bits = 0;  // stamp, CRC and FCS
+        if (b >= length) bits = 0;
+        mask[i] = bits;
+        data[i] = (value & bits) | (8'($urandom) & ~bits);
+      end
+      // a pattern byte past the frame never matches
+      if (n == offsets.size() - 1) mask[15] = 8'h01;
+      set_pattern(data, mask);
+      configure((n % 2) ? 64 : 16383, pre, post, 10'h200, offset);
+      command(CAP_CMD_ARM);
+      send(0, stream_cfg(length, 300, frames, first_seq), frames);
+      settle();
+      if (n == offsets.size() - 1) begin
+        expect_model(!cap.triggered, "a pattern past the frame matched");
+        check_status({label, " past the frame"});
+        command(CAP_CMD_STOP);
+      end else begin
+        expect_model(cap.triggered && cap.trig_index == target, $sformatf(
+                     "%s: trigger record %0d, frame %0d carries the pattern",
+                     label,
+                     cap.trig_index,
+                     target
+                     ));
+        if (pattern_crosses_word(target, offset)) crossing_matches++;
+      end
+      check_stopped_ring(label);
+    end
+    $display("[cap] %0d trigger records with the pattern across two receive words",
+             crossing_matches);
+    expect_model(crossing_matches >= 2, "too few patterns crossed a receive word");
+  endtask
+
+  // The frame of record r: its pattern bytes span two receive words
+  function bit pattern_crosses_word(int r, int offset);
+    tb_cap_record record = cap.history[r];
+    longint first = longint'(record.cycle) * WORD_BYTES + 8 * record.column + 8 + offset;
+    return first / WORD_BYTES != (first + 15) / WORD_BYTES;
+  endfunction
+
+  // 4. PRE- AND POST-TRIGGER DEPTHS
+  // Host triggers between bursts: the next record, or record PRE when fewer came first
+  task test_depth();
+    int pre_depths[] = '{0, 3, 8, 20, 0, 2, 6};
+    int post_depths[] = '{0, 4, 2, 30, 5, 50, 0};
+    int first_burst[] = '{5, 10, 3, 40, 0, 5, 15};
+    setup();
+    foreach (pre_depths[n]) begin
+      int second = (n == 5) ? 20 : pre_depths[n] + post_depths[n] + 6;
+      string label = $sformatf("PRE %0d POST %0d", pre_depths[n], post_depths[n]);
+      configure(n % 2 ? 100 : 16383, pre_depths[n], post_depths[n], 0);
+      command(CAP_CMD_ARM);
+      if (first_burst[n] != 0) begin
+        send(0, stream_cfg(64, 200, first_burst[n], 0, 300, 37), first_burst[n]);
+        settle();
+      end
+      if (n == 6) begin
+        // no trigger: STOP keeps the last PRE records
+        command(CAP_CMD_STOP);
+        check_stopped_ring(label);
+        command(CAP_CMD_TRIGGER);
+        check_status({label, " TRIGGER after the stop"});
+        continue;
+      end
+      command(CAP_CMD_TRIGGER);
+      check_status({label, " trigger pending"});
+      send(1, stream_cfg(64, 200, second, 32'h100, 300, 37), second);
+      settle();
+      if (n == 5) begin
+        // STOP in the post-trigger records
+        expect_model(!cap.stopped, "stopped before its POST records");
+        check_status({label, " before the STOP"});
+        command(CAP_CMD_STOP);
+      end
+      check_stopped_ring(label);
+      command(CAP_CMD_TRIGGER);
+      command(CAP_CMD_STOP);
+      check_status({label, " TRIGGER and STOP after the stop"});
+    end
+
+    // ARM while running restarts the ring
+    configure(200, 5, 2, 0);
+    command(CAP_CMD_ARM);
+    send(0, stream_cfg(100, 200, 12, 0), 12);
+    settle();
+    check_status("before the second ARM");
+    command(CAP_CMD_ARM);
+    check_status("after the second ARM");
+    send(0, stream_cfg(100, 200, 9, 0), 9);
+    settle();
+    command(CAP_CMD_TRIGGER);
+    send(0, stream_cfg(100, 200, 4, 0), 4);
+    settle();
+    check_stopped_ring("after the second ARM");
+  endtask
+
+  // 5. RING WRAP
+  // Triggers on the record across the ring end, on the record that starts at 0 after an
+  // exact fill and on the record that ends the exact fill, at line rate for the small frames
+  task test_wrap();
+    setup();
+    env.set_port_ipg(12);
+
+    // 1,024-byte frames: record 63 spans offsets 65,520 to 66,559
+    channel.planned.delete();
+    channel.plan(63, tb_cap_channel::FAULT_CORRUPT);
+    configure(16383, 20, 10, 10'h1);
+    command(CAP_CMD_ARM);
+    send(0, stream_cfg(1024, 12, 80), 80);
+    settle();
+    expect_model(cap.trig_index == 63 && cap.trig_pos == 65520, "trigger record not 63 at 65,520");
+    check_stopped_ring("record across the end");
+
+    // 112-byte frames: 128-byte records fill the ring exactly with record 511
+    for (int n = 0; n < 2; n++) begin
+      int target = 512 - n;
+      string label = (n == 0) ? "record at 0 after an exact fill" : "record ending the ring";
+      env.analyzer_config(0, 9216, 0);
+      channel.planned.delete();
+      channel.plan(target, tb_cap_channel::FAULT_CORRUPT);
+      configure(16383, 100, n == 0 ? 50 : 0, 10'h1);
+      command(CAP_CMD_ARM);
+      send(0, stream_cfg(112, 12, 600), 600);
+      settle();
+      expect_model(cap.trig_index == target, $sformatf(
+                   "%s: trigger record %0d", label, cap.trig_index));
+      check_stopped_ring(label);
+    end
+    env.print_tx_summary();
+  endtask
+
+  // 6. SLICE LENGTHS
+  // Header alone up to whole 9,216-byte frames, lengths 64 to 9,216 in steps of 1,144
+  task test_slice();
+    int slices[] = '{0, 1, 7, 8, 9, 60, 64, 65, 1500, 9215, 9216, 16383};
+    int frames = 9;
+    setup();
+    foreach (slices[n]) begin
+      int pre = 9;
+      string label = $sformatf("slice %0d", slices[n]);
+      configure(slices[n], pre, 0, 0);
+      while (pre > 1 && kept_bytes(9216) > CAP_SAFE_BYTES) begin
+        pre--;
+        configure(slices[n], pre, 0, 0);
+      end
+      command(CAP_CMD_ARM);
+      send(0, stream_cfg(64 + 1144 * (n % 3), 100, frames, 32'(100 * n), 9216, 1144), frames);
+      settle();
+      command(CAP_CMD_STOP);
+      check_stopped_ring(label);
+    end
+
+    // whole 9,216-byte frames through a host trigger
+    configure(9216, 2, 2, 0);
+    command(CAP_CMD_ARM);
+    command(CAP_CMD_TRIGGER);
+    send(0, stream_cfg(9216, 100, 6), 6);
+    settle();
+    check_stopped_ring("9,216-byte frames");
+    env.print_tx_summary();
+  endtask
+
+  // 7. LINE RATE
+  // 64-byte frames back to back at the 12-byte gap with the full slice; ring reads meanwhile
+  task test_line_rate();
+    int frames;
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = 3000;
+    setup();
+    env.set_port_ipg(12);
+    for (int phase = 0; phase < 2; phase++) begin
+      bit reading = 1;
+      int target = frames / 2;
+      string label = (phase == 0) ? "line rate, STOP" : "line rate, match";
+      if (phase == 0) configure(16383, 700, 0, 0);
+      else begin
+        byte unsigned data[16];
+        byte unsigned mask[16];
+        foreach (mask[i]) begin
+          mask[i] = (i < 4) ? 8'hFF : 8'h00;
+          data[i] = (i < 4) ? 8'(target >> (8 * (3 - i))) : 8'($urandom);
+        end
+        env.analyzer_config(0, 9216, 0);
+        set_pattern(data, mask);
+        configure(16383, 200, 300, 10'h200, 50);
+      end
+      command(CAP_CMD_ARM);
+      send(0, stream_cfg(64, 12, frames), frames);
+      fork
+        begin
+          while (reading) begin
+            bit [31:0] data;
+            read_ring_word(8 * $urandom_range(8191), data);
+          end
+        end
+        begin
+          settle(frames * 8 + 20000);
+          reading = 0;
+        end
+      join
+      if (phase == 0) begin
+        expect_model(!cap.triggered, "triggered without a class");
+        command(CAP_CMD_STOP);
+      end
+      expect_model(cap.wrapped, $sformatf("%s: the ring never wrapped", label));
+      check_stopped_ring(label);
+      if (phase == 0)
+        expect_model(cap.records == frames && cap.skip_word == 0, $sformatf(
+                     "%0d records of %0d frames at line rate", cap.records, frames));
+    end
+    env.print_tx_summary();
+    $display("[cap] %0d ring reads, longest answer %0d cycles", ring_reads, max_ring_latency);
+    tb_report::check(max_ring_latency <= 8, "[cap] a ring read took more than 8 cycles");
+  endtask
+
+  // 8. RECEIVE-PATH RESET MID-CAPTURE
+  task test_reset_rx();
+    bit [31:0] data;
+    setup();
+    configure(128, 10, 5, 0);
+    command(CAP_CMD_ARM);
+    send(0, stream_cfg(100, 500, 400), 400);
+    while (cap.records < 40) env.wait_cycles(1);
+
+    // between two frames, so the model knows every frame the decoder took
+    while (env.channel.out_data.size() != 0) env.wait_cycles(1);
+    env.loop_on = 0;
+    env.wait_cycles(80);
+    check_status("before RX_RESET");
+    env.regs.write(REG_CTRL, 2);
+    env.regs.read(REG_CAP_STATUS, data, RESP_SLVERR);
+    env.regs.read(CAP_RING_BASE + 20'h100, data, RESP_SLVERR);
+    env.regs.write(REG_CAP_CMD, CAP_CMD_TRIGGER, RESP_SLVERR);
+    env.regs.write(REG_CTRL, 0);
+    env.regs.check_read(REG_CAP_STATUS, 0, '1, "CAP_STATUS in the first cycle after RX_RESET", 1);
+    env.model.rx_state_clear();
+    cap.rx_reset();
+    check_status("after RX_RESET");
+    env.regs.check_read(REG_CAP_PRE, 10, 32'h7FF, "CAP_PRE after RX_RESET");
+    env.wait_cycles(8);
+
+    // capture again on the rest of the stream
+    command(CAP_CMD_ARM);
+    env.loop_on = 1;
+    env.wait_cycles(3000);
+    quiet_command(CAP_CMD_TRIGGER);
+    settle();
+    check_stopped_ring("after RX_RESET");
+    env.print_tx_summary();
+    env.check_port_counters();
+  endtask
+endclass
