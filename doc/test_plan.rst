@@ -22,7 +22,10 @@ what it did. The reference model plans every stream's keys, merges them in
 key order, places each frame by the port rule with the DIC, builds its bytes
 (template, payload, signature, FCS) and its transmit stamp from a model of the
 time of day, and predicts the receive records, the sequence classes, the
-latency statistics and the port counters. FCS and signature CRCs are checked
+latency statistics and the port counters. Its capture part takes each frame
+the channel delivered with the model's verdicts, builds the record with its
+header and slice, and predicts the trigger record, the status registers and
+the ring bytes, which the capture tests read back through the window. FCS and signature CRCs are checked
 over DPI against zlib's ``crc32``. Templates are built by a scapy script in
 ``dv/tests/cases``, and the frames of ``all_streams`` are written to pcap and
 dissected by tshark.
@@ -74,6 +77,34 @@ Top-level tests
    * - ``all_streams``
      - All 256 streams with mixed rates and lengths from 64 to 9,216 bytes,
        FCS and signature CRCs against zlib, pcap dissected by tshark
+   * - ``cap_regs``
+     - Capture register reset values and read-back, SLVERR for the ring and
+       the unmapped offsets, commands while idle, ARM written with STOP and
+       TRIGGER, the receive-path reset with an access in the first cycle after
+   * - ``cap_classes``
+     - Each trigger class alone (FCS, runt, oversize, code error, lost,
+       duplicate, reordered, late, latency out of range) with faults of the
+       other classes in the same traffic and one of its own ahead of ``PRE``
+   * - ``cap_match``
+     - Field match with partial masks at offsets whose pattern spans two
+       receive words, and a mask byte past the frame that never matches
+   * - ``cap_depth``
+     - Exact pre- and post-trigger depths with host triggers, a trigger that
+       waits for record ``PRE``, STOP without a trigger and during the
+       post-trigger records, commands after the stop, ARM while running
+   * - ``cap_wrap``
+     - Ring wrap with triggers on the record across the ring end, on the
+       record that ends an exact fill and on the one at offset 0 after it
+   * - ``cap_slice``
+     - Slices from the header alone to 16,383 bytes over frames of 64 to
+       9,216 bytes, and whole 9,216-byte frames
+   * - ``cap_line_rate``
+     - 64-byte frames back to back at the 12-byte gap with the full slice,
+       3,000 frames per run: no record lost, the ring read during traffic,
+       a stop on the post-trigger depth while frames still arrive
+   * - ``cap_reset_rx``
+     - The receive-path reset mid-capture, SLVERR while it is held, an access
+       in the first cycle after, and a new capture on the rest of the stream
 
 Unit testbenches
 ----------------
@@ -125,5 +156,3 @@ These enter the suite with the features they test.
   snapshots with an idle stream between them.
 * Timed start in time of day: one stream, and 256 streams with one start time.
   First launch error and stream order.
-* Capture: pre- and post-trigger depth, triggers on each error class and on a
-  field match, the ring at full line rate.
