@@ -74,6 +74,7 @@ class tb_cap_channel extends tb_channel;
     FAULT_TRUNCATE,
     FAULT_CODE_ERROR,
     FAULT_SKEW,
+    FAULT_UNTRACK,
     FAULT_PARK
   } fault_e;
 
@@ -105,6 +106,7 @@ class tb_cap_channel extends tb_channel;
       FAULT_TRUNCATE: truncate_permille = 1000;
       FAULT_CODE_ERROR: code_error_permille = 1000;
       FAULT_SKEW: skew_permille = 1000;
+      FAULT_UNTRACK: untrack_permille = 1000;
       default: park_next = 1;
     endcase
     super.put(f);
@@ -214,6 +216,8 @@ class tb_cap_model;
   int unsigned skip_busy;
   byte unsigned ring[CAP_RING_BYTES];
   tb_cap_record history[$];  // records since ARM
+  int unsigned class_records[10];  // records of each trigger class, over the test
+  int unsigned seq_records[8];  // records of each SEQ value, over the test
   longint last_end_word;  // receive word of the last frame end
 
   function new();
@@ -374,6 +378,8 @@ class tb_cap_model;
       return;
     end
     r = make_record(f, v);
+    foreach (class_records[c]) if (r.classes[c]) class_records[c]++;
+    seq_records[r.header[3][31:29]]++;
     r.index = int'(records);
     r.pos = write_pos;
     if (!triggered && r.index >= pre && ((r.classes & trig_mask) != 0 || host_pending)) begin

@@ -336,6 +336,7 @@ class tb_cap_tests;
         park_index = fault_index - 70 > 0 ? fault_index - 70 : 1;
         channel.plan(park_index, tb_cap_channel::FAULT_PARK);
       end
+      channel.plan(fault_index + 11, tb_cap_channel::FAULT_UNTRACK);
       for (int k = 0; k < kinds.size(); k++) begin
         int index = 2 + 3 * k;
         if (k != c && kinds[k] != kinds[c] && kinds[k] != tb_cap_channel::FAULT_PARK &&
@@ -358,6 +359,10 @@ class tb_cap_tests;
       check_stopped_ring(label);
     end
     env.print_tx_summary();
+    $display("[cap] records per class: %p, per SEQ value: %p", cap.class_records, cap.seq_records);
+    for (int c = CAP_TRIG_FCS; c <= CAP_TRIG_LAT_RANGE; c++)
+      expect_model(cap.class_records[c] != 0, $sformatf("no record of class %0d", c));
+    expect_model(cap.seq_records[SEQ_UNTRACKED] != 0, "no untracked record");
   endtask
 
   // 3. FIELD MATCH
