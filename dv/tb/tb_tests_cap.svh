@@ -153,10 +153,10 @@ class tb_cap_tests;
   endtask
 
   // Kept records through the window: header, slice and padding against the model
-  task check_ring(string label, bit quick_bus = 1);
-    int first = cap.first_index();
+  task check_ring(string label, bit quick_bus = 1, int first = -1);
     int errors = 0;
     bit saved_timing = env.bus.random_timing;
+    if (first < 0) first = cap.first_index();
     env.bus.random_timing = !quick_bus;
     for (int r = first; r < int'(cap.records); r++) begin
       tb_cap_record record = cap.history[r];
@@ -185,6 +185,17 @@ class tb_cap_tests;
     env.bus.random_timing = saved_timing;
     $display("[cap] %s: %0d records %0d to %0d read through the window, %0d words differ", label,
              int'(cap.records) - first, first, int'(cap.records) - 1, errors);
+  endtask
+
+  // While the capture runs and every record has completed: the newest records that fit
+  task check_running_ring(string label);
+    int first = int'(cap.records);
+    int bytes = 0;
+    while (first > 0 && bytes + cap.history[first-1].size <= CAP_SAFE_BYTES) begin
+      first--;
+      bytes += cap.history[first].size;
+    end
+    check_ring({label, " while running"}, 0, first);
   endtask
 
   task check_stopped_ring(string label);
@@ -458,6 +469,7 @@ class tb_cap_tests;
       end
       command(CAP_CMD_TRIGGER);
       check_status({label, " trigger pending"});
+      check_running_ring(label);
       send(1, stream_cfg(64, 200, second, 32'h100, 300, 37), second);
       settle();
       if (n == 5) begin
@@ -620,6 +632,7 @@ class tb_cap_tests;
     env.loop_on = 0;
     env.wait_cycles(80);
     check_status("before RX_RESET");
+    check_running_ring("before RX_RESET");
     env.regs.write(REG_CTRL, 2);
     env.regs.read(REG_CAP_STATUS, data, RESP_SLVERR);
     env.regs.read(CAP_RING_BASE + 20'h100, data, RESP_SLVERR);
