@@ -1,0 +1,408 @@
+// Capture record stage: verdict join, triggers, depths, headers and status.
+module vt_cap_rec
+  import vt_pkg::*;
+  import vt_cap_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // host commands and configuration
+    input  logic                          i_arm,
+    input  logic                          i_stop,
+    input  logic                          i_trigger,
+    // verilator lint_off UNUSEDSIGNAL
+    // The pattern belongs to the front end, and the gap, sequence, transmit
+    // time and verdict stream to the analyzers.
+    input  cap_cfg_t                      i_cfg,
+    // decoder record of the first lane and its verdicts
+    input  logic                          i_rec_valid,
+    input  rx_rec_t                       i_rec,
+    input  seq_verdict_t                  i_verdict,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                          i_range_err,
+    // front end
+    input  logic                          i_entry_valid,
+    input  cap_entry_t                    i_entry,
+    output logic                          o_entry_pop,
+    input  logic         [           1:0] i_alloc,
+    input  logic         [           2:0] i_skip_word,
+    output logic         [  CREDIT_W-1:0] o_credits,
+    output logic                          o_run,
+    output logic         [     TAG_W-1:0] o_tag,
+    output logic                          o_restart,
+    // header writes
+    output logic                          o_hdr_valid,
+    output logic         [RING_COL_W-1:0] o_hdr_pos,
+    output logic         [     HDR_W-1:0] o_hdr_data,
+    input  logic                          i_hdr_grant,
+    // status
+    output cap_stat_t                     o_stat
+);
+
+  // RECORD DELAY
+  // The record waits for its sequence verdict. The latency verdict comes one
+  // cycle earlier and waits one cycle.
+  localparam int RANGE_WAIT = SEQ_LAG - LAT_LAG;
+
+  logic                     rec_valid_r [SEQ_LAG];
+  rx_rec_t                  rec_r       [SEQ_LAG];
+  logic    [RANGE_WAIT-1:0] range_err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_valid_r <= '{default: 1'b0};
+    end else begin
+      rec_valid_r[0] <= i_rec_valid;
+      for (int stage = 1; stage < SEQ_LAG; stage++) begin
+        rec_valid_r[stage] <= rec_valid_r[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rec_r[0] <= i_rec;
+    for (int stage = 1; stage < SEQ_LAG; stage++) begin
+      rec_r[stage] <= rec_r[stage-1];
+    end
+    range_err_r <= RANGE_WAIT'({range_err_r, i_range_err});
+  end
+
+  // JOIN
+  logic                        join_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  rx_rec_t                     rec;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [   CLASS_N-1:0] classes;
+  logic                        lost;
+  logic       [     LEN_W-1:0] stored;
+  logic       [RING_COL_W-1:0] size;
+  logic       [  RING_COL_W:0] end_pos;
+  seq_class_e                  seq_class;
+
+  assign join_valid  = rec_valid_r[SEQ_LAG-1];
+  assign rec         = rec_r[SEQ_LAG-1];
+  assign o_entry_pop = join_valid;
+  assign seq_class   = rec.runt ? SEQ_NONE : i_verdict.cls;
+  assign lost        = !rec.runt && (i_verdict.cls == SEQ_IN_ORDER) && (i_verdict.lost_added != '0);
+  assign stored      = (rec.len < i_cfg.slice) ? rec.len : i_cfg.slice;
+  assign size        = RING_COL_W'(HDR_COLS) + RING_COL_W'((stored + LEN_W'(COL_BYTES - 1)) >> 3);
+  assign end_pos     = {1'b0, i_entry.pos} + {1'b0, size};
+
+  always_comb begin
+    classes = '0;
+    classes[CLASS_FCS] = rec.fcs_err;
+    classes[CLASS_RUNT] = rec.runt;
+    classes[CLASS_OVERSIZE] = rec.oversize;
+    classes[CLASS_CODE] = rec.code_err;
+    classes[CLASS_LOST] = lost;
+    classes[CLASS_DUPLICATE] = (seq_class == SEQ_DUPLICATE);
+    classes[CLASS_REORDERED] = (seq_class == SEQ_REORDERED);
+    classes[CLASS_LATE] = (seq_class == SEQ_LATE);
+    classes[CLASS_LAT_RANGE] = !rec.runt && range_err_r[RANGE_WAIT-1];
+    classes[CLASS_MATCH] = i_entry.match && ({1'b0, rec.len} >= i_cfg.match_need);
+  end
+
+  // RUN STATE
+  logic                  run_r;  // records are written
+  logic                  stop_r;  // stopped since the last ARM
+  logic                  triggered_r;
+  logic                  host_pending_r;
+  logic                  wrapped_r;
+  logic [     TAG_W-1:0] tag_r;
+  logic [   COUNT_W-1:0] records_r;
+  logic [    POST_W-1:0] post_done_r;
+  logic [RING_COL_W-1:0] write_pos_r;
+  logic [RING_COL_W-1:0] trig_pos_r;
+  logic [   COUNT_W-1:0] trig_index_r;
+  logic [   COUNT_W-1:0] skip_word_r;
+  logic [   COUNT_W-1:0] skip_busy_r;
+  logic                  restart_r;
+
+  logic                  kept;
+  logic                  busy_count;
+  logic                  trig_hit;
+  logic                  post_stop;
+  logic                  host_stop;
+  logic                  stop_now;
+  logic [   COUNT_W-1:0] records_next;
+
+  assign kept = join_valid && !i_arm && run_r && i_entry.credit && (i_entry.tag == tag_r);
+  assign busy_count = join_valid && !i_arm && run_r && i_entry.busy && (i_entry.tag == tag_r);
+  assign trig_hit = kept && !triggered_r && (records_r >= COUNT_W'(i_cfg.pre)) &&
+      ((|(classes & i_cfg.trig_mask)) || host_pending_r);
+  assign post_stop = kept && ((trig_hit && (i_cfg.post == '0)) ||
+      (triggered_r && (post_done_r + 1'b1 == i_cfg.post)));
+  assign host_stop = i_stop && !i_arm && run_r;
+  assign stop_now = post_stop || host_stop;
+  assign records_next = records_r + COUNT_W'(kept);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r          <= 1'b0;
+      stop_r         <= 1'b0;
+      triggered_r    <= 1'b0;
+      host_pending_r <= 1'b0;
+      wrapped_r      <= 1'b0;
+      tag_r          <= '0;
+      records_r      <= '0;
+      post_done_r    <= '0;
+      write_pos_r    <= '0;
+      trig_pos_r     <= '0;
+      trig_index_r   <= '0;
+      skip_word_r    <= '0;
+      skip_busy_r    <= '0;
+      restart_r      <= 1'b0;
+    end else begin
+      restart_r <= i_arm;
+      if (i_arm) begin
+        run_r          <= 1'b1;
+        stop_r         <= 1'b0;
+        triggered_r    <= 1'b0;
+        host_pending_r <= 1'b0;
+        wrapped_r      <= 1'b0;
+        tag_r          <= tag_r + 1'b1;
+        records_r      <= '0;
+        post_done_r    <= '0;
+        write_pos_r    <= '0;
+        trig_pos_r     <= '0;
+        trig_index_r   <= '0;
+        skip_word_r    <= '0;
+        skip_busy_r    <= '0;
+      end else begin
+        records_r <= records_next;
+        if (kept) begin
+          write_pos_r <= end_pos[RING_COL_W-1:0];
+          if (end_pos[RING_COL_W]) begin
+            wrapped_r <= 1'b1;
+          end
+        end
+        if (trig_hit) begin
+          triggered_r    <= 1'b1;
+          host_pending_r <= 1'b0;
+          trig_pos_r     <= i_entry.pos;
+          trig_index_r   <= records_r;
+        end else if (i_trigger && run_r && !triggered_r) begin
+          host_pending_r <= 1'b1;
+        end
+        if (kept && triggered_r) begin
+          post_done_r <= post_done_r + 1'b1;
+        end
+        if (stop_now) begin
+          run_r  <= 1'b0;
+          stop_r <= 1'b1;
+        end
+        if (run_r) begin
+          skip_word_r <= skip_word_r + COUNT_W'(i_skip_word);
+        end
+        if (busy_count) begin
+          skip_busy_r <= skip_busy_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_run     = run_r;
+  assign o_tag     = tag_r;
+  assign o_restart = restart_r;
+
+  // RECORD START HISTORY
+  // Record r started at hist[r mod 2048]. The first record kept is looked up
+  // once, at the trigger or at a STOP without one.
+  logic                  hist_re;
+  logic                  hist_we;
+  logic [    HIST_W-1:0] hist_raddr;
+  logic [RING_COL_W-1:0] hist_rdata;
+  logic [   COUNT_W-1:0] first_index;
+  logic [   COUNT_W-1:0] keep_count;
+  logic                  first_bypass;
+  logic [RING_COL_W-1:0] first_bypass_pos;
+  logic                  first_load_r;
+  logic                  first_bypass_r;
+  logic [RING_COL_W-1:0] first_bypass_pos_r;
+  logic [RING_COL_W-1:0] first_pos_r;
+
+  always_comb begin
+    keep_count = (records_next < COUNT_W'(i_cfg.pre)) ? records_next : COUNT_W'(i_cfg.pre);
+    first_index = trig_hit ? (records_r - COUNT_W'(i_cfg.pre)) : (records_next - keep_count);
+    first_bypass = 1'b0;
+    first_bypass_pos = '0;
+    if (first_index == records_next) begin
+      first_bypass     = 1'b1;
+      first_bypass_pos = kept ? end_pos[RING_COL_W-1:0] : write_pos_r;
+    end else if (kept && (first_index == records_r)) begin
+      first_bypass     = 1'b1;
+      first_bypass_pos = i_entry.pos;
+    end
+  end
+
+  // Both enables are held low in reset, so the RAM never sees them unknown.
+  assign hist_re    = i_rst_n && (trig_hit || (host_stop && !triggered_r));
+  assign hist_we    = i_rst_n && kept;
+  assign hist_raddr = first_index[HIST_W-1:0];
+
+  vt_ram_1r1w #(
+      .WIDTH(RING_COL_W),
+      .DEPTH(HIST_DEPTH)
+  ) u_hist (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (hist_we),
+      .i_waddr(records_r[HIST_W-1:0]),
+      .i_wdata(i_entry.pos),
+      .i_re   (hist_re),
+      .i_raddr(hist_raddr),
+      .o_rdata(hist_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_load_r <= 1'b0;
+      first_pos_r  <= '0;
+    end else begin
+      first_load_r <= hist_re && !i_arm;
+      if (i_arm) begin
+        first_pos_r <= '0;
+      end else if (first_load_r) begin
+        first_pos_r <= first_bypass_r ? first_bypass_pos_r : hist_rdata;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    first_bypass_r     <= first_bypass;
+    first_bypass_pos_r <= first_bypass_pos;
+  end
+
+  // HEADER
+  logic [HDR_W-1:0] header;
+  logic [     31:0] hdr_len_word;
+  logic [     31:0] hdr_info_word;
+
+  always_comb begin
+    hdr_len_word = '0;
+    hdr_len_word[LEN_W-1:0] = rec.len;
+    hdr_len_word[14] = lost;
+    hdr_len_word[15] = classes[CLASS_LAT_RANGE];
+    hdr_len_word[16+:LEN_W] = stored;
+    hdr_len_word[30] = trig_hit;
+
+    hdr_info_word = '0;
+    hdr_info_word[15:0] = rec.stream;
+    hdr_info_word[23:16] = rec.rx_ts.frac;
+    hdr_info_word[24] = rec.fcs_err;
+    hdr_info_word[25] = rec.runt;
+    hdr_info_word[26] = rec.oversize;
+    hdr_info_word[27] = rec.code_err;
+    hdr_info_word[28] = rec.sig_ok;
+    hdr_info_word[31:29] = seq_class;
+
+    header = {hdr_info_word, hdr_len_word, rec.rx_ts.ns, rec.rx_ts.sec};
+  end
+
+  // HEADER QUEUE
+  // Every record that took ring space holds a credit until its header is in
+  // the ring or it is dropped, so the queue never overflows.
+  localparam int QUEUE_COUNT_W = $clog2(CREDITS + 1);
+
+  cap_hdr_t                     queue_in;
+  cap_hdr_t                     queue_head;
+  logic                         queue_valid;
+  logic                         queue_pop;
+  logic                         queue_stale;
+  logic     [QUEUE_COUNT_W-1:0] queue_count;
+  logic                         queue_ready;
+
+  assign queue_in = '{tag: tag_r, pos: i_entry.pos, data: header};
+
+  vt_fifo #(
+      .WIDTH($bits(cap_hdr_t)),
+      .DEPTH(CREDITS)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(kept),
+      .o_ready(queue_ready),
+      .i_data (queue_in),
+      .o_valid(queue_valid),
+      .i_ready(queue_pop),
+      .o_data (queue_head),
+      .o_count(queue_count)
+  );
+
+  // Headers of an earlier run are dropped without a write.
+  assign queue_stale = (queue_head.tag != tag_r) || !(run_r || stop_r);
+  assign o_hdr_valid = queue_valid && !queue_stale;
+  assign o_hdr_pos   = queue_head.pos;
+  assign o_hdr_data  = queue_head.data;
+  assign queue_pop   = queue_valid && (queue_stale || i_hdr_grant);
+
+  // CREDITS
+  logic [CREDIT_W-1:0] outstanding_r;
+  logic                drop;
+
+  assign drop = join_valid && i_entry.credit && !kept;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      outstanding_r <= outstanding_r + CREDIT_W'(i_alloc) - CREDIT_W'(drop) - CREDIT_W'(queue_pop);
+    end
+  end
+
+  assign o_credits = CREDIT_W'(CREDITS) - outstanding_r;
+
+  // STATUS
+  // STOPPED shows once the last headers are in the ring and the front end has
+  // written its last bytes, and the first record kept is known by then.
+  localparam int SETTLE = 4;
+
+  logic [SETTLE-1:0] settle_r;
+  logic              triggered_shown_r;
+  logic              stopped_shown;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r          <= '0;
+      triggered_shown_r <= 1'b0;
+    end else begin
+      settle_r          <= i_arm ? '0 : {settle_r[SETTLE-2:0], stop_r};
+      triggered_shown_r <= triggered_r && !i_arm;
+    end
+  end
+
+  assign stopped_shown = stop_r && settle_r[SETTLE-1] && (queue_count == '0);
+
+  always_comb begin
+    o_stat                 = '0;
+    o_stat.flags.armed     = run_r || (stop_r && !stopped_shown);
+    o_stat.flags.triggered = triggered_shown_r;
+    o_stat.flags.stopped   = stopped_shown;
+    o_stat.flags.wrapped   = wrapped_r;
+    o_stat.trig_pos        = trig_pos_r;
+    o_stat.first_pos       = first_pos_r;
+    o_stat.write_pos       = write_pos_r;
+    o_stat.records         = records_r;
+    o_stat.trig_index      = trig_index_r;
+    o_stat.skip_word       = skip_word_r;
+    o_stat.skip_busy       = skip_busy_r;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) join_valid |-> i_entry_valid)
+  else $error("vt_cap_rec: decoder record without a front-end frame");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict.valid |-> join_valid && !rec.runt)
+  else $error("vt_cap_rec: sequence verdict without its record");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) join_valid && !rec.runt |-> i_verdict.valid)
+  else $error("vt_cap_rec: record without its sequence verdict");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept |-> i_entry.pos == write_pos_r)
+  else $error("vt_cap_rec: record does not start where the last one ended");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept |-> queue_ready)
+  else $error("vt_cap_rec: header queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= CREDIT_W'(CREDITS))
+  else $error("vt_cap_rec: more records in flight than credits");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(run_r && stop_r))
+  else $error("vt_cap_rec: running and stopped");
+`endif
+
+endmodule
