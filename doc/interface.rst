@@ -683,8 +683,8 @@ Status and host reads
 
 CAP_STATUS shows ARMED from ARM until the capture stops, TRIGGERED from the
 completion of record ``T`` until the next ARM, STOPPED from the stop until the
-next ARM, and WRAPPED once a record written since the ARM reaches past ring
-offset 65,535. CAP_WRITE_POS is the end of the last record that completed,
+next ARM, and WRAPPED once the records written since the ARM add up to 65,536
+bytes or more, so a record that ends exactly at the ring's end sets it. CAP_WRITE_POS is the end of the last record that completed,
 CAP_RECORDS the number of records written since the ARM and CAP_TRIG_INDEX is
 ``T``. CAP_TRIG_POS and CAP_TRIG_INDEX are valid while TRIGGERED is set, and
 CAP_FIRST_POS while TRIGGERED or STOPPED is set. STOPPED is shown, and ARMED
