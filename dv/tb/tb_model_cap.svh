@@ -393,7 +393,7 @@ class tb_cap_model;
     history.push_back(r);
     records++;
     bytes_written += longint'(r.size);
-    if (bytes_written > CAP_RING_BYTES) wrapped = 1;
+    if (bytes_written >= CAP_RING_BYTES) wrapped = 1;
     write_pos = (write_pos + r.size) % CAP_RING_BYTES;
     if (triggered && records == trig_index + 1 + post) stop();
   endfunction
