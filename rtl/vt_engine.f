@@ -39,6 +39,12 @@ rtl/vt_an_common/vt_an_forward.sv
 rtl/vt_an_common/vt_an_state.sv
 rtl/vt_seq_an/vt_seq_an.sv
 rtl/vt_lat/vt_lat.sv
+rtl/vt_cap/vt_cap_pkg.sv
+rtl/vt_cap/vt_cap_front.sv
+rtl/vt_cap/vt_cap_ring.sv
+rtl/vt_cap/vt_cap_rec.sv
+rtl/vt_cap/vt_cap_regs.sv
+rtl/vt_cap/vt_cap.sv
 rtl/vt_pstat/vt_pstat_counter.sv
 rtl/vt_pstat/vt_pstat.sv
 rtl/vt_engine/vt_engine.sv

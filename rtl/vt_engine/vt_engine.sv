@@ -84,9 +84,8 @@ module vt_engine
   rx_rec_t stat_rec[STAT_LANES];
   logic rec_valid;
   rx_rec_t rec;
-  // verilator lint_off UNUSEDSIGNAL
-  seq_verdict_t seq_verdict;  // for capture triggers, not built yet
-  // verilator lint_on UNUSEDSIGNAL
+  seq_verdict_t seq_verdict;
+  logic lat_range_err;
   win_req_t seq_win_req;
   win_rsp_t seq_win_rsp;
   win_req_t lat_win_req;
@@ -97,6 +96,10 @@ module vt_engine
   logic cnt_clear;
   win_req_t cnt_win_req;
   win_rsp_t cnt_win_rsp;
+
+  // CAPTURE
+  win_req_t cap_win_req;
+  win_rsp_t cap_win_rsp;
 
   // REGISTERS
   vt_regs u_regs (
@@ -151,7 +154,9 @@ module vt_engine
       .o_snapshot      (snapshot),
       .o_cnt_clear     (cnt_clear),
       .o_cnt_win_req   (cnt_win_req),
-      .i_cnt_win_rsp   (cnt_win_rsp)
+      .i_cnt_win_rsp   (cnt_win_rsp),
+      .o_cap_win_req   (cap_win_req),
+      .i_cap_win_rsp   (cap_win_rsp)
   );
 
   // TIME OF DAY
@@ -266,7 +271,22 @@ module vt_engine
       .i_state_clear(rx_state_clear),
       .i_cnt_clear  (rx_cnt_clear),
       .i_win_req    (lat_win_req),
-      .o_win_rsp    (lat_win_rsp)
+      .o_win_rsp    (lat_win_rsp),
+      .o_range_err  (lat_range_err)
+  );
+
+  vt_cap u_cap (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_path_rst_n(rx_rst_n),
+      .i_mii_data  (i_rx_mii_data),
+      .i_mii_ctrl  (i_rx_mii_ctrl),
+      .i_rec_valid (stat_valid[0]),
+      .i_rec       (stat_rec[0]),
+      .i_verdict   (seq_verdict),
+      .i_range_err (lat_range_err),
+      .i_win_req   (cap_win_req),
+      .o_win_rsp   (cap_win_rsp)
   );
 
   vt_pstat u_pstat (

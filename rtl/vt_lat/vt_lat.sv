@@ -12,7 +12,8 @@ module vt_lat
     input  logic     i_state_clear,
     input  logic     i_cnt_clear,
     input  win_req_t i_win_req,
-    output win_rsp_t o_win_rsp
+    output win_rsp_t o_win_rsp,
+    output logic     o_range_err     // tracked record of 3 cycles ago, latency invalid
 );
 
   // CONSTANTS
@@ -515,6 +516,9 @@ module vt_lat
       count_clear_r <= {count_clear_r[PRE_N-2:0], i_cnt_clear};
     end
   end
+
+  // LATENCY VERDICT
+  assign o_range_err = entry_r.track && !entry_r.lat_ok;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -65,7 +65,10 @@ module vt_regs
     output logic                         o_snapshot,
     output logic                         o_cnt_clear,
     output win_req_t                     o_cnt_win_req,
-    input  win_rsp_t                     i_cnt_win_rsp
+    input  win_rsp_t                     i_cnt_win_rsp,
+    // CAPTURE
+    output win_req_t                     o_cap_win_req,
+    input  win_rsp_t                     i_cap_win_rsp
 );
 
   // CONSTANTS
@@ -95,7 +98,8 @@ module vt_regs
     AREA_CNT,
     AREA_TBL,
     AREA_TPL,
-    AREA_RES
+    AREA_RES,
+    AREA_CAP
   } area_e;
 
   typedef enum logic [5:0] {
@@ -248,6 +252,8 @@ module vt_regs
   win_req_t                 lat_req_nxt;
   win_req_t                 cnt_req_r;
   win_req_t                 cnt_req_nxt;
+  win_req_t                 cap_req_r;
+  win_req_t                 cap_req_nxt;
 
   // REGISTERS AND COMMANDS
   csr_t                     csr_r;
@@ -339,6 +345,8 @@ module vt_regs
         dec_reg = REG_RUNNING;
       end else if (op_addr_r[11:7] == 5'h08) begin
         dec_area = AREA_CNT;
+      end else if (op_addr_r[11:8] == 4'h2) begin
+        dec_area = AREA_CAP;
       end
     end else if (op_addr_r[19:12] == 8'h01) begin
       if (op_addr_r[11:4] == 8'h00) begin
@@ -355,6 +363,8 @@ module vt_regs
       dec_area = AREA_TPL;
     end else if (op_addr_r[19:17] == 3'b010) begin
       dec_area = AREA_RES;
+    end else if (op_addr_r[19:16] == 4'h8) begin
+      dec_area = AREA_CAP;
     end
 
     if (dec_reg != REG_NONE) begin
@@ -372,7 +382,8 @@ module vt_regs
         (dec_area == AREA_NONE) || (op_we_r && dec_ro) ||
         ((dec_area == AREA_TPL) && csr_r.tx_reset) ||
         ((dec_reg == REG_STREAM_CMD) && csr_r.tx_reset) ||
-        ((dec_area == AREA_RES) && csr_r.rx_reset);
+        ((dec_area == AREA_RES) && csr_r.rx_reset) ||
+        ((dec_area == AREA_CAP) && csr_r.rx_reset);
   end
 
   // ENGINE
@@ -408,6 +419,11 @@ module vt_regs
         win_ack   = i_cnt_win_rsp.ack;
         win_err   = i_cnt_win_rsp.err;
         win_rdata = i_cnt_win_rsp.rdata;
+      end
+      AREA_CAP: begin
+        win_ack   = i_cap_win_rsp.ack;
+        win_err   = i_cap_win_rsp.err;
+        win_rdata = i_cap_win_rsp.rdata;
       end
       default: begin
         win_ack = 1'b0;
@@ -518,6 +534,7 @@ module vt_regs
     seq_req_nxt = seq_req_r;
     lat_req_nxt = lat_req_r;
     cnt_req_nxt = cnt_req_r;
+    cap_req_nxt = cap_req_r;
 
     if (i_tpl_win_rsp.ack) begin
       tpl_req_nxt.valid = 1'b0;
@@ -530,6 +547,9 @@ module vt_regs
     end
     if (i_cnt_win_rsp.ack) begin
       cnt_req_nxt.valid = 1'b0;
+    end
+    if (i_cap_win_rsp.ack) begin
+      cap_req_nxt.valid = 1'b0;
     end
 
     if (exec && (state_nxt == ENG_WIN)) begin
@@ -553,6 +573,12 @@ module vt_regs
             seq_req_nxt.wdata = '0;
           end
         end
+        AREA_CAP: begin
+          cap_req_nxt.valid = 1'b1;
+          cap_req_nxt.we = op_we_r;
+          cap_req_nxt.addr = op_addr_r;
+          cap_req_nxt.wdata = op_wdata_r;
+        end
         default: begin
           cnt_req_nxt.valid = 1'b1;
           cnt_req_nxt.we = 1'b0;
@@ -569,11 +595,13 @@ module vt_regs
       seq_req_r <= '0;
       lat_req_r <= '0;
       cnt_req_r <= '0;
+      cap_req_r <= '0;
     end else begin
       tpl_req_r <= tpl_req_nxt;
       seq_req_r <= seq_req_nxt;
       lat_req_r <= lat_req_nxt;
       cnt_req_r <= cnt_req_nxt;
+      cap_req_r <= cap_req_nxt;
     end
   end
 
@@ -581,6 +609,7 @@ module vt_regs
   assign o_seq_win_req = seq_req_r;
   assign o_lat_win_req = lat_req_r;
   assign o_cnt_win_req = cnt_req_r;
+  assign o_cap_win_req = cap_req_r;
 
   // REGISTER READ
   always_comb begin
@@ -783,6 +812,12 @@ module vt_regs
       cnt_req_r
   ))
   else $error("vt_regs: counter request changed before its ack");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cap_req_r.valid && !i_cap_win_rsp.ack |=> cap_req_r.valid && $stable(
+      cap_req_r
+  ))
+  else $error("vt_regs: capture request changed before its ack");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> o_gen_bank != $past(
       o_gen_bank

@@ -11,6 +11,8 @@ module tb_regs;
   localparam int WIN_SEQ = 1;
   localparam int WIN_LAT = 2;
   localparam int WIN_CNT = 3;
+  localparam int WIN_CAP = 4;
+  localparam int WIN_N = 5;
 
   // ORDER OF THE WRITE HALVES
   localparam int ORDER_AW_FIRST = 0;
@@ -79,8 +81,8 @@ module tb_regs;
   logic                         rx_cnt_clear;
   logic                         snapshot;
   logic                         cnt_clear;
-  win_req_t                     win_req                 [4];
-  win_rsp_t                     win_rsp                 [4];
+  win_req_t                     win_req                 [WIN_N];
+  win_rsp_t                     win_rsp                 [WIN_N];
 
   vt_regs dut (
       .i_clk             (clk),
@@ -134,7 +136,9 @@ module tb_regs;
       .o_snapshot        (snapshot),
       .o_cnt_clear       (cnt_clear),
       .o_cnt_win_req     (win_req[WIN_CNT]),
-      .i_cnt_win_rsp     (win_rsp[WIN_CNT])
+      .i_cnt_win_rsp     (win_rsp[WIN_CNT]),
+      .o_cap_win_req     (win_req[WIN_CAP]),
+      .i_cap_win_rsp     (win_rsp[WIN_CAP])
   );
 
   // STAND-IN VALUES
@@ -245,6 +249,11 @@ module tb_regs;
       return rw[32'h008][1];
     endfunction
 
+    // Capture registers and ring, answered by the window stand-in
+    function bit is_cap(input int addr);
+      return (addr >= 32'h200 && addr <= 32'h2FF) || (addr >= 32'h80000 && addr <= 32'h8FFFF);
+    endfunction
+
     // Write in acceptance order. Returns the response.
     function logic [1:0] write(input int addr, input logic [31:0] data, input logic [3:0] strb);
       int row;
@@ -255,6 +264,7 @@ module tb_regs;
         return OKAY;
       end
       if (is_ro(addr)) return SLVERR;
+      if (is_cap(addr)) return rx_held() ? SLVERR : OKAY;
       if (addr >= 32'h400 && addr <= 32'h47C) return SLVERR;
       if (addr >= 32'h40000 && addr <= 32'h5FFFF) return SLVERR;
       if (addr >= 32'h20000 && addr <= 32'h3FFFF) begin
@@ -334,6 +344,11 @@ module tb_regs;
       end
       if (addr >= 32'h400 && addr <= 32'h47C) begin
         data = win_hash(WIN_CNT, addr - 32'h400);
+        return;
+      end
+      if (is_cap(addr)) begin
+        if (rx_held()) resp = SLVERR;
+        else data = win_hash(WIN_CAP, addr);
         return;
       end
       if (addr >= 32'h40000 && addr <= 32'h5FFFF) begin
@@ -559,10 +574,10 @@ module tb_regs;
   // Each answers after a random number of cycles. The template stand-in keeps
   // its own memory, written only by requests that reach it.
   int win_lat_max = 4;
-  int win_requests[4] = '{0, 0, 0, 0};
+  int win_requests[WIN_N] = '{0, 0, 0, 0, 0};
   logic [31:0] tpl_mem[int];
 
-  for (genvar w = 0; w < 4; w++) begin : g_win
+  for (genvar w = 0; w < WIN_N; w++) begin : g_win
     int wait_left = 0;
     bit busy = 0;
     win_req_t held;
@@ -586,7 +601,8 @@ module tb_regs;
               fail("result word 16-31 sent to the sequence window");
             if (w == WIN_LAT && !win_req[w].addr[6])
               fail("result word 0-15 sent to the latency window");
-            if (w != WIN_TPL && win_req[w].we) fail("write request to a read-only window");
+            if (w != WIN_TPL && w != WIN_CAP && win_req[w].we)
+              fail("write request to a read-only window");
           end
           if (wait_left == 0) begin
             busy = 0;
