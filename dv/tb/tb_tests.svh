@@ -68,6 +68,11 @@ class tb_tests;
       "fbld_streams": test_fbld_streams();
       "fbld_modes": test_fbld_modes();
       "fbld_commit": test_fbld_commit();
+      "cap_regs", "cap_classes", "cap_match", "cap_depth", "cap_wrap", "cap_slice",
+          "cap_line_rate", "cap_reset_rx": begin
+        tb_cap_tests cap_tests = new(env, vif, template_path);
+        cap_tests.run(name);
+      end
       default: begin
         tb_tests_an analyzer_tests = new(this);
         bit known;

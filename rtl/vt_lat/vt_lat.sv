@@ -14,7 +14,8 @@ module vt_lat
     input  logic      i_cnt_clear,
     input  logic      i_snapshot,
     input  win_req_t  i_win_req,
-    output win_rsp_t  o_win_rsp
+    output win_rsp_t  o_win_rsp,
+    output logic      o_range_err     // tracked record of 3 cycles ago, latency invalid
 );
 
   // CONSTANTS
@@ -647,6 +648,9 @@ module vt_lat
       snapshot_r <= {snapshot_r[PRE_N-2:0], i_snapshot};
     end
   end
+
+  // LATENCY VERDICT
+  assign o_range_err = entry_r.track && !entry_r.lat_ok;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
