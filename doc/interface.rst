@@ -139,7 +139,9 @@ A command takes effect in one cycle, no later than 16 cycles after its write
 response, at the same cycle for the host view and both stamps. A change of
 ``TOD_INC_*`` takes effect in the same way. SLEW takes ``TOD_SLEW_FRAC`` and
 ``TOD_SLEW_CYCLES`` as they are when the command is written. When SET and
-STEP are written together, SET acts and STEP is dropped. ``TOD_SET_NS`` and
+STEP are written together, SET acts and STEP is dropped. SET and STEP wait
+while absolute-time frames are released (see time-of-day commands with
+absolute-time frames running). ``TOD_SET_NS`` and
 ``TOD_STEP_NS`` must be below 10^9, and a slew must not make the increment
 negative. Other values give an undefined time.
 
@@ -175,8 +177,10 @@ A start command on a stream whose ``ENABLE`` bit is set in the active bank
 (re)starts it: pending frames are removed, ``j`` restarts at 0 and the first
 key is the host's ``START_KEY``, or the schedule time at which the command
 reaches the scheduler (a few cycles after its write response) plus
-``START_LEAD_BYTES`` (28,672), whichever is later. A start of
-a stream without ``ENABLE``, or in mode 2 or 3, is ignored. A ``STREAM_CMD``
+``START_LEAD_BYTES`` (28,672), whichever is later. A start with ``START_AT``
+set, or in mode 3, takes its first key from the start time instead (see
+timed start and stop below). A start of a stream without ``ENABLE`` is
+ignored. A ``STREAM_CMD``
 write may wait once the scheduler holds six commands that it has not yet
 acted on, and always waits at eight. A stop command makes
 the stream idle and removes its frames that are not yet released. Released
@@ -197,28 +201,201 @@ Keys follow the mode:
        least ``PERIOD_DEN`` it is reduced by ``PERIOD_DEN`` and ``c_j = 1``,
        otherwise ``c_j = 0``. ``PERIOD_DEN = 0`` means no fraction.
    * - 2, burst
-     - Reserved in this release
+     - ``key_{j+1} = key_j + 8 + len_j + G_j``, where ``G_j`` is
+       ``BURST_GAP`` if frame ``j`` ends a burst and ``GAP`` otherwise
    * - 3, absolute time
-     - Reserved in this release
+     - ``tkey_{k+1} = tkey_k + ABS_PERIOD`` in time of day, see below
 
 A rate of ``F`` frames per second is programmed as ``PERIOD = floor(12.5e9 /
 F)``, ``PERIOD_REM = 12.5e9 mod F`` and ``PERIOD_DEN = F``, since the wire
 carries 12.5e9 bytes per second.
 
-Lengths follow the length mode: fixed (``len_j = LEN_A``) or stepped
+Lengths follow the length mode: fixed (``len_j = LEN_A``), stepped
 (``len_0 = LEN_A``, then ``len_j + LEN_STEP``, back to ``LEN_A`` once it would
-exceed ``LEN_B``). Random and weighted lengths are reserved and act as fixed.
-Stepping works on the programmed values, and each frame's length is then
-limited to 64 to 9,216. ``PERIOD_REM`` must be below ``PERIOD_DEN``. A commit
-that puts a running stream in mode 2 or 3 makes it run as fixed gap.
+exceed ``LEN_B``), random or weighted (below). Stepping works on the
+programmed values, and each frame's length is then limited to 64 to 9,216.
+``PERIOD_REM`` must be below ``PERIOD_DEN``.
+
+The time base of a stream is fixed by its start command. A commit that moves
+a running stream from a schedule-time mode (0 to 2) into mode 3 makes it run
+as fixed gap, and a running absolute-time stream stays on absolute keys with
+the new ``ABS_PERIOD`` whatever the new mode. The new mode takes full effect at
+the next start.
 
 A key is never earlier than the schedule time at which its frame is generated.
 This clamp only acts on a stream that has fallen behind (the port was
 overbooked), so that it does not burst to catch up.
 
 With ``REPEAT`` nonzero, the stream becomes idle once ``REPEAT`` frames have
-been released. ``STREAM_RUNNING`` shows the stream as running from the start
+been released (``REPEAT`` bursts in mode 2). ``STREAM_RUNNING`` shows the stream as running from the start
 command until it becomes idle.
+
+Burst mode
+~~~~~~~~~~
+
+A burst stream sends bursts of ``N = BURST_LEN`` frames (0 acts as 1). Inside a
+burst the frames are spaced as in fixed-gap mode. The inter-burst gap
+``BURST_GAP`` is measured like ``GAP``, from the terminate of the last frame
+of one burst to the start of the first frame of the next, so a burst and its
+gap occupy ``sum(8 + len_j + GAP) - GAP + BURST_GAP`` bytes of schedule time.
+All keys are in schedule time, so bursts keep their spacing under any step,
+slew or increment of the time of day.
+
+The stream keeps its position ``p`` in the burst (0 at the start) and its
+burst count ``b`` (0 at the start). Frame ``j`` ends its burst when
+``p_j + 1 >= N``, and then ``p_{j+1} = 0`` and ``b_{j+1} = b_j + 1``.
+Otherwise ``p_{j+1} = p_j + 1``. ``REPEAT`` counts whole bursts: with
+``REPEAT`` nonzero the stream becomes idle when a frame that ends burst
+``REPEAT - 1`` has been released, after ``REPEAT * N`` frames when ``N`` is not
+changed on the way. ``p`` and ``b`` are committed state, so after a commit the
+burst continues at its position, and a smaller new ``N`` ends the burst at
+the next frame.
+
+Random and weighted lengths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every stream has a 32-bit length generator ``g``. A start command sets ``g``
+to ``LEN_SEED`` (1 if ``LEN_SEED`` is 0). Every generated frame, whatever its
+length mode, first advances ``g`` by 16 steps of the recurrence with the
+feedback taps of ``x^32 + x^22 + x^2 + x + 1``:
+
+``f = g[31] ^ g[21] ^ g[1] ^ g[0]``, then ``g = {g[30:0], f}``
+
+and then draws ``u = g[15:0]``, the 16 bits just shifted in. Frame ``j``
+therefore draws from ``g`` after ``16 (j + 1)`` steps from the seed. The
+generator is committed state: a frame that is removed and generated again
+draws the same ``u``, and a commit neither reseeds nor skips it.
+
+In random mode (``LEN_MODE`` 2) the length is uniform over ``LEN_A`` to
+``LEN_B``:
+
+``len_j = LEN_A + ((u * (LEN_B - LEN_A + 1)) >> 16)``
+
+and it acts as fixed ``LEN_A`` when ``LEN_B < LEN_A``.
+
+In weighted mode (``LEN_MODE`` 3) the length is drawn from the mix table, eight
+lengths ``MIX_LEN_i`` with weights ``MIX_WEIGHT_i``. With ``W`` the sum of the
+weights, ``r = (u * W) >> 16`` and the frame takes ``MIX_LEN_i`` for the
+lowest ``i`` with ``r < MIX_WEIGHT_0 + ... + MIX_WEIGHT_i``. With ``W = 0`` the
+length is ``LEN_A``. The mix table is shared by every stream. It is shadowed
+with the stream table: host writes go to the shadow, reads return it, and
+STREAM_COMMIT makes it active together with the stream table. Its reset value,
+in both copies, is the thesis's frame-size set 64, 128, 256, 512, 888, 1024,
+1280 and 1518 with weight 1 each, so each length is taken when the top three
+bits of ``u`` equal its index.
+
+In both modes the length is then limited to 64 to 9,216.
+
+Absolute-time mode
+~~~~~~~~~~~~~~~~~~
+
+An absolute-time stream (mode 3) keys its frames in time of day. Key ``k`` is
+
+``tkey_k = START + k * ABS_PERIOD``
+
+where ``START`` is (``START_SEC``, ``START_NS``, ``START_FRAC``) and
+``ABS_PERIOD`` is (``ABS_PERIOD_SEC``, ``ABS_PERIOD_NS``, ``ABS_PERIOD_FRAC``),
+in seconds, nanoseconds and 2^-32 ns. Both nanosecond fields must be below
+10^9 and ``ABS_PERIOD`` must not be 0. Keys are kept exactly, as the sum is
+exact in these units, so there is no drift over any number of periods. A frame
+starts at the first legal column whose time ``T(n) + kQ`` is at or after its
+key, by the port rule below, so it is never early, and on a free port it is
+less than one column (0.64 ns) late.
+
+Each released frame takes the next sequence number, as in the other modes, and
+``REPEAT`` counts released frames. Key indices ``k`` that are skipped (below)
+take no sequence number and are not counted by ``REPEAT``. Frame ``j`` (the
+descriptor's frame number) is the ``j``-th released frame since the start.
+
+Absolute-time frames and schedule-time frames share one launch order. An
+absolute-time frame is placed in it by the schedule time at which its key is
+predicted to fall, using the nominal wire rate of 12.5 bytes per nanosecond
+from the current time of day, and its launch is gated on the time of day
+itself. The order of an absolute-time frame and another frame whose launch
+times are less than 16 bytes (two columns) apart is free. In every other case
+frames start in the order of their launch times.
+
+Skipped frames. When a start command acts in cycle ``c``, key indices ``k``
+with ``tkey_k`` earlier than ``T(c)`` plus 2,400 ns are skipped. When a SET or
+STEP of the time of day applies in cycle ``m``, key indices whose key is
+earlier than ``T(m)`` are skipped. Each skipped index adds 1 to the stream's
+skip count (``ABS_SKIP_COUNT``, 32 bits, wrapping, cleared by a start
+command). Frames keyed less than the release lead after a step may start
+late by the port rule, and never early.
+
+Time-of-day commands with absolute-time frames running
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A SET or STEP written while absolute-time or timed frames (below) are pending
+is applied as follows:
+
+1. The release of absolute-time frames and of frames gated on a start time
+   stops. Schedule-time frames keep being released and sent.
+2. Every such frame already released launches at its key on the old time
+   base. ``STATUS.TOD_WAIT`` is set from the command until this is done.
+3. The command applies in one cycle ``m``. ``T(m)`` is the new time.
+4. Pending absolute-time frames are removed and generated again from the
+   committed state of their streams: the next frame keeps its sequence number,
+   length and key index, and indices keyed before ``T(m)`` are skipped.
+
+A backward step therefore never sends a frame twice and holds no
+schedule-time frame, because nothing released waits on the old time. After
+a backward step the next absolute-time frame is held until the time of day
+reaches its key again. After a forward step the indices whose time has passed
+are skipped and counted. The wait in step 2 is at most the lookahead plus one
+maximum frame, 2,600 cycles, so a SET or STEP takes effect no later than
+2,616 cycles after its write response. SLEW and increment changes apply as
+before and regenerate nothing: absolute-time keys stay where they are, and
+frames follow the slewed time of day.
+
+Timed start and stop
+~~~~~~~~~~~~~~~~~~~~
+
+Every stream has a start time ``START`` and a stop time ``STOP``
+(``STOP_SEC``, ``STOP_NS``, fraction 0) in time of day, enabled by
+``TIME_CTRL.START_AT`` and ``TIME_CTRL.STOP_AT``. The immediate commands work
+as before.
+
+Timed start. A start command on a stream with ``START_AT`` set (or in mode 3,
+which always starts at ``START``) makes it running at once. Its frame 0
+starts at the first legal column whose time is at or after ``START``, never
+earlier, provided the command reaches the scheduler at least
+``START_LEAD_BYTES`` of schedule time (2,294 ns) before ``START``. A stream
+whose ``START`` lies further ahead is parked. A sweep that visits every parked
+stream at least once every 512 cycles picks it up when ``START`` is within the
+lookahead plus the sweep period plus the generation latency, so frame 0 is in
+the launch order in time, and streams with one ``START`` are sent in stream
+order. When ``START`` is less than the lead ahead, a schedule-time stream
+starts as without ``START_AT`` and an absolute-time stream skips as above.
+
+For schedule-time modes, ``START`` fixes the first key only:
+``key_0`` is the schedule time of the column at which ``START`` is predicted
+to fall (as for absolute-time frames, so within two columns of the exact
+column), frame 0 is also gated on ``START`` in time of day, and
+``key_1 = key_0 + 8 + len_0 + GAP`` (or the rate or burst spacing) follows
+in schedule time. A SET or STEP applied while a timed frame 0 is pending
+regenerates it, as for absolute-time frames.
+
+Timed stop. With ``STOP_AT`` set, no frame whose launch time is at or after
+``STOP`` is released: for an absolute-time frame its key, for a schedule-time
+frame the time at which its key is predicted to fall (frames within two
+columns of ``STOP`` may go either way). The stream becomes idle when its first
+such frame comes due for release, as by a stop command. A frame released
+before then is always sent, even if the port delays its launch past ``STOP``.
+A stream started with ``STOP`` already passed releases no frame and becomes
+idle.
+
+Commit in the cycle of a launch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame that launches has been released, so a STREAM_COMMIT that acts in the
+cycle of its launch (or of its release) leaves it with the old configuration
+whole: length, sequence, template, signature and gap. The stream's frames
+not yet released are generated again with the new configuration from its
+committed state, so its next frame follows its last released frame (the
+launching one, if nothing of the stream is queued behind it) at the new
+spacing, and takes its length from the new length mode with the committed
+generator state.
 
 Order and launch
 ~~~~~~~~~~~~~~~~
@@ -238,7 +415,10 @@ acting as 8. For the next frame:
    ``P - r`` and ``D`` becomes ``D + r``. Otherwise the candidate is
    ``P + 8 - r`` and ``D`` becomes ``max(0, D - (8 - r))``.
 3. The frame starts at ``C``, the first multiple of 8 that is at least both the
-   candidate and the key. If ``C`` is later than the candidate, ``D`` becomes 0.
+   candidate and the key. A frame gated on the time of day (an absolute-time
+   frame, or frame 0 of a timed start) also waits for the first column whose
+   time is at or after its time-of-day key. If ``C`` is later than the
+   candidate, ``D`` becomes 0.
 
 ``D`` therefore stays between 0 and 7 (the 100G reconciliation sublayer's
 bound; a bound of 3 would force 16-byte gaps on 64-byte frames), and the
@@ -588,7 +768,8 @@ Control and status
      - STATUS
      - RO
      - 0
-     - [0] COMMIT_BUSY, [1] TX_IN_RESET, [2] RX_IN_RESET, [3] ACTIVE_BANK
+     - [0] COMMIT_BUSY, [1] TX_IN_RESET, [2] RX_IN_RESET, [3] ACTIVE_BANK,
+       [4] TOD_WAIT (a SET or STEP waits for released absolute-time frames)
    * - 0x014
      - STREAM_CMD
      - WO
@@ -704,6 +885,26 @@ Control and status
      - RO
      - 0
      - Bit ``b`` of word ``w`` is stream ``32w + b``
+   * - 0x100-0x11C
+     - MIX_LEN_0 to MIX_LEN_7
+     - RW
+     - 64, 128, 256, 512, 888, 1024, 1280, 1518
+     - [13:0] length of mix entry ``i`` at ``0x100 + 4i`` (shadowed)
+   * - 0x120-0x13C
+     - MIX_WEIGHT_0 to MIX_WEIGHT_7
+     - RW
+     - 1
+     - [7:0] weight of mix entry ``i`` at ``0x120 + 4i`` (shadowed)
+   * - 0x140
+     - ABS_SKIP_SELECT
+     - RW
+     - 0
+     - [7:0] stream whose skip count ABS_SKIP_COUNT shows
+   * - 0x144
+     - ABS_SKIP_COUNT
+     - RO
+     - 0
+     - Skipped absolute-time key indices of the selected stream
    * - 0x400-0x47C
      - Port counters
      - RO
@@ -801,7 +1002,19 @@ written, and they survive the path resets.
    * - 10
      - FIRST_SEQ
      -
-   * - 11-15
+   * - 11
+     - BURST_LEN
+     - [15:0] frames per burst, 0 acts as 1
+   * - 12
+     - BURST_GAP
+     - Bytes from the terminate of a burst's last frame to the next start
+   * - 13
+     - LEN_SEED
+     - Length generator seed, 0 acts as 1
+   * - 14
+     - TIME_CTRL
+     - [0] START_AT, [1] STOP_AT
+   * - 15
      - reserved
      - Read back as written
    * - 16
@@ -823,7 +1036,34 @@ written, and they survive the path resets.
    * - 21-31
      - reserved
      - Read back as written
-   * - X0-X31
+   * - X0
+     - START_SEC
+     - Start time, seconds
+   * - X1
+     - START_NS
+     - Start time, nanoseconds (below 10^9)
+   * - X2
+     - START_FRAC
+     - Start time, 2^-32 ns
+   * - X3
+     - STOP_SEC
+     - Stop time, seconds
+   * - X4
+     - STOP_NS
+     - Stop time, nanoseconds (below 10^9)
+   * - X5
+     - ABS_PERIOD_SEC
+     - Absolute-time period, seconds
+   * - X6
+     - ABS_PERIOD_NS
+     - Absolute-time period, nanoseconds (below 10^9)
+   * - X7
+     - ABS_PERIOD_FRAC
+     - Absolute-time period, 2^-32 ns
+   * - X8-X15
+     - reserved
+     - Read back as written
+   * - X16-X31
      - extension
      - Reserved in this release, read back as written
 
@@ -928,16 +1168,7 @@ The following are specified by the requirements and are not built yet. The
 register map leaves room for them. Where a rule is already settled, it is
 stated here so that the design and the tests follow it when they land.
 
-* Burst and absolute-time modes, timed start and stop in time of day, random
-  and weighted lengths, header modifiers with the IPv4 length and checksum
-  correction.
-* Absolute-time frames and time-of-day steps. An absolute-time frame is gated
-  on the time of day, so a backward step would hold a frame that is already
-  released for the length of the step, and every frame behind it in the
-  transmit FIFO with it. A STEP therefore first stops the release of
-  absolute-time frames and waits until every released one has launched, then
-  applies, and the pending absolute-time frames are generated again from the
-  stepped time. Schedule-time streams are never held by a step.
+* Header modifiers with the IPv4 length and checksum correction.
 * The per-stream snapshot of the sequence and latency state. A snapshot is
   taken by copy-on-write with a per-stream copied flag. The per-stream valid
   flags are copied with the snapshot, and snapshot reads and the first save of

@@ -47,6 +47,7 @@
 #define VT_STATUS_TX_IN_RESET       (1u << 1)
 #define VT_STATUS_RX_IN_RESET       (1u << 2)
 #define VT_STATUS_ACTIVE_BANK       (1u << 3)
+#define VT_STATUS_TOD_WAIT          (1u << 4)
 
 #define VT_STREAM_CMD               0x014u
 #define VT_STREAM_CMD_STREAM_SHIFT  0
@@ -100,6 +101,14 @@
 /* Bit b of word w is stream 32w + b */
 #define VT_STREAM_RUNNING(w)        (0x080u + (w) * 4u)
 #define VT_STREAM_RUNNING_WORDS     8u
+
+/* SCHEDULER CONTROL */
+#define VT_MIX_LEN(i)               (0x100u + (i) * 4u)
+#define VT_MIX_WEIGHT(i)            (0x120u + (i) * 4u)
+#define VT_MIX_ENTRIES              8u
+#define VT_MIX_WEIGHT_MASK          0x000000FFu
+#define VT_ABS_SKIP_SELECT          0x140u
+#define VT_ABS_SKIP_COUNT           0x144u
 
 /* PORT COUNTERS */
 #define VT_CNT_TX_FRAMES            0u
@@ -156,6 +165,23 @@
 #define VT_SW_PERIOD_DEN            8u
 #define VT_SW_REPEAT                9u
 #define VT_SW_FIRST_SEQ             10u
+#define VT_SW_BURST_LEN             11u
+#define VT_BURST_LEN_MASK           0x0000FFFFu
+#define VT_SW_BURST_GAP             12u
+#define VT_SW_LEN_SEED              13u
+#define VT_SW_TIME_CTRL             14u
+#define VT_TIME_CTRL_START_AT       (1u << 0)
+#define VT_TIME_CTRL_STOP_AT        (1u << 1)
+
+/* Stream table extension words, at VT_STREAM_EXT_ADDR */
+#define VT_SX_START_SEC             0u
+#define VT_SX_START_NS              1u
+#define VT_SX_START_FRAC            2u
+#define VT_SX_STOP_SEC              3u
+#define VT_SX_STOP_NS               4u
+#define VT_SX_ABS_PERIOD_SEC        5u
+#define VT_SX_ABS_PERIOD_NS         6u
+#define VT_SX_ABS_PERIOD_FRAC       7u
 
 #define VT_SW_BLD_CTRL              16u
 #define VT_BLD_CTRL_SIG_EN          (1u << 0)
