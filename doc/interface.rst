@@ -249,7 +249,9 @@ Otherwise ``p_{j+1} = p_j + 1``. ``REPEAT`` counts whole bursts: with
 ``REPEAT - 1`` has been released, after ``REPEAT * N`` frames when ``N`` is not
 changed on the way. ``p`` and ``b`` are committed state, so after a commit the
 burst continues at its position, and a smaller new ``N`` ends the burst at
-the next frame.
+the next frame. In the other modes ``p`` and ``b`` stay 0, so a running stream
+committed into burst mode takes ``BURST_GAP`` after its last released frame and
+then starts a new burst.
 
 Random and weighted lengths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -264,7 +266,9 @@ feedback taps of ``x^32 + x^22 + x^2 + x + 1``:
 and then draws ``u = g[15:0]``, the 16 bits just shifted in. Frame ``j``
 therefore draws from ``g`` after ``16 (j + 1)`` steps from the seed. The
 generator is committed state: a frame that is removed and generated again
-draws the same ``u``, and a commit neither reseeds nor skips it.
+draws the same ``u``, and a commit neither reseeds nor skips it. A stream
+with no frame released yet takes ``FIRST_SEQ`` and ``LEN_SEED`` from the new
+configuration.
 
 In random mode (``LEN_MODE`` 2) the length is uniform over ``LEN_A`` to
 ``LEN_B``:

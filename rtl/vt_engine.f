@@ -8,6 +8,7 @@ rtl/common/vt_sync.sv
 rtl/common/vt_crc32_256.sv
 rtl/vt_regs/vt_regs_tbl.sv
 rtl/vt_regs/vt_regs_stream.sv
+rtl/vt_regs/vt_regs_sched.sv
 rtl/vt_regs/vt_regs_axi.sv
 rtl/vt_regs/vt_regs.sv
 rtl/vt_tod/vt_tod_col.sv
@@ -17,6 +18,7 @@ rtl/vt_sched/vt_sched_cmd.sv
 rtl/vt_sched/vt_sched_sweep.sv
 rtl/vt_sched/vt_sched_queue.sv
 rtl/vt_sched/vt_sched_pick.sv
+rtl/vt_sched/vt_sched_len.sv
 rtl/vt_sched/vt_sched_gen_state.sv
 rtl/vt_sched/vt_sched_com_state.sv
 rtl/vt_sched/vt_sched_release.sv

@@ -329,6 +329,15 @@ package vt_pkg;
     logic [31:0] rdata;
   } win_rsp_t;
 
+  // LENGTH MIX TABLE
+  localparam int MIX_ENTRIES = 8;
+  localparam int MIX_WEIGHT_W = 8;
+
+  typedef struct packed {
+    logic [MIX_ENTRIES-1:0][LEN_W-1:0]        len;
+    logic [MIX_ENTRIES-1:0][MIX_WEIGHT_W-1:0] weight;
+  } mix_cfg_t;
+
   // verilator lint_on UNUSEDPARAM
 
 endpackage

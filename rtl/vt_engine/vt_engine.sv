@@ -98,6 +98,9 @@ module vt_engine
   win_req_t cnt_win_req;
   win_rsp_t cnt_win_rsp;
 
+  // SCHEDULER CONTROL
+  mix_cfg_t mix;
+
   // REGISTERS
   vt_regs u_regs (
       .i_clk           (i_clk),
@@ -151,7 +154,8 @@ module vt_engine
       .o_snapshot      (snapshot),
       .o_cnt_clear     (cnt_clear),
       .o_cnt_win_req   (cnt_win_req),
-      .i_cnt_win_rsp   (cnt_win_rsp)
+      .i_cnt_win_rsp   (cnt_win_rsp),
+      .o_mix           (mix)
   );
 
   // TIME OF DAY
@@ -181,7 +185,8 @@ module vt_engine
       .o_desc_valid(desc_valid),
       .o_desc      (desc),
       .i_desc_ready(desc_ready),
-      .o_running   (stream_running)
+      .o_running   (stream_running),
+      .i_mix       (mix)
   );
 
   vt_fbld u_fbld (

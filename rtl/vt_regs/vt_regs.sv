@@ -65,7 +65,9 @@ module vt_regs
     output logic                         o_snapshot,
     output logic                         o_cnt_clear,
     output win_req_t                     o_cnt_win_req,
-    input  win_rsp_t                     i_cnt_win_rsp
+    input  win_rsp_t                     i_cnt_win_rsp,
+    // Scheduler
+    output mix_cfg_t                     o_mix
 );
 
   // CONSTANTS
@@ -130,7 +132,8 @@ module vt_regs
     REG_RUNNING,
     REG_AN_FIRST_SEQ,
     REG_AN_MAX_LEN,
-    REG_AN_SIG_OFFSET
+    REG_AN_SIG_OFFSET,
+    REG_SCHED
   } reg_e;
 
   typedef enum logic [2:0] {
@@ -264,6 +267,10 @@ module vt_regs
   logic                     active_bank;
   logic        [DATA_W-1:0] tbl_host_rdata;
 
+  // SCHEDULER REGISTERS
+  logic                     sched_mapped;
+  logic        [DATA_W-1:0] sched_rdata;
+
   // AXI FRONT END
   vt_regs_axi #(
       .ADDR_W(ADDR_W)
@@ -337,6 +344,8 @@ module vt_regs
         endcase
       end else if (op_addr_r[11:5] == 7'h04) begin
         dec_reg = REG_RUNNING;
+      end else if ((op_addr_r[11:7] == 5'h02) && sched_mapped) begin
+        dec_reg = REG_SCHED;
       end else if (op_addr_r[11:7] == 5'h08) begin
         dec_area = AREA_CNT;
       end
@@ -614,6 +623,7 @@ module vt_regs
       REG_AN_FIRST_SEQ: csr_rdata = csr_r.an_shadow.first_seq;
       REG_AN_MAX_LEN: csr_rdata = {18'd0, csr_r.an_shadow.max_len};
       REG_AN_SIG_OFFSET: csr_rdata = {26'd0, csr_r.an_shadow.sig_offset};
+      REG_SCHED: csr_rdata = sched_rdata;
       default: csr_rdata = '0;
     endcase
   end
@@ -748,6 +758,19 @@ module vt_regs
       .i_host_word     ({op_addr_r[16], op_addr_r[6:2]}),
       .i_host_wdata    (op_wdata_r),
       .o_host_rdata    (tbl_host_rdata)
+  );
+
+  // SCHEDULER REGISTERS
+  vt_regs_sched u_sched_regs (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_we         (csr_go && op_we_r && (reg_r == REG_SCHED)),
+      .i_word       (op_addr_r[6:2]),
+      .i_wdata      (op_wdata_r[LEN_W-1:0]),
+      .o_rdata      (sched_rdata),
+      .o_mapped     (sched_mapped),
+      .i_commit     (o_commit),
+      .o_mix        (o_mix)
   );
 
   // ASSERTIONS

@@ -15,7 +15,8 @@ module vt_sched
     output logic                         o_desc_valid,
     output tx_desc_t                     o_desc,
     input  logic                         i_desc_ready,
-    output logic        [TX_STREAMS-1:0] o_running
+    output logic        [TX_STREAMS-1:0] o_running,
+    input  mix_cfg_t                     i_mix
 );
 
   localparam int CMD_DEPTH = 8;
@@ -154,7 +155,7 @@ module vt_sched
     rsp_accept = rsp_valid && (i_tbl_rsp.bank == i_gen_bank) && stale_r[rsp_row] && !i_commit;
     rsp_cfg    = cfg_from_row(i_tbl_rsp.rdata);
     rsp_any    = com_any_r[rsp_row];
-    rsp_released = rsp_any ? rsp_com.released : '0;
+    rsp_released = rsp_any ? (rsp_cfg.burst ? rsp_com.bursts : rsp_com.released) : '0;
     rsp_rate   = rate_step('0, rsp_cfg.period_rem, rsp_cfg.period_den);
     if (!running_r[rsp_row]) begin
       rsp_action = REFRESH_NONE;
@@ -172,7 +173,12 @@ module vt_sched
   logic       [TX_SID_W-1:0] regen_row_r;
   refresh_e                  regen_action_r;
   stime_t                    regen_key_r;
+  logic       [   LEN_W-1:0] regen_len_r;
   logic       [   LEN_W-1:0] regen_len_raw_r;
+  logic       [  LFSR_W-1:0] regen_lfsr_r;
+  logic [BURST_POS_W-1:0]    regen_pos_r;
+  logic       [ COUNT_W-1:0] regen_bursts_r;
+  logic                      regen_burst_r;
   logic       [   SEQ_W-1:0] regen_seq_r;
   logic       [ COUNT_W-1:0] regen_released_r;
   step_cfg_t                 regen_cfg_r;
@@ -180,7 +186,6 @@ module vt_sched
   logic       [   ACC_W-1:0] regen_acc_r;
   logic                      regen_apply;
   gen_state_t                regen_gen;
-  logic       [   LEN_W-1:0] regen_len;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -194,7 +199,12 @@ module vt_sched
     regen_row_r      <= rsp_row;
     regen_action_r   <= rsp_action;
     regen_key_r      <= com_key_r[rsp_row];
+    regen_len_r      <= rsp_com.len;
     regen_len_raw_r  <= rsp_com.len_raw;
+    regen_lfsr_r     <= rsp_com.lfsr;
+    regen_pos_r      <= rsp_com.pos;
+    regen_bursts_r   <= rsp_com.bursts;
+    regen_burst_r    <= rsp_cfg.burst;
     regen_seq_r      <= rsp_com.seq;
     regen_released_r <= rsp_com.released;
     regen_cfg_r      <= step_cfg(rsp_cfg);
@@ -204,7 +214,6 @@ module vt_sched
 
   always_comb begin
     regen_apply = regen_valid_r && !i_commit;
-    regen_len   = clamp_len(regen_len_raw_r);
     if (regen_action_r == REFRESH_FRESH) begin
       regen_gen       = '0;
       regen_gen.fresh = 1'b1;
@@ -213,12 +222,16 @@ module vt_sched
       regen_gen = advance(
         regen_cfg_r,
         regen_key_r,
-        regen_len,
+        regen_len_r,
         regen_len_raw_r,
         regen_seq_r,
         regen_carry_r,
         regen_acc_r,
-        regen_released_r - 1'b1
+        regen_released_r - 1'b1,
+        regen_lfsr_r,
+        regen_burst_r && (regen_pos_r == '0),
+        regen_pos_r,
+        regen_bursts_r
       );
     end
   end
@@ -271,6 +284,11 @@ module vt_sched
   logic      [TX_SID_W-1:0] g2_stream_r;
   stime_t                   g2_key_r;
   logic      [   LEN_W-1:0] g2_len_raw_r;
+  logic      [   LEN_W-1:0] g2_len_pick_r;
+  logic      [  LFSR_W-1:0] g2_lfsr_r;
+  logic                     g2_burst_end_r;
+  logic [BURST_POS_W-1:0]   g2_pos_next_r;
+  logic      [ COUNT_W-1:0] g2_bursts_next_r;
   logic      [   SEQ_W-1:0] g2_seq_r;
   logic                     g2_carry_r;
   logic      [   ACC_W-1:0] g2_acc_r;
@@ -353,16 +371,24 @@ module vt_sched
   );
 
   // GENERATE, FIRST STAGE
-  // Clamp, length, sequence and rate remainder
-  cfg_t                 g1_cfg;
-  logic                 g1_fresh;
-  stime_t               g1_key_raw;
-  stime_t               g1_key;
-  logic   [COUNT_W-1:0] g1_index;
-  logic   [  LEN_W-1:0] g1_len_raw;
-  logic   [    ACC_W:0] g1_rate;
-  logic                 g1_exhausted;
-  logic                 g1_last;
+  // Clamp, length, sequence, burst position and rate remainder
+  cfg_t                     g1_cfg;
+  logic                     g1_fresh;
+  stime_t                   g1_key_raw;
+  stime_t                   g1_key;
+  logic   [    COUNT_W-1:0] g1_index;
+  logic   [      LEN_W-1:0] g1_len_raw;
+  logic   [      LEN_W-1:0] g1_len_pick;
+  logic   [     LFSR_W-1:0] g1_lfsr;
+  logic   [    ACC_W:0]     g1_rate;
+  logic   [BURST_POS_W-1:0] g1_pos;
+  logic   [    COUNT_W-1:0] g1_bursts;
+  logic                     g1_burst_end;
+  logic   [BURST_POS_W-1:0] g1_pos_next;
+  logic   [    COUNT_W-1:0] g1_bursts_next;
+  logic   [    COUNT_W-1:0] g1_count;
+  logic                     g1_exhausted;
+  logic                     g1_last;
 
   always_comb begin
     g1_cfg       = cfg_t'(cfg_rdata);
@@ -370,12 +396,34 @@ module vt_sched
     g1_key_raw   = gen_key_r[g1_stream];
     g1_key       = key_earlier(g1_key_raw, i_stime) ? i_stime : g1_key_raw;
     g1_len_raw   = g1_fresh ? g1_cfg.len_a : g1_row.len_raw;
+    g1_lfsr      = g1_fresh ? lfsr_step(g1_cfg.len_seed) : g1_row.lfsr;
     g1_rate      = rate_step(g1_fresh ? '0 : g1_row.acc, g1_cfg.period_rem, g1_cfg.period_den);
     g1_index     = g1_fresh ? '0 : g1_row.index;
-    g1_exhausted = (g1_cfg.repeat_count != '0) && (g1_index >= g1_cfg.repeat_count);
-    g1_last      = (g1_cfg.repeat_count != '0) && ((g1_index + 1'b1) == g1_cfg.repeat_count);
+
+    g1_pos         = g1_fresh ? '0 : g1_row.pos;
+    g1_bursts      = g1_fresh ? '0 : g1_row.bursts;
+    g1_burst_end   = g1_cfg.burst && ((32'(g1_pos) + 1) >= 32'(g1_cfg.burst_len));
+    g1_pos_next    = (g1_cfg.burst && !g1_burst_end) ? g1_pos + 1'b1 : '0;
+    g1_bursts_next = g1_burst_end ? g1_bursts + 1'b1 : g1_bursts;
+
+    // Repeat counts bursts in burst mode and frames otherwise
+    g1_count     = g1_cfg.burst ? g1_bursts : g1_index;
+    g1_exhausted = (g1_cfg.repeat_count != '0) && (g1_count >= g1_cfg.repeat_count);
+    g1_last      = (g1_cfg.repeat_count != '0) && ((g1_count + 1'b1) == g1_cfg.repeat_count) &&
+        (!g1_cfg.burst || g1_burst_end);
   end
 
+
+  vt_sched_len u_len (
+      .i_clk     (i_clk),
+      .i_mix     (i_mix),
+      .i_len_mode(g1_cfg.len_mode),
+      .i_len_a   (g1_cfg.len_a),
+      .i_len_b   (g1_cfg.len_b),
+      .i_len_raw (g1_len_raw),
+      .i_draw    (g1_lfsr[DRAW_W-1:0]),
+      .o_len     (g1_len_pick)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -389,6 +437,11 @@ module vt_sched
     g2_stream_r  <= g1_stream;
     g2_key_r     <= g1_key;
     g2_len_raw_r <= g1_len_raw;
+    g2_len_pick_r <= g1_len_pick;
+    g2_lfsr_r    <= g1_lfsr;
+    g2_burst_end_r <= g1_burst_end;
+    g2_pos_next_r <= g1_pos_next;
+    g2_bursts_next_r <= g1_bursts_next;
     g2_seq_r     <= g1_fresh ? g1_cfg.first_seq : g1_row.seq;
     g2_carry_r   <= g1_rate[ACC_W];
     g2_acc_r     <= g1_rate[ACC_W-1:0];
@@ -405,10 +458,10 @@ module vt_sched
   pend_t                  g2_pend;
 
   always_comb begin
-    g2_len = clamp_len(g2_len_raw_r);
+    g2_len = clamp_len(g2_len_pick_r);
     g2_apply = g2_valid_r && !(kill_valid && (kill_all || (g2_stream_r == kill_stream)));
     g2_next = advance(g2_cfg_r, g2_key_r, g2_len, g2_len_raw_r, g2_seq_r, g2_carry_r, g2_acc_r,
-                      g2_index_r);
+                      g2_index_r, g2_lfsr_r, g2_burst_end_r, g2_pos_next_r, g2_bursts_next_r);
 
     queue_cand.key = g2_key_r;
     queue_cand.stream = g2_stream_r;
@@ -419,6 +472,9 @@ module vt_sched
     g2_pend.len_raw = g2_len_raw_r;
     g2_pend.index = g2_index_r;
     g2_pend.last = g2_last_r;
+    g2_pend.lfsr = g2_lfsr_r;
+    g2_pend.pos = g2_pos_next_r;
+    g2_pend.bursts = g2_bursts_next_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -444,10 +500,16 @@ module vt_sched
     g2_row.seq        = g2_next.seq;
     g2_row.acc        = g2_next.acc;
     g2_row.index      = g2_next.index;
+    g2_row.lfsr       = g2_next.lfsr;
+    g2_row.pos        = g2_next.pos;
+    g2_row.bursts     = g2_next.bursts;
     regen_row.len_raw = regen_gen.len_raw;
     regen_row.seq     = regen_gen.seq;
     regen_row.acc     = regen_gen.acc;
     regen_row.index   = regen_gen.index;
+    regen_row.lfsr    = regen_gen.lfsr;
+    regen_row.pos     = regen_gen.pos;
+    regen_row.bursts  = regen_gen.bursts;
     regen_write       = i_rst_n && regen_apply && (regen_action_r == REFRESH_ADVANCE);
   end
 

@@ -8,11 +8,22 @@ package vt_sched_pkg;
   localparam int COUNT_W = 32;  // frame index and repeat count
   localparam int ACC_W = 32;
   localparam int GAP8_W = 25;  // gap plus preamble bytes
+  localparam int BURST_GAP8_W = 33;  // inter-burst gap plus preamble bytes
+  localparam int LFSR_W = 32;
+  localparam int DRAW_W = 16;  // generator bits drawn per frame
+  localparam int BURST_POS_W = 16;
+  localparam int MIX_SUM_W = MIX_WEIGHT_W + $clog2(MIX_ENTRIES);
+
+  // Stream table words of the scheduler beyond the generator fields
+  localparam int WORD_BURST_LEN = 11;
+  localparam int WORD_BURST_GAP = 12;
+  localparam int WORD_LEN_SEED = 13;
 
   // Generator part of one stream row, as held in the configuration cache.
   typedef struct packed {
     logic               rate;
-    logic               stepped;
+    logic               burst;
+    len_mode_e          len_mode;
     logic [LEN_W-1:0]   len_a;
     logic [LEN_W-1:0]   len_b;
     logic [LEN_W-1:0]   len_step;
@@ -22,6 +33,9 @@ package vt_sched_pkg;
     logic [ACC_W-1:0]   period_den;
     logic [COUNT_W-1:0] repeat_count;
     logic [SEQ_W-1:0]   first_seq;
+    logic [BURST_POS_W-1:0] burst_len;   // at least 1
+    logic [BURST_GAP8_W-1:0] burst_gap8;
+    logic [LFSR_W-1:0]  len_seed;         // nonzero
   } cfg_t;
 
   // Generation state, describing the next frame to generate.
@@ -32,6 +46,9 @@ package vt_sched_pkg;
     logic [SEQ_W-1:0]   seq;
     logic [ACC_W-1:0]   acc;
     logic [COUNT_W-1:0] index;
+    logic [LFSR_W-1:0]  lfsr;     // already advanced for the next frame
+    logic [BURST_POS_W-1:0] pos;
+    logic [COUNT_W-1:0] bursts;
   } gen_state_t;
 
   // Generation state fields held in RAM
@@ -40,13 +57,22 @@ package vt_sched_pkg;
     logic [SEQ_W-1:0]   seq;
     logic [ACC_W-1:0]   acc;
     logic [COUNT_W-1:0] index;
+    logic [LFSR_W-1:0]  lfsr;
+    logic [BURST_POS_W-1:0] pos;
+    logic [COUNT_W-1:0] bursts;
   } gen_row_t;
 
   // Committed state fields held in RAM
+  // Burst position and count are those after the released frame, so a
+  // position of 0 means that the frame ended its burst.
   typedef struct packed {
+    logic [LEN_W-1:0]   len;
     logic [LEN_W-1:0]   len_raw;
     logic [SEQ_W-1:0]   seq;
     logic [COUNT_W-1:0] released;
+    logic [LFSR_W-1:0]  lfsr;
+    logic [BURST_POS_W-1:0] pos;
+    logic [COUNT_W-1:0] bursts;
   } com_row_t;
 
   // Per-frame details kept beside the queue, one row per stream and slot.
@@ -56,6 +82,9 @@ package vt_sched_pkg;
     logic [LEN_W-1:0]   len_raw;
     logic [COUNT_W-1:0] index;
     logic               last;     // the repeat count ends with this frame
+    logic [LFSR_W-1:0]  lfsr;
+    logic [BURST_POS_W-1:0] pos;  // after this frame
+    logic [COUNT_W-1:0] bursts;   // after this frame
   } pend_t;
 
   typedef struct packed {
@@ -108,7 +137,8 @@ package vt_sched_pkg;
     cfg_t     cfg;
     gen              = gen_cfg_decode(row);
     cfg.rate         = (gen.mode == MODE_RATE);
-    cfg.stepped      = (gen.len_mode == LEN_STEPPED);
+    cfg.burst        = (gen.mode == MODE_BURST);
+    cfg.len_mode     = gen.len_mode;
     cfg.len_a        = gen.len_a;
     cfg.len_b        = gen.len_b;
     cfg.len_step     = gen.len_step;
@@ -118,6 +148,15 @@ package vt_sched_pkg;
     cfg.period_den   = gen.period_den;
     cfg.repeat_count = gen.repeat_count;
     cfg.first_seq    = gen.first_seq;
+    cfg.burst_len    = row_word(row, WORD_BURST_LEN)[BURST_POS_W-1:0];
+    if (cfg.burst_len == '0) begin
+      cfg.burst_len = BURST_POS_W'(1);
+    end
+    cfg.burst_gap8   = BURST_GAP8_W'(row_word(row, WORD_BURST_GAP)) + BURST_GAP8_W'(PREAMBLE_BYTES);
+    cfg.len_seed     = row_word(row, WORD_LEN_SEED);
+    if (cfg.len_seed == '0) begin
+      cfg.len_seed = LFSR_W'(1);
+    end
     return cfg;
   endfunction
 
@@ -130,6 +169,7 @@ package vt_sched_pkg;
     logic [LEN_W-1:0]  len_step;
     logic [GAP8_W-1:0] gap8;
     logic [47:0]       period;
+    logic [BURST_GAP8_W-1:0] burst_gap8;
   } step_cfg_t;
 
   // The remaining fields are read in the first generator stage only.
@@ -137,12 +177,13 @@ package vt_sched_pkg;
   function automatic step_cfg_t step_cfg(input cfg_t cfg);
     step_cfg_t step;
     step.rate     = cfg.rate;
-    step.stepped  = cfg.stepped;
+    step.stepped  = (cfg.len_mode == LEN_STEPPED);
     step.len_a    = cfg.len_a;
     step.len_b    = cfg.len_b;
     step.len_step = cfg.len_step;
     step.gap8     = cfg.gap8;
     step.period   = cfg.period;
+    step.burst_gap8 = cfg.burst_gap8;
     return step;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -151,7 +192,9 @@ package vt_sched_pkg;
   function automatic gen_state_t advance(
       input step_cfg_t cfg, input stime_t key, input logic [LEN_W-1:0] len,
       input logic [LEN_W-1:0] len_raw, input logic [SEQ_W-1:0] seq, input logic carry,
-      input logic [ACC_W-1:0] acc_next, input logic [COUNT_W-1:0] index);
+      input logic [ACC_W-1:0] acc_next, input logic [COUNT_W-1:0] index,
+      input logic [LFSR_W-1:0] lfsr, input logic burst_end,
+      input logic [BURST_POS_W-1:0] pos_next, input logic [COUNT_W-1:0] bursts_next);
     gen_state_t           next;
     stime_t               addend_a;
     stime_t               addend_b;
@@ -159,6 +202,9 @@ package vt_sched_pkg;
     if (cfg.rate) begin
       addend_a = cfg.period;
       addend_b = STIME_W'(carry);
+    end else if (burst_end) begin
+      addend_a = STIME_W'(cfg.burst_gap8);
+      addend_b = STIME_W'(len);
     end else begin
       addend_a = STIME_W'(cfg.gap8);
       addend_b = STIME_W'(len);
@@ -170,8 +216,58 @@ package vt_sched_pkg;
     next.seq = seq + 1'b1;
     next.acc = acc_next;
     next.index = index + 1'b1;
+    next.lfsr = lfsr_step(lfsr);
+    next.pos = pos_next;
+    next.bursts = bursts_next;
     return next;
   endfunction
+
+  // Length generator: 16 steps of the recurrence with the taps of
+  // x^32 + x^22 + x^2 + x + 1, the new bits shifted in at bit 0.
+  function automatic logic [LFSR_W-1:0] lfsr_step(input logic [LFSR_W-1:0] state);
+    logic [LFSR_W-1:0] next;
+    next = state;
+    for (int step = 0; step < DRAW_W; step++) begin
+      next = {next[LFSR_W-2:0], next[31] ^ next[21] ^ next[1] ^ next[0]};
+    end
+    return next;
+  endfunction
+
+  // The low product bits are dropped by the shift.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Random length over len_a to len_b by multiply and shift
+  function automatic logic [LEN_W-1:0] random_len(
+      input logic [DRAW_W-1:0] draw, input logic [LEN_W-1:0] len_a, input logic [LEN_W-1:0] len_b);
+    logic [LEN_W:0]          span;
+    logic [DRAW_W+LEN_W:0]   product;
+    span    = {1'b0, len_b} - {1'b0, len_a} + 1'b1;
+    product = draw * span;
+    if (len_b < len_a) begin
+      return len_a;
+    end
+    return len_a + product[DRAW_W+:LEN_W];
+  endfunction
+
+  // Weighted pick from the mix table, by the draw scaled to the weight sum
+  function automatic logic [LEN_W-1:0] mix_len(
+      input logic [DRAW_W-1:0] draw, input logic [MIX_SUM_W-1:0] total,
+      input logic [MIX_ENTRIES-1:0][MIX_SUM_W-1:0] bound,
+      input logic [MIX_ENTRIES-1:0][LEN_W-1:0] lens, input logic [LEN_W-1:0] len_a);
+    logic [DRAW_W+MIX_SUM_W-1:0] product;
+    logic [MIX_SUM_W-1:0]        point;
+    logic [LEN_W-1:0]            len;
+    product = draw * total;
+    point   = product[DRAW_W+:MIX_SUM_W];
+    len     = len_a;
+    for (int entry = MIX_ENTRIES - 1; entry >= 0; entry--) begin
+      if (point < bound[entry]) begin
+        len = lens[entry];
+      end
+    end
+    return len;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Rate remainder step: the carry into the key and the next remainder.
   function automatic logic [ACC_W:0] rate_step(
@@ -191,7 +287,7 @@ package vt_sched_pkg;
   function automatic logic row_startable(input logic [TBL_ROW_W-1:0] row);
     logic [31:0] gen_ctrl;
     gen_ctrl = row_word(row, 0);
-    return gen_ctrl[ENABLE_BIT] && (gen_ctrl[1:0] inside {MODE_FIXED_GAP, MODE_RATE});
+    return gen_ctrl[ENABLE_BIT] && (gen_ctrl[1:0] inside {MODE_FIXED_GAP, MODE_RATE, MODE_BURST});
   endfunction
 
 endpackage

@@ -127,7 +127,11 @@ module vt_sched_release
   assign o_rel_last   = rel_pend.last;
 
   always_comb begin
+    o_rel_row.len      = rel_pend.len;
     o_rel_row.len_raw  = rel_pend.len_raw;
+    o_rel_row.lfsr     = rel_pend.lfsr;
+    o_rel_row.pos      = rel_pend.pos;
+    o_rel_row.bursts   = rel_pend.bursts;
     o_rel_row.seq      = rel_pend.seq;
     o_rel_row.released = rel_pend.index + 1'b1;
   end

@@ -3,6 +3,7 @@ rtl/common/vt_ram_macro.sv
 rtl/common/vt_ram_1p.sv
 rtl/vt_regs/vt_regs_tbl.sv
 rtl/vt_regs/vt_regs_stream.sv
+rtl/vt_regs/vt_regs_sched.sv
 rtl/vt_regs/vt_regs_axi.sv
 rtl/vt_regs/vt_regs.sv
 dv/unit/regs/tb_regs.sv

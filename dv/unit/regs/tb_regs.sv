@@ -17,6 +17,7 @@ module tb_regs;
   localparam int ORDER_W_FIRST = 1;
   localparam int ORDER_TOGETHER = 2;
   localparam int ORDER_RANDOM = 3;
+  localparam int MIX_RESET_LEN[MIX_ENTRIES] = '{64, 128, 256, 512, 888, 1024, 1280, 1518};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -82,6 +83,8 @@ module tb_regs;
   win_req_t                     win_req                 [4];
   win_rsp_t                     win_rsp                 [4];
 
+  mix_cfg_t                     mix;
+
   vt_regs dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -134,7 +137,8 @@ module tb_regs;
       .o_snapshot        (snapshot),
       .o_cnt_clear       (cnt_clear),
       .o_cnt_win_req     (win_req[WIN_CNT]),
-      .i_cnt_win_rsp     (win_rsp[WIN_CNT])
+      .i_cnt_win_rsp     (win_rsp[WIN_CNT]),
+      .o_mix             (mix)
   );
 
   // STAND-IN VALUES
@@ -197,6 +201,11 @@ module tb_regs;
       rw[32'h1000] = 0;
       rw[32'h1004] = 9216;
       rw[32'h1008] = 0;
+      // length mix table: the thesis's frame-size set, weight 1 each
+      foreach (MIX_RESET_LEN[i]) begin
+        rw[32'h100+4*i] = MIX_RESET_LEN[i];
+        rw[32'h120+4*i] = 1;
+      end
       tpl.delete();
       hv[0].delete();
       hv[1].delete();
@@ -221,7 +230,11 @@ module tb_regs;
         32'h04C:  return 32'hFF;
         32'h1004: return 32'h3FFF;
         32'h1008: return 32'h3F;
-        default:  return 32'hFFFF_FFFF;
+        default: begin
+          if (addr >= 32'h100 && addr <= 32'h11C) return 32'h3FFF;
+          if (addr >= 32'h120 && addr <= 32'h13C) return 32'hFF;
+          return 32'hFFFF_FFFF;
+        end
       endcase
     endfunction
 
@@ -1202,6 +1215,40 @@ module tb_regs;
     axi_write(20'h00C, 32'h0);
   endtask
 
+  // Length mix table: reset values, shadow writes and the switch at a commit.
+  task automatic test_mix();
+    logic     [31:0] data;
+    mix_cfg_t        mix_before;
+    $display("[%0d] length mix table", cycle);
+    for (int i = 0; i < MIX_ENTRIES; i++) begin
+      axi_read(20'(32'h100 + 4 * i), data);
+      expect_eq($sformatf("MIX_LEN_%0d after reset", i), data, MIX_RESET_LEN[i]);
+      expect_eq($sformatf("active mix length %0d after reset", i), 32'(mix.len[i]), MIX_RESET_LEN[i]);
+      axi_read(20'(32'h120 + 4 * i), data);
+      expect_eq($sformatf("MIX_WEIGHT_%0d after reset", i), data, 1);
+      expect_eq($sformatf("active mix weight %0d after reset", i), 32'(mix.weight[i]), 1);
+    end
+    mix_before = mix;
+    for (int i = 0; i < MIX_ENTRIES; i++) begin
+      axi_write(20'(32'h100 + 4 * i), 32'hFFFF_C000 | 32'(100 * i + 70));
+      axi_write(20'(32'h120 + 4 * i), 32'hFFFF_FF00 | 32'(7 * i));
+    end
+    for (int i = 0; i < MIX_ENTRIES; i++) begin
+      axi_read(20'(32'h100 + 4 * i), data);
+      expect_eq($sformatf("MIX_LEN_%0d shadow", i), data, 100 * i + 70);
+      axi_read(20'(32'h120 + 4 * i), data);
+      expect_eq($sformatf("MIX_WEIGHT_%0d shadow", i), data, 7 * i);
+    end
+    if (mix != mix_before) fail("mix table changed before STREAM_COMMIT");
+    wait_not_busy();
+    axi_write(20'h00C, 32'h1);
+    wait_not_busy();
+    for (int i = 0; i < MIX_ENTRIES; i++) begin
+      expect_eq($sformatf("active mix length %0d", i), 32'(mix.len[i]), 100 * i + 70);
+      expect_eq($sformatf("active mix weight %0d", i), 32'(mix.weight[i]), 7 * i);
+    end
+  endtask
+
   // Writes every row of the shadow bank with values of one generation.
   task automatic fill_table(input int gen, input int words[$]);
     foreach (words[i]) begin
@@ -1627,6 +1674,7 @@ module tb_regs;
     test_windows();
     test_ordering();
     test_commands();
+    test_mix();
     test_commit_busy();
     test_high_row();
     test_commit_release();

@@ -29,7 +29,47 @@ module tb_sched;
     longint unsigned den;
     longint unsigned repeat_count;
     longint unsigned first_seq;
+    int unsigned     burst_len;
+    longint unsigned burst_gap;
+    bit [31:0]       len_seed;
   } stream_cfg_t;
+
+  // Length mix table, shared by every stream
+  typedef struct {
+    int unsigned len[MIX_ENTRIES];
+    int unsigned weight[MIX_ENTRIES];
+  } mix_t;
+
+  function automatic mix_t reset_mix();
+    mix_t mix;
+    int unsigned sizes[MIX_ENTRIES] = '{64, 128, 256, 512, 888, 1024, 1280, 1518};
+    for (int i = 0; i < MIX_ENTRIES; i++) begin
+      mix.len[i] = sizes[i];
+      mix.weight[i] = 1;
+    end
+    return mix;
+  endfunction
+
+  function automatic mix_cfg_t mix_port(mix_t mix);
+    mix_cfg_t port;
+    for (int i = 0; i < MIX_ENTRIES; i++) begin
+      port.len[i] = LEN_W'(mix.len[i]);
+      port.weight[i] = MIX_WEIGHT_W'(mix.weight[i]);
+    end
+    return port;
+  endfunction
+
+  // Length generator: 16 steps per frame with the taps of x^32+x^22+x^2+x+1
+  function automatic bit [31:0] lfsr_step(bit [31:0] state);
+    for (int i = 0; i < 16; i++) begin
+      state = {state[30:0], state[31] ^ state[21] ^ state[1] ^ state[0]};
+    end
+    return state;
+  endfunction
+
+  function automatic bit [31:0] seed_of(bit [31:0] seed);
+    return (seed == 0) ? 32'd1 : seed;
+  endfunction
 
   function automatic logic [TBL_ROW_W-1:0] cfg_row(stream_cfg_t cfg);
     logic [TBL_ROW_W-1:0] row;
@@ -47,8 +87,11 @@ module tb_sched;
     row[32*8+:32] = 32'(cfg.den);
     row[32*9+:32] = 32'(cfg.repeat_count);
     row[32*10+:32] = 32'(cfg.first_seq);
+    row[32*11+:32] = 32'(cfg.burst_len);
+    row[32*12+:32] = 32'(cfg.burst_gap);
+    row[32*13+:32] = cfg.len_seed;
     // reserved words read back as written
-    row[32*11+:32] = 32'hA5A5_0000 | 32'(cfg.gap);
+    row[32*15+:32] = 32'hA5A5_0000 | 32'(cfg.gap);
     return row;
   endfunction
 
@@ -66,6 +109,9 @@ module tb_sched;
     cfg.den = 0;
     cfg.repeat_count = 0;
     cfg.first_seq = 0;
+    cfg.burst_len = 1;
+    cfg.burst_gap = 12;
+    cfg.len_seed = 1;
     return cfg;
   endfunction
 
@@ -77,6 +123,36 @@ module tb_sched;
     if (len < FRAME_MIN) return FRAME_MIN;
     if (len > FRAME_MAX) return FRAME_MAX;
     return len;
+  endfunction
+
+  // Length of a frame that draws from the given generator state
+  function automatic int unsigned draw_len(stream_cfg_t cfg, int unsigned len_raw,
+                                           bit [31:0] state, mix_t mix);
+    longint unsigned draw;
+    longint unsigned total;
+    longint unsigned point;
+    longint unsigned bound;
+    int unsigned     len;
+    draw = state[15:0];
+    len  = len_raw;
+    if (cfg.len_mode == LEN_RANDOM) begin
+      len = cfg.len_a;
+      if (cfg.len_b >= cfg.len_a) len = cfg.len_a + ((draw * (cfg.len_b - cfg.len_a + 1)) >> 16);
+    end else if (cfg.len_mode == LEN_WEIGHTED) begin
+      total = 0;
+      for (int i = 0; i < MIX_ENTRIES; i++) total += mix.weight[i];
+      point = (draw * total) >> 16;
+      bound = 0;
+      len   = cfg.len_a;
+      for (int i = 0; i < MIX_ENTRIES; i++) begin
+        bound += mix.weight[i];
+        if (point < bound) begin
+          len = mix.len[i];
+          break;
+        end
+      end
+    end
+    return clamp_len(len);
   endfunction
 
   bit trace;  // +trace prints every command, commit and frame
@@ -96,8 +172,13 @@ module tb_sched;
     longint unsigned last_key;
     int unsigned     last_len_raw;
     longint unsigned last_seq;
+    int unsigned     last_len;
+    bit [31:0]       lfsr;     // generator after the last released frame
+    int unsigned     pos;      // burst position after the last released frame
+    longint unsigned bursts;
     bit              restart_pending;
     longint unsigned restart_key;
+    longint unsigned earlier_keys[$];  // starts overtaken by a later start
     bit              stop_pending;
     longint unsigned stop_limit;
 
@@ -108,8 +189,9 @@ module tb_sched;
       stop_pending = 0;
     endfunction
 
+    // Absolute-time mode is not built, so its start is ignored.
     function bit startable();
-      return cfg.enable && (cfg.mode < 2);
+      return cfg.enable && (cfg.mode < MODE_ABSOLUTE);
     endfunction
 
     function void restart(longint unsigned first_key);
@@ -121,6 +203,27 @@ module tb_sched;
       acc = 0;
       released = 0;
       stop_pending = 0;
+      lfsr = seed_of(cfg.len_seed);
+      pos = 0;
+      bursts = 0;
+    endfunction
+
+    function bit repeat_done();
+      if (cfg.repeat_count == 0) return 0;
+      if (cfg.mode == MODE_BURST) return bursts >= cfg.repeat_count;
+      return released >= cfg.repeat_count;
+    endfunction
+
+    // Burst position after a released frame
+    function void burst_step();
+      bit ends;
+      if (cfg.mode != MODE_BURST) begin
+        pos = 0;
+        return;
+      end
+      ends = (pos + 1 >= ((cfg.burst_len == 0) ? 1 : cfg.burst_len));
+      pos  = ends ? 0 : pos + 1;
+      if (ends) bursts++;
     endfunction
 
     function int unsigned next_len_raw(int unsigned len);
@@ -131,8 +234,9 @@ module tb_sched;
     endfunction
 
     // Key, length and sequence of the frame after a released one.
-    function void follow(longint unsigned rel_key, int unsigned rel_len_raw,
+    function void follow(longint unsigned rel_key, int unsigned rel_len, int unsigned rel_len_raw,
                          longint unsigned rel_seq);
+      longint unsigned gap;
       longint unsigned carry;
       carry = 0;
       if (cfg.mode == MODE_RATE) begin
@@ -144,7 +248,9 @@ module tb_sched;
         acc = acc & 64'hFFFF_FFFF;
         key = (rel_key + cfg.period + carry) & KEY_MASK;
       end else begin
-        key = (rel_key + 8 + clamp_len(rel_len_raw) + cfg.gap) & KEY_MASK;
+        // a burst position of 0 after a frame means that it ended its burst
+        gap = ((cfg.mode == MODE_BURST) && (pos == 0)) ? cfg.burst_gap : cfg.gap;
+        key = (rel_key + 8 + rel_len + gap) & KEY_MASK;
       end
       len_raw = next_len_raw(rel_len_raw);
       seq = (rel_seq + 1) & SEQ_MASK;
@@ -153,16 +259,17 @@ module tb_sched;
     function void commit(stream_cfg_t new_cfg);
       cfg = new_cfg;
       if (!running) return;
-      if ((cfg.repeat_count != 0) && (released >= cfg.repeat_count)) begin
+      if (repeat_done()) begin
         running = 0;
         return;
       end
       acc = 0;
       if (any) begin
-        follow(last_key, last_len_raw, last_seq);
+        follow(last_key, last_len, last_len_raw, last_seq);
       end else begin
         len_raw = cfg.len_a;
         seq = cfg.first_seq;
+        lfsr = seed_of(cfg.len_seed);
       end
     endfunction
   endclass
@@ -170,9 +277,12 @@ module tb_sched;
   class scoreboard;
     stream_model     streams      [STREAMS];
     stream_cfg_t     pending_cfg  [      $] [STREAMS];
+    mix_t            pending_mix  [      $];
+    mix_t            mix;
     bit              pending_bank [      $];
     bit              bank;
     longint unsigned frames;
+    longint unsigned lengths      [FRAME_MAX+1];
     longint unsigned clamps;
     longint unsigned errors;
     bit              order_valid;
@@ -184,6 +294,7 @@ module tb_sched;
     function new();
       for (int s = 0; s < STREAMS; s++) streams[s] = new();
       bank = 0;
+      mix = reset_mix();
       frames = 0;
       clamps = 0;
       errors = 0;
@@ -201,6 +312,7 @@ module tb_sched;
       for (int s = 0; s < STREAMS; s++) begin
         streams[s].running = 0;
         streams[s].restart_pending = 0;
+        streams[s].earlier_keys.delete();
         streams[s].stop_pending = 0;
       end
       order_valid = 0;
@@ -216,6 +328,8 @@ module tb_sched;
         streams[s].commit(pending_cfg[0][s]);
       end
       bank = pending_bank[0];
+      mix = pending_mix[0];
+      void'(pending_mix.pop_front());
       void'(pending_cfg.pop_front());
       void'(pending_bank.pop_front());
       order_valid = 0;
@@ -223,6 +337,10 @@ module tb_sched;
 
     function void on_start(int unsigned stream, longint unsigned first_key);
       if (streams[stream].startable()) begin
+        // frames of a start that is still pending may come before the new one acts
+        if (streams[stream].restart_pending) begin
+          streams[stream].earlier_keys.push_back(streams[stream].restart_key);
+        end
         streams[stream].restart_pending = 1;
         streams[stream].restart_key = first_key;
       end
@@ -230,6 +348,7 @@ module tb_sched;
 
     function void on_stop(int unsigned stream, longint unsigned now);
       // an earlier start has taken effect, and its first frames may still come
+      streams[stream].earlier_keys.delete();
       if (streams[stream].restart_pending) begin
         streams[stream].restart_pending = 0;
         streams[stream].restart(streams[stream].restart_key);
@@ -246,6 +365,8 @@ module tb_sched;
       longint unsigned key;
       longint unsigned margin;
       bit              continuation;
+      bit [31:0]       lfsr_next;
+      int unsigned     len;
       m   = streams[desc.stream];
       key = desc.key;
 
@@ -257,7 +378,12 @@ module tb_sched;
              ));
       end
 
+      while ((m.earlier_keys.size() != 0) && !key_earlier(key, m.earlier_keys[0])) begin
+        m.restart(m.earlier_keys.pop_front());
+        order_valid = 0;
+      end
       if (m.restart_pending && !key_earlier(key, m.restart_key)) begin
+        m.earlier_keys.delete();
         m.restart_pending = 0;
         m.restart(m.restart_key);
         // the new sequence may restart below the last released key
@@ -292,16 +418,11 @@ module tb_sched;
       if (desc.seq != 32'(m.seq)) begin
         fail($sformatf("stream %0d seq %0d expected %0d", desc.stream, desc.seq, m.seq));
       end
-      if (desc.len != 14'(clamp_len(m.len_raw))) begin
+      lfsr_next = lfsr_step(m.lfsr);
+      len = draw_len(m.cfg, m.len_raw, lfsr_next, mix);
+      if (desc.len != 14'(len)) begin
         fail($sformatf(
-             "stream %0d seq %0d len %0d expected %0d",
-             desc.stream,
-             desc.seq,
-             desc.len,
-             clamp_len(
-                 m.len_raw
-             )
-             ));
+             "stream %0d seq %0d len %0d expected %0d", desc.stream, desc.seq, desc.len, len));
       end
       if (key != m.key) begin
         if (key_earlier(m.key, key) && !key_earlier(now, key)) begin
@@ -324,12 +445,16 @@ module tb_sched;
       m.any = 1;
       m.last_key = key;
       m.last_len_raw = m.len_raw;
+      m.last_len = len;
       m.last_seq = m.seq;
       m.released++;
-      m.follow(key, m.len_raw, m.seq);
-      if ((m.cfg.repeat_count != 0) && (m.released == m.cfg.repeat_count)) begin
+      m.lfsr = lfsr_next;
+      m.burst_step();
+      m.follow(key, len, m.len_raw, m.seq);
+      if (m.repeat_done()) begin
         m.running = 0;
       end
+      lengths[desc.len]++;
       frames++;
     endfunction
   endclass
@@ -348,6 +473,7 @@ module tb_sched;
   tx_desc_t                     desc;
   logic                         desc_ready;
   logic        [TX_STREAMS-1:0] running;
+  mix_cfg_t                     mix;
 
   vt_sched u_dut (
       .i_clk       (clk),
@@ -362,7 +488,8 @@ module tb_sched;
       .o_desc_valid(desc_valid),
       .o_desc      (desc),
       .i_desc_ready(desc_ready),
-      .o_running   (running)
+      .o_running   (running),
+      .i_mix       (mix)
   );
 
   initial clk = 1'b0;
@@ -372,6 +499,7 @@ module tb_sched;
   scoreboard                       sb;
   logic            [TBL_ROW_W-1:0] table_rows        [      2] [STREAMS];
   stream_cfg_t                     shadow_cfg        [STREAMS];
+  mix_t                            shadow_mix;
   longint unsigned                 cycle;
   longint unsigned                 stime_count;
   int unsigned                     ready_percent;
@@ -413,7 +541,9 @@ module tb_sched;
       for (int s = 0; s < STREAMS; s++) begin
         table_rows[gen_bank][s] = cfg_row(shadow_cfg[s]);
       end
+      mix = mix_port(shadow_mix);
       sb.pending_cfg.push_back(shadow_cfg);
+      sb.pending_mix.push_back(shadow_mix);
       sb.pending_bank.push_back(gen_bank);
       commit_cycle = cycle;
       quiet_cycles = 0;
@@ -550,6 +680,7 @@ module tb_sched;
     rsp_row_q.delete();
     rsp_bank_q.delete();
     sb.pending_cfg.delete();
+    sb.pending_mix.delete();
     sb.pending_bank.delete();
   endtask
 
@@ -587,7 +718,7 @@ module tb_sched;
     stream_cfg_t cfg;
     cfg = idle_cfg();
     cfg.enable = ($urandom_range(99) < 92);
-    cfg.mode = ($urandom_range(99) < 6) ? 2 + $urandom_range(1) : $urandom_range(1);
+    cfg.mode = ($urandom_range(99) < 30) ? 2 + ($urandom_range(9) == 0) : $urandom_range(1);
     cfg.len_mode = $urandom_range(3);
     cfg.len_a = ($urandom_range(9) == 0) ? $urandom_range(80) : 40 + $urandom_range(1500);
     cfg.len_b = ($urandom_range(9) == 0) ? 9000 + $urandom_range(1000) :
@@ -599,6 +730,9 @@ module tb_sched;
     cfg.rem = (cfg.den == 0) ? $urandom_range(50) : $urandom_range(32'(cfg.den) - 1);
     cfg.repeat_count = ($urandom_range(2) == 0) ? 0 : 1 + $urandom_range(60);
     cfg.first_seq = ($urandom_range(3) == 0) ? 32'hFFFF_FFF0 + $urandom_range(15) : $urandom;
+    cfg.burst_len = ($urandom_range(4) == 0) ? 0 : 1 + $urandom_range(6);
+    cfg.burst_gap = 200 + $urandom_range(30000);
+    cfg.len_seed = ($urandom_range(7) == 0) ? 0 : $urandom;
     return cfg;
   endfunction
 
@@ -967,6 +1101,136 @@ module tb_sched;
     stop_all();
   endtask
 
+  // Random lengths over a narrow and a full range, and weighted lengths from
+  // the reset mix table and from a written one. The model checks every length,
+  // and the narrow range must come out near uniform.
+  task automatic test_lengths();
+    longint unsigned prior[FRAME_MAX+1];
+    longint unsigned count;
+    clear_cfg();
+    shadow_cfg[0].enable = 1;
+    shadow_cfg[0].mode = MODE_RATE;
+    shadow_cfg[0].period = 200;
+    shadow_cfg[0].len_mode = LEN_RANDOM;
+    shadow_cfg[0].len_a = 64;
+    shadow_cfg[0].len_b = 67;
+    shadow_cfg[0].len_seed = 32'h1234_5678;
+    shadow_cfg[0].repeat_count = 4000;
+    do_commit();
+    wait_refresh();
+    prior = sb.lengths;
+    send_cmd(SCMD_START, 0, 0, 0);
+    wait_idle(40000);
+    for (int len = 64; len <= 67; len++) begin
+      count = sb.lengths[len] - prior[len];
+      $display("random length %0d: %0d of 4000", len, count);
+      if ((count < 850) || (count > 1150)) sb.fail($sformatf("random length %0d drawn %0d times", len, count));
+    end
+
+    clear_cfg();
+    for (int s = 20; s < 26; s++) begin
+      shadow_cfg[s].enable = 1;
+      shadow_cfg[s].mode = MODE_FIXED_GAP;
+      shadow_cfg[s].gap = 2000;
+      shadow_cfg[s].len_seed = $urandom;
+      shadow_cfg[s].repeat_count = 1000;
+    end
+    shadow_cfg[20].len_mode = LEN_RANDOM;
+    shadow_cfg[20].len_a = 64;
+    shadow_cfg[20].len_b = 9216;
+    shadow_cfg[21].len_mode = LEN_RANDOM;
+    shadow_cfg[21].len_a = 900;
+    shadow_cfg[21].len_b = 100;
+    shadow_cfg[22].len_mode = LEN_RANDOM;
+    shadow_cfg[22].len_a = 20;
+    shadow_cfg[22].len_b = 9999;
+    shadow_cfg[22].len_seed = 0;
+    shadow_cfg[23].len_mode = LEN_WEIGHTED;
+    shadow_cfg[24].len_mode = LEN_WEIGHTED;
+    shadow_cfg[25].len_mode = LEN_WEIGHTED;
+    shadow_cfg[25].len_a = 333;
+    do_commit();
+    wait_refresh();
+    prior = sb.lengths;
+    send_cmd(SCMD_START, 1, 0, 0);
+    wait_idle(400000);
+    foreach (shadow_mix.len[i]) begin
+      count = sb.lengths[shadow_mix.len[i]] - prior[shadow_mix.len[i]];
+      $display("reset mix length %0d: %0d", shadow_mix.len[i], count);
+      if (count < 250) sb.fail($sformatf("reset mix length %0d drawn %0d times", shadow_mix.len[i], count));
+    end
+
+    // a written table, a zero total and lengths outside the limits
+    shadow_mix.len = '{10, 200, 300, 9999, 500, 600, 700, 1500};
+    shadow_mix.weight = '{0, 3, 0, 1, 0, 0, 255, 4};
+    for (int s = 20; s < 26; s++) shadow_cfg[s].len_seed = $urandom;
+    do_commit();
+    wait_refresh();
+    send_cmd(SCMD_START, 1, 0, 0);
+    wait_cycles(3000);
+    // changes to the table apply at a commit in mid-traffic
+    shadow_mix.weight = '{1, 0, 0, 0, 0, 0, 0, 0};
+    do_commit();
+    wait_cycles(3000);
+    shadow_mix.weight = '{0, 0, 0, 0, 0, 0, 0, 0};
+    do_commit();
+    wait_idle(400000);
+    $display("lengths: %0d frames, errors %0d", sb.frames, sb.errors);
+    shadow_mix = reset_mix();
+    do_commit();
+    stop_all();
+  endtask
+
+  // Bursts of three, of one (BURST_LEN 0) and of five with random lengths,
+  // with REPEAT counting bursts and a commit that shortens a running burst.
+  task automatic test_burst();
+    clear_cfg();
+    shadow_cfg[10].enable = 1;
+    shadow_cfg[10].mode = MODE_BURST;
+    shadow_cfg[10].burst_len = 3;
+    shadow_cfg[10].gap = 100;
+    shadow_cfg[10].burst_gap = 5000;
+    shadow_cfg[10].repeat_count = 4;
+    shadow_cfg[11].enable = 1;
+    shadow_cfg[11].mode = MODE_BURST;
+    shadow_cfg[11].burst_len = 0;
+    shadow_cfg[11].gap = 12;
+    shadow_cfg[11].burst_gap = 300;
+    shadow_cfg[11].repeat_count = 50;
+    shadow_cfg[12].enable = 1;
+    shadow_cfg[12].mode = MODE_BURST;
+    shadow_cfg[12].burst_len = 5;
+    shadow_cfg[12].gap = 0;
+    shadow_cfg[12].burst_gap = 20000;
+    shadow_cfg[12].len_mode = LEN_RANDOM;
+    shadow_cfg[12].len_a = 64;
+    shadow_cfg[12].len_b = 1518;
+    shadow_cfg[12].len_seed = 32'hBEEF;
+    do_commit();
+    wait_refresh();
+    send_cmd(SCMD_START, 1, 0, 0);
+    wait_cycles(5000);
+    if (running[10]) sb.fail("burst: stream 10 still running after four bursts");
+    if (sb.streams[10].released != 12)
+      sb.fail($sformatf("burst: stream 10 sent %0d frames, expected 12", sb.streams[10].released));
+    if (sb.streams[11].released != 50)
+      sb.fail($sformatf("burst: stream 11 sent %0d frames, expected 50", sb.streams[11].released));
+    for (int round = 0; round < 6; round++) begin
+      shadow_cfg[12].burst_len = 1 + $urandom_range(6);
+      shadow_cfg[12].burst_gap = 1000 + $urandom_range(20000);
+      shadow_cfg[12].gap = $urandom_range(300);
+      wait_cycles($urandom_range(2000));
+      do_commit();
+    end
+    // a burst stream that stops after a given number of bursts in mid-burst commits
+    shadow_cfg[12].repeat_count = sb.streams[12].bursts + 3;
+    do_commit();
+    wait_idle(40000);
+    $display("burst: stream 12 sent %0d frames in %0d bursts", sb.streams[12].released,
+             sb.streams[12].bursts);
+    stop_all();
+  endtask
+
   initial begin
     sb = new();
     trace = $test$plusargs("trace");
@@ -989,6 +1253,8 @@ module tb_sched;
     tbl_rsp = '0;
     desc_ready = 1'b0;
     stime = '0;
+    shadow_mix = reset_mix();
+    mix = mix_port(shadow_mix);
     for (int s = 0; s < STREAMS; s++) begin
       shadow_cfg[s] = idle_cfg();
       table_rows[0][s] = cfg_row(shadow_cfg[s]);
@@ -1010,7 +1276,11 @@ module tb_sched;
         test_commit256();
         test_pipeline_kill();
         test_wrap();
+        test_lengths();
+        test_burst();
       end
+      "lengths": test_lengths();
+      "burst": test_burst();
       "line_rate": test_line_rate();
       "capacity": test_capacity();
       "fast_rate": test_fast_rate();
