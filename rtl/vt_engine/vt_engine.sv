@@ -101,6 +101,8 @@ module vt_engine
   // CAPTURE
   win_req_t cap_win_req;
   win_rsp_t cap_win_rsp;
+  // SCHEDULER CONTROL
+  mix_cfg_t mix;
 
   // REGISTERS
   vt_regs u_regs (
@@ -158,7 +160,8 @@ module vt_engine
       .o_cnt_win_req   (cnt_win_req),
       .i_cnt_win_rsp   (cnt_win_rsp),
       .o_cap_win_req   (cap_win_req),
-      .i_cap_win_rsp   (cap_win_rsp)
+      .i_cap_win_rsp   (cap_win_rsp),
+      .o_mix           (mix)
   );
 
   // TIME OF DAY
@@ -188,7 +191,8 @@ module vt_engine
       .o_desc_valid(desc_valid),
       .o_desc      (desc),
       .i_desc_ready(desc_ready),
-      .o_running   (stream_running)
+      .o_running   (stream_running),
+      .i_mix       (mix)
   );
 
   vt_fbld u_fbld (

@@ -69,7 +69,9 @@ module vt_regs
     input  win_rsp_t                     i_cnt_win_rsp,
     // CAPTURE
     output win_req_t                     o_cap_win_req,
-    input  win_rsp_t                     i_cap_win_rsp
+    input  win_rsp_t                     i_cap_win_rsp,
+    // SCHEDULER
+    output mix_cfg_t                     o_mix
 );
 
   // CONSTANTS
@@ -136,7 +138,8 @@ module vt_regs
     REG_AN_FIRST_SEQ,
     REG_AN_MAX_LEN,
     REG_AN_SIG_OFFSET,
-    REG_AN_EDGE
+    REG_AN_EDGE,
+    REG_SCHED
   } reg_e;
 
   typedef enum logic [2:0] {
@@ -274,6 +277,10 @@ module vt_regs
   logic                     active_bank;
   logic        [DATA_W-1:0] tbl_host_rdata;
 
+  // SCHEDULER REGISTERS
+  logic                     sched_mapped;
+  logic        [DATA_W-1:0] sched_rdata;
+
   // AXI FRONT END
   vt_regs_axi #(
       .ADDR_W(ADDR_W)
@@ -347,6 +354,8 @@ module vt_regs
         endcase
       end else if (op_addr_r[11:5] == 7'h04) begin
         dec_reg = REG_RUNNING;
+      end else if ((op_addr_r[11:7] == 5'h02) && sched_mapped) begin
+        dec_reg = REG_SCHED;
       end else if (op_addr_r[11:7] == 5'h08) begin
         dec_area = AREA_CNT;
       end else if (op_addr_r[11:8] == 4'h2) begin
@@ -654,6 +663,7 @@ module vt_regs
       REG_AN_MAX_LEN: csr_rdata = {18'd0, csr_r.an_shadow.max_len};
       REG_AN_SIG_OFFSET: csr_rdata = {26'd0, csr_r.an_shadow.sig_offset};
       REG_AN_EDGE: csr_rdata = an_edge_rdata;
+      REG_SCHED: csr_rdata = sched_rdata;
       default: csr_rdata = '0;
     endcase
   end
@@ -800,6 +810,19 @@ module vt_regs
       .i_host_word     ({op_addr_r[16], op_addr_r[6:2]}),
       .i_host_wdata    (op_wdata_r),
       .o_host_rdata    (tbl_host_rdata)
+  );
+
+  // SCHEDULER REGISTERS
+  vt_regs_sched u_sched_regs (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_we         (csr_go && op_we_r && (reg_r == REG_SCHED)),
+      .i_word       (op_addr_r[6:2]),
+      .i_wdata      (op_wdata_r[LEN_W-1:0]),
+      .o_rdata      (sched_rdata),
+      .o_mapped     (sched_mapped),
+      .i_commit     (o_commit),
+      .o_mix        (o_mix)
   );
 
   // ASSERTIONS
