@@ -24,8 +24,18 @@ key order, places each frame by the port rule with the DIC, builds its bytes
 time of day, and predicts the receive records, the sequence classes, the
 latency statistics and the port counters. FCS and signature CRCs are checked
 over DPI against zlib's ``crc32``. Templates are built by a scapy script in
-``dv/tests/cases``, and the frames of ``all_streams`` are written to pcap and
-dissected by tshark.
+``dv/tests/cases``, and the frames of ``all_streams`` and ``sched_mixed`` are
+written to pcap and dissected by tshark.
+
+For the scheduler modes the model keeps each stream's generation state as the
+scheduler commits it (key, rate remainder, burst position, length generator,
+key index), so a commit or a ToD step regenerates the expected frames from the
+same state. An absolute-time frame, and frame 0 of a timed start, is expected
+at the first column whose ToD is at or after its key, and its launch error is
+measured in ToD. Where the specification leaves an order or a key free (frames
+less than two columns from an absolute-time frame, the predicted first key of a
+timed start), the scoreboard accepts each allowed outcome and no other. A ToD
+command is placed in its cycle by the first transmit stamp that shows it.
 
 Top-level tests
 ---------------
@@ -74,6 +84,41 @@ Top-level tests
    * - ``all_streams``
      - All 256 streams with mixed rates and lengths from 64 to 9,216 bytes,
        FCS and signature CRCs against zlib, pcap dissected by tshark
+   * - ``sched_burst``
+     - Burst streams with one to sixteen frames a burst, inter-burst gaps
+       shorter and longer than the gap, repeat counts in bursts, with ToD steps
+       and an increment change in mid-traffic that move no key
+   * - ``sched_lengths``
+     - Random and weighted lengths against the model's generator: the reset
+       mix table, a reprogrammed one with zero weights and lengths outside 64
+       to 9,216, all weights zero, ``LEN_B`` below ``LEN_A``, seed 0, and a
+       restart that draws the same lengths again
+   * - ``sched_abs``
+     - Absolute-time streams with fractional periods, keys at every column
+       phase and inside the previous frame, a schedule-time stream in the same
+       order, a stop time, a start time in the past with its skip count
+   * - ``sched_timed_start``
+     - Timed starts of parked streams in three modes with a stop time and a
+       stop time already passed, then 256 streams with one start time: first
+       launch error and stream order (DR-8)
+   * - ``sched_abs_step``
+     - A backward ToD step of 1 s with an absolute-time frame released and a
+       fixed-gap stream running, then forward steps of 1 s and 1 ms: the step
+       waits for the released frame, the fixed-gap stream keeps its spacing,
+       skipped indices are counted (R2-1)
+   * - ``sched_commit_launch``
+     - STREAM_COMMIT written to act in the cycle of a launch, six times with
+       new length modes, gaps, modes and builder settings: the launching frame
+       keeps the old configuration, the next follows at the new spacing
+   * - ``sched_abs_accuracy``
+     - Eight absolute-time streams started 10^6 and 3 x 10^6 periods after
+       their start times, on the nominal increment and a port clock 20 ppm
+       fast: every launch at the first column at or after its key, the
+       largest error printed
+   * - ``sched_mixed``
+     - All 256 streams in the four modes with fixed, stepped, random and
+       weighted lengths, timed starts and stops, looped back through the
+       analyzers, pcap dissected by tshark
 
 Unit testbenches
 ----------------
@@ -114,16 +159,10 @@ Cases for parts not built yet
 
 These enter the suite with the features they test.
 
-* Absolute-time mode: a backward step of 1 s with an absolute-time frame
-  released and frames of a fixed-gap stream behind it. The fixed-gap stream
-  keeps its spacing, and the step applies once the released absolute-time
-  frame has launched.
 * Per-stream snapshot: snapshot, then RX_STATE_CLEAR and RX_COUNT_CLEAR, then
   reads of streams with and without traffic since the snapshot. Every read
   returns the snapshot.
 * Latency histogram: a snapshot during traffic that hits several bins, and two
   snapshots with an idle stream between them.
-* Timed start in time of day: one stream, and 256 streams with one start time.
-  First launch error and stream order.
 * Capture: pre- and post-trigger depth, triggers on each error class and on a
   field match, the ring at full line rate.

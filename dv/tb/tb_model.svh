@@ -3,10 +3,13 @@
 // STREAM CONFIGURATION
 class tb_stream_cfg;
   bit [31:0] word[32];
+  `include "tb_cfg_sched.svh"
 
   function tb_stream_cfg copy();
     tb_stream_cfg other = new();
     other.word = word;
+    other.sched_ext = sched_ext;
+    other.sched_ext_on = sched_ext_on;
     return other;
   endfunction
 
@@ -99,6 +102,10 @@ class tb_tx_desc;
   longint unsigned key;
   bit floating;  // first key still unknown: taken from the first frame that is seen
   tb_stream_cfg cfg;
+  bit gated;  // waits for its time-of-day key
+  bit [127:0] tod_key;
+  bit offset_free;  // keyed from a predicted first column, within two columns of the model's
+  longint unsigned plan_cycle;
 endclass
 
 // OBSERVED FRAME ON A WIRE
@@ -213,6 +220,7 @@ class tb_model;
     an_max_len = 9216;
     an_sig_offset = 0;
     foreach (counter[i]) counter[i] = 0;
+    sched_reset();
     rx_state_clear();
     tod.reset();
   endfunction
@@ -224,6 +232,8 @@ class tb_model;
   function void rx_count_clear();
     for (int s = 0; s < NUM_RX_STREAMS; s++) rx_state[s].count_clear();
   endfunction
+
+  `include "tb_model_sched.svh"
 
   // KEYS AND LENGTHS
   static function int clamp_len(int length);
@@ -239,6 +249,13 @@ class tb_model;
     longint unsigned key = first_key;
     longint unsigned acc = 0;
     int raw_len = c.len_a();
+    if (sched_plans(c)) begin
+      tb_sched_gen g = sched_start(stream, first_key, 0);
+      g.j = first_index;
+      for (int i = 0; i < first_index; i++) g.lfsr = len_advance(g.lfsr);
+      void'(sched_plan(g, count, plan));
+      return;
+    end
     for (int j = 0; j < count; j++) begin
       tb_tx_desc d = new();
       d.stream = stream;

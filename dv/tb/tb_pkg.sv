@@ -1,10 +1,12 @@
 // Testbench classes of the engine: bus driver, model, monitors, channel, scoreboard and tests.
 package tb_pkg;
   `include "tb_types.svh"
+  `include "tb_types_sched.svh"
   `include "tb_report.svh"
   `include "tb_tod.svh"
   `include "tb_axil.svh"
   `include "tb_regs.svh"
+  `include "tb_sched_gen.svh"
   `include "tb_model.svh"
   `include "tb_wire.svh"
   `include "tb_scoreboard.svh"

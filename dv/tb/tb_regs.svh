@@ -49,6 +49,9 @@ class tb_regs;
   task write_stream(int stream, tb_stream_cfg cfg);
     for (int w = 0; w < 32; w++)
       write(STREAM_TABLE_BASE + 20'(stream * STREAM_STRIDE + 4 * w), cfg.word[w]);
+    if (cfg.sched_ext_on)
+      for (int w = 0; w < SCHED_EXT_WORDS; w++)
+        write(STREAM_EXT_BASE + 20'(stream * STREAM_STRIDE + 4 * w), cfg.sched_ext[w]);
   endtask
 
   task wait_commit_idle(int limit = 20000);

@@ -28,6 +28,8 @@ class tb_tx_scoreboard extends tb_frame_sink;
   int list_file;
   int unsigned pcap_index;
 
+  `include "tb_sb_sched.svh"
+
   function new(tb_model model);
     this.model   = model;
     check_starts = 1;
@@ -95,6 +97,7 @@ class tb_tx_scoreboard extends tb_frame_sink;
                        "[tx] unexpected frame of %0d bytes at schedule time %0d", length, f.start));
       return;
     end
+    sched_before(f);
     d = expected.pop_front();
 
     // a start whose first key is the command time plus the lead: every floating key moves alike
@@ -148,6 +151,7 @@ class tb_tx_scoreboard extends tb_frame_sink;
                        expected_start
                        ));
     end
+    sched_after(f, d, port_free);
     if (!port_first) idle_bytes += (f.start - port_end) & STIME_MASK;
     if (!port_first && f.start != cand) dic_next = 0;
     dic = dic_next;

@@ -65,10 +65,20 @@ class tb_tests;
       "rx_clear": test_rx_clear();
       "tod": test_tod();
       "stream_ctrl": test_stream_ctrl();
+      "sched_burst": test_sched_burst();
+      "sched_lengths": test_sched_lengths();
+      "sched_abs": test_sched_abs();
+      "sched_timed_start": test_sched_timed_start();
+      "sched_abs_step": test_sched_abs_step();
+      "sched_commit_launch": test_sched_commit_launch();
+      "sched_abs_accuracy": test_sched_abs_accuracy();
+      "sched_mixed": test_sched_mixed();
       default: tb_report::error($sformatf("unknown test %s", name));
     endcase
     tb_report::final_result(name);
   endtask
+
+  `include "tb_tests_sched.svh"
 
   // COMMON SETUP
   task setup_traffic(int sig_offset = 0, bit [31:0] first_seq = 0);

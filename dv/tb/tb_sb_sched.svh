@@ -1,0 +1,139 @@
+  // SCHEDULER CHECKS
+  int unsigned gated_launches;
+  int unsigned gated_free;
+  bit [63:0] gated_max_error;  // 2^-32 ns, launches on a free port
+  int unsigned order_swaps;
+  int unsigned tod_pins;  // stamps that placed a pending time-of-day command
+  longint unsigned gated_last_cycle;  // launch cycle of the last gated frame
+
+  // Frame of an expected descriptor: length, and stream and sequence from the signature
+  function bit frame_is(tb_frame f, tb_tx_desc d);
+    int pos;
+    if (f.data.size() != d.len) return 0;
+    if (!d.cfg.sig_en() || !model.signature_fits(d.cfg, d.len)) return 1;
+    pos = model.signature_pos(d.cfg, d.len);
+    return {f.data[pos+8], f.data[pos+9]} == 16'(d.stream) &&
+        {f.data[pos+10], f.data[pos+11], f.data[pos+12], f.data[pos+13]} == d.seq;
+  endfunction
+
+  static function longint unsigned launch_point(tb_tx_desc d);
+    return round_up8(d.key);
+  endfunction
+
+  // Two frames may leave in either order when one waits for the time of day and their launch
+  // points are less than two columns apart; frames of one start time keep stream order
+  static function bit order_free(tb_tx_desc a, tb_tx_desc b);
+    longint unsigned distance;
+    if (!a.gated && !b.gated) return 0;
+    if (a.gated && b.gated && a.tod_key == b.tod_key) return 0;
+    distance = (launch_point(a) > launch_point(b)) ? launch_point(a) - launch_point(b) :
+        launch_point(b) - launch_point(a);
+    return distance < ORDER_FREE_BYTES;
+  endfunction
+
+  function void sched_pick(tb_frame f);
+    if (expected.size() < 2 || frame_is(f, expected[0])) return;
+    for (int i = 1; i < expected.size() && i < 16; i++) begin
+      bit allowed = 1;
+      for (int m = 0; m < i; m++) allowed &= order_free(expected[i], expected[m]);
+      if (!allowed) break;
+      if (frame_is(f, expected[i])) begin
+        tb_tx_desc d = expected[i];
+        expected.delete(i);
+        expected.push_front(d);
+        order_swaps++;
+        return;
+      end
+    end
+  endfunction
+
+  // A stamp that the model gives without the pending command moves the command's first
+  // possible cycle past this frame; any other stamp must place it
+  function void sched_place_tod(tb_frame f, tb_tx_desc d);
+    int pos;
+    bit [31:0] sec;
+    bit [31:0] ns;
+    bit [31:0] seen_sec;
+    bit [31:0] seen_ns;
+    if (!model.tod.pending || !d.cfg.sig_en() || !model.signature_fits(d.cfg, f.data.size()))
+      return;
+    pos = model.signature_pos(d.cfg, f.data.size());
+    seen_sec = {f.data[pos], f.data[pos+1], f.data[pos+2], f.data[pos+3]};
+    seen_ns = {f.data[pos+4], f.data[pos+5], f.data[pos+6], f.data[pos+7]};
+    model.tod.tx_stamp(f.cycle, f.column, sec, ns);
+    if (sec == seen_sec && ns == seen_ns) begin
+      if (model.tod.pending_first <= f.cycle) model.tod.pending_first = f.cycle + 1;
+      return;
+    end
+    if (model.tod.pending_first > f.cycle) model.tod.pending_first = f.cycle;
+    if (!model.tod.resolve_set(f.cycle, f.column, seen_sec, seen_ns))
+      tb_report::error($sformatf(
+                       "[tx] stamp %0d.%09d of stream %0d seq %0d fits no effect cycle of the pending %s",
+                       seen_sec,
+                       seen_ns,
+                       d.stream,
+                       d.seq,
+                       model.tod.pending_kind.name()
+                       ));
+    else tod_pins++;
+  endfunction
+
+  // Before the placement: the order rule, a pending time-of-day command, the launch column of
+  // a gated frame on the current time base, and the first key of a timed start
+  function void sched_before(tb_frame f);
+    tb_tx_desc d;
+    sched_pick(f);
+    d = expected[0];
+    sched_place_tod(f, d);
+    if (d.gated) d.key = model.tod_column(d.tod_key, d.plan_cycle);
+    if (d.offset_free) begin
+      int dic_next;
+      longint unsigned cand = candidate(dic_next);
+      longint signed offsets[5] = '{0, -8, 8, -16, 16};
+      foreach (offsets[i]) begin
+        longint unsigned key = (d.key + longint'(offsets[i])) & STIME_MASK;
+        longint unsigned start = round_up8(key);
+        if (!port_first && stime_before(start, cand)) continue;
+        if (start == f.start) begin
+          foreach (expected[e])
+          if (expected[e].stream == d.stream && expected[e].offset_free) begin
+            expected[e].key = (expected[e].key + longint'(offsets[i])) & STIME_MASK;
+            expected[e].offset_free = 0;
+          end
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // After the placement: a gated frame starts at a column at or after its time-of-day key,
+  // less than one column after it on a free port
+  function void sched_after(tb_frame f, tb_tx_desc d, bit port_free);
+    bit [127:0] launch;
+    bit [63:0] quarter;
+    if (!d.gated) return;
+    gated_launches++;
+    gated_last_cycle = f.cycle;
+    launch = model.tod.column_units(f.cycle, f.column);
+    quarter = model.tod.inc_at(f.cycle) >> 2;
+    if (launch < d.tod_key) begin
+      early++;
+      tb_report::error($sformatf(
+                       "[tx] stream %0d seq %0d starts %0d units before its time-of-day key",
+                       d.stream,
+                       d.seq,
+                       d.tod_key - launch
+                       ));
+    end else if (port_free) begin
+      bit [127:0] error_units = launch - d.tod_key;
+      gated_free++;
+      if (error_units >= 128'(quarter))
+        tb_report::error($sformatf(
+                         "[tx] stream %0d seq %0d starts %0d units after its key on a free port",
+                         d.stream,
+                         d.seq,
+                         error_units
+                         ));
+      if (64'(error_units) > gated_max_error) gated_max_error = 64'(error_units);
+    end
+  endfunction

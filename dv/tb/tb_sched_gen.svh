@@ -1,0 +1,20 @@
+// Generation state of one stream in the model: what the scheduler commits at each release.
+class tb_sched_gen;
+  int stream;
+  tb_stream_cfg cfg;
+  int unsigned j;  // next frame number
+  longint unsigned key;  // next schedule-time key
+  longint unsigned acc;  // rate remainder
+  int raw_len;  // stepped length before the limit
+  bit [31:0] lfsr;  // length generator
+  int position;  // place in the burst
+  int bursts;
+  longint unsigned k;  // next absolute-time key index
+  bit absolute;
+  bit timed_first;
+  bit stopped;
+  longint unsigned plan_cycle;
+  longint unsigned last_key;
+  int last_len;
+  int last_position;
+endclass
