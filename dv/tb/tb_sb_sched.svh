@@ -47,7 +47,7 @@
     end
   endfunction
 
-  // A stamp that the model gives without the pending command moves the command's first
+  // A stamp that the model gives without a pending SET or STEP moves the command's first
   // possible cycle past this frame; any other stamp must place it
   function void sched_place_tod(tb_frame f, tb_tx_desc d);
     int pos;
@@ -57,6 +57,7 @@
     bit [31:0] seen_ns;
     if (!model.tod.pending || !d.cfg.sig_en() || !model.signature_fits(d.cfg, f.data.size()))
       return;
+    if (!(model.tod.pending_kind inside {tb_tod_model::CMD_SET, tb_tod_model::CMD_STEP})) return;
     pos = model.signature_pos(d.cfg, f.data.size());
     seen_sec = {f.data[pos], f.data[pos+1], f.data[pos+2], f.data[pos+3]};
     seen_ns = {f.data[pos+4], f.data[pos+5], f.data[pos+6], f.data[pos+7]};

@@ -135,11 +135,12 @@
     env.regs.write(REG_TOD_INC_FRAC, 32'h9000_0000);
     env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
                  env.bus.last_write_resp_cycle + 16, longint'({32'd2, 32'h9000_0000}), 0);
+    env.wait_cycles(20);
+    pps_pulse();
     env.drain(200000);
     print_sched_summary();
     tb_report::check(!env.tod.pending, "[tod] a time-of-day change was never seen in a stamp");
-    for (int w = 0; w < 1; w++)
-      env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h3F, "STREAM_RUNNING after the last bursts");
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h3F, "STREAM_RUNNING after the last bursts");
     env.check_port_counters();
   endtask
 
@@ -651,7 +652,8 @@
         env.regs.write(REG_TOD_INC_FRAC, 32'h8F5C_CDF7);
         env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
                      env.bus.last_write_resp_cycle + 16, longint'({32'd2, 32'h8F5C_CDF7}), 0);
-        settle_tod();
+        env.wait_cycles(20);
+        pps_pulse();
       end
       base = tod_now() + ns_units(ABS_START_SKIP_NS + 12_000);
       for (int s = 0; s < n_streams; s++) begin
@@ -739,30 +741,30 @@
       end
       c.set_builder(1, 1, (s / 8) % 2, slot, (slot == 1) ? 46 : 42, 0, 31'($urandom));
       if (s % 64 == 13) c.word[W_BLD_CTRL][4] = 1;
-      c.sched_ext_on = 1;
+      if (mode == 3) begin
+        bit [127:0] period = ns_units(40_000 + $urandom_range(0, 3000)) | 128'($urandom);
+        c.sched_ext_on = 1;
+        c.sched_ext[X_ABS_PERIOD_SEC] = 0;
+        c.sched_ext[X_ABS_PERIOD_NS] = 32'(period >> 32);
+        c.sched_ext[X_ABS_PERIOD_FRAC] = period[31:0];
+      end else if ((s % 16) inside {4, 5, 6}) c.word[W_TIME_CTRL][0] = 1;
+      if (s % 32 == 9) c.word[W_TIME_CTRL][1] = 1;
+      if (c.word[W_TIME_CTRL] != 0) c.sched_ext_on = 1;
       env.program_stream(s, c);
     end
     commit_sched();
 
-    // times are set once the table is written, so that every start lies ahead
-    tod_base = tod_now() + ns_units(60_000);
-    base = env.now_stime() + longint'(60_000 * 12.5);
+    // start and stop times once the table is written, so that every start lies ahead
+    tod_base = tod_now() + ns_units(100_000);
+    base = env.now_stime() + longint'(100_000 * 12.5);
     for (int s = 0; s < NUM_TX_STREAMS; s++) begin
       tb_stream_cfg c = env.model.cfg[s];
       longint unsigned offset = longint'($urandom_range(0, 200000));
-      if (c.mode() == 3) begin
-        c.set_absolute(c.len_a(), tod_base + ns_units(offset / 12.5),
-                       ns_units(40_000 + $urandom_range(0, 3000)) | 128'($urandom));
-        c.word[W_GEN_CTRL][5:4] = 2'((s / 4) % 4);
-      end else if (s % 16 == 5) begin
-        c.word[W_TIME_CTRL][0] = 1;
-        c.set_start_time(tod_base + ns_units(offset / 12.5) + 128'($urandom));
-      end
-      if (s % 32 == 9) begin
-        c.word[W_TIME_CTRL][1] = 1;
-        c.set_stop_time(tod_base + ns_units(offset / 12.5 + 60_000));
-      end
-      env.program_stream(s, c);
+      if (!c.sched_ext_on) continue;
+      c.set_start_time(tod_base + ns_units(offset / 12.5) + 128'($urandom));
+      if (c.stop_at()) c.set_stop_time(tod_base + ns_units(offset / 12.5 + 60_000));
+      for (int w = X_START_SEC; w <= X_STOP_NS; w++)
+        env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
     end
     commit_sched();
     for (int s = 0; s < NUM_TX_STREAMS; s++) begin
