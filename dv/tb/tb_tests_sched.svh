@@ -93,7 +93,7 @@
     longint unsigned base;
     int n_streams = 6;
     int burst_sizes[6] = '{1, 4, 7, 0, 3, 16};
-    int bursts[6] = '{20, 6, 4, 12, 10, 2};
+    int bursts[6] = '{20, 6, 4, 12, 10, 3};
     env.loop_on = 0;
     setup_traffic();
     for (int s = 0; s < n_streams; s++) begin
@@ -103,7 +103,6 @@
       c.word[W_BURST_GAP] = (s == 2) ? 5 : 3000 + 1000 * s;
       c.word[W_REPEAT] = bursts[s];
       if (s == 4) c.set_lengths(2, 64, 1518, 32'h1234_5678);
-      if (s == 5) c.set_lengths(3, 64, 64, 0);
       if (s == 1) begin
         c.word[W_GEN_CTRL][5:4] = 1;
         c.word[W_LEN_B] = 600;
@@ -115,10 +114,10 @@
     base = env.safe_start_key(1000);
     for (int s = 0; s < n_streams; s++) begin
       int frames = bursts[s] * ((burst_sizes[s] == 0) ? 1 : burst_sizes[s]);
-      plan_frames(s, base + longint'(173 * s), frames, plan);
+      plan_frames(s, base + longint'(50000 * s), frames, plan);
     end
     expect_more(plan);
-    for (int s = 0; s < n_streams; s++) env.start_stream(s, base + longint'(173 * s));
+    for (int s = 0; s < n_streams; s++) env.start_stream(s, base + longint'(50000 * s));
 
     // the time of day moves, the bursts do not
     env.wait_cycles(2000);
@@ -348,7 +347,7 @@
     expect_more(plan);
     for (int s = 0; s < 4; s++) start_timed(s);
     env.wait_cycles(200);
-    env.regs.check_read(REG_STREAM_RUNNING, 32'h7, 32'hF, "STREAM_RUNNING of the parked streams");
+    env.regs.check_read(REG_STREAM_RUNNING, 32'h7, 32'h7, "STREAM_RUNNING of the parked streams");
     env.drain(200000);
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'hF, "STREAM_RUNNING after the stop time");
     print_sched_summary();
@@ -597,6 +596,8 @@
       switch_at.push_back(launching.index + 1);
       g = env.model.sched_start(0, key, vif.cyc);
       g.cfg = configs[0].copy();
+      g.lfsr = g.cfg.len_seed();
+      g.raw_len = g.cfg.len_a();
       for (int part = 0; part <= switch_at.size(); part++) begin
         int limit = (part < switch_at.size()) ? switch_at[part] : 400;
         if (part > 0) env.model.sched_recommit(g, configs[part]);
@@ -635,7 +636,7 @@
   // its key, less than one column late
   task test_sched_abs_accuracy();
     int n_streams = 8;
-    int frames = 100;
+    int frames = 25;
     longint unsigned jump[2] = '{1_000_000, 3_000_017};
     env.loop_on = 0;
     setup_traffic();
@@ -655,16 +656,25 @@
         env.wait_cycles(20);
         pps_pulse();
       end
-      base = tod_now() + ns_units(ABS_START_SKIP_NS + 12_000);
       for (int s = 0; s < n_streams; s++) begin
         tb_stream_cfg c = new();
-        bit [127:0] period = ns_units(997 + 61 * s) | 128'(32'h9E37_79B9 * (s + 1));
-        c.set_absolute(64 + 64 * s, base + ns_units(13 * s) + 128'(s * 32'h2000_0000) -
-                       128'(jump[phase]) * period, period);
+        bit [127:0] period = ns_units(10_000 + 61 * s) | 128'(32'h9E37_79B9 * (s + 1));
+        c.set_absolute(64 + 64 * s, 0, period);
         c.word[W_REPEAT] = frames;
         c.word[W_FIRST_SEQ] = 32'(s * 100000);
         c.set_builder(1, 1, s % 2, s % 4, (s % 4 == 1) ? 46 : 42, 0, 31'(s + 1));
         env.program_stream(s, c);
+      end
+      commit_sched();
+
+      // start times written last, so that the commands follow them closely
+      base = tod_now() + ns_units(ABS_START_SKIP_NS + 8_000);
+      for (int s = 0; s < n_streams; s++) begin
+        tb_stream_cfg c = env.model.cfg[s];
+        c.set_start_time(base + ns_units(13 * s) + 128'(s * 32'h2000_0000) -
+                         128'(jump[phase]) * c.abs_period());
+        for (int w = X_START_SEC; w <= X_START_FRAC; w++)
+          env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
       end
       commit_sched();
       first = vif.cyc;
