@@ -4,11 +4,14 @@
 class tb_stream_cfg;
   bit [31:0] word[32];
   bit [31:0] ext[32];
+  `include "tb_cfg_sched.svh"
 
   function tb_stream_cfg copy();
     tb_stream_cfg other = new();
     other.word = word;
     other.ext = ext;
+    other.sched_ext = sched_ext;
+    other.sched_ext_on = sched_ext_on;
     return other;
   endfunction
 
@@ -110,6 +113,10 @@ class tb_tx_desc;
   tb_stream_cfg cfg;
   bit [31:0] mod_state[4];  // modifier states r_k when mod_given, else from cfg and index
   bit mod_given;
+  bit gated;  // waits for its time-of-day key
+  bit [127:0] tod_key;
+  bit offset_free;  // keyed from a predicted first column, within two columns of the model's
+  longint unsigned plan_cycle;
 endclass
 
 // OBSERVED FRAME ON A WIRE
@@ -254,6 +261,7 @@ class tb_model;
     an_max_len = 9216;
     an_sig_offset = 0;
     foreach (counter[i]) counter[i] = 0;
+    sched_reset();
     rx_state_clear();
     tod.reset();
     an.whole_reset();
@@ -269,6 +277,8 @@ class tb_model;
     an.stale = 1;
   endfunction
 
+  `include "tb_model_sched.svh"
+
   // KEYS AND LENGTHS
   static function int clamp_len(int length);
     if (length < MIN_LEN) return MIN_LEN;
@@ -283,6 +293,13 @@ class tb_model;
     longint unsigned key = first_key;
     longint unsigned acc = 0;
     int raw_len = c.len_a();
+    if (sched_plans(c)) begin
+      tb_sched_gen g = sched_start(stream, first_key, 0);
+      g.j = first_index;
+      for (int i = 0; i < first_index; i++) g.lfsr = len_advance(g.lfsr);
+      void'(sched_plan(g, count, plan));
+      return;
+    end
     for (int j = 0; j < count; j++) begin
       tb_tx_desc d = new();
       d.stream = stream;
