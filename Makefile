@@ -21,7 +21,7 @@ MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)
 RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS)) \
   $(BUILD)/results/pcap_$(PCAP_TEST) $(BUILD)/results/templates
 
-.PHONY: all lint test elab clean tests_run synth synth_units
+.PHONY: all lint test elab clean tests_run synth synth_units mutants
 
 all: lint elab test
 
@@ -78,6 +78,14 @@ $(BUILD)/results/templates:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs
 	@echo "run templates"
 	@dv/bin/run_test $@ $(BUILD)/logs/templates.log dv/bin/check_templates $(BUILD)/run/templates
+
+# MUTANTS
+# Deliberate test bugs from dv/mutants/table.tsv, each applied to a copy of the project.
+MUTANT_TABLE := dv/mutants/table.tsv
+
+mutants:
+	@test -f $(MUTANT_TABLE) || { echo "mutants: no table $(MUTANT_TABLE)"; exit 1; }
+	@dv/bin/run_mutants $(MUTANT_TABLE) $(BUILD)/mutants $(JOBS)
 
 # SYNTHESIS
 # Outside the per-landing checks: the engine, and each unit as its own top.
