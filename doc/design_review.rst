@@ -261,7 +261,8 @@ no part in it.
      - The header work is eight stages: modifiers, UDP offset, length fields,
        checksum terms, eight-term groups, the group sum, the first fold, and
        the last fold with the write.
-     - Synthesis of the builder alone
+     - ``make synth_units SYNTH_GOAL=speed``: the builder alone reaches a
+       787 ps period, limited by the modifier state step
    * - An IPv4 offset of 46 puts the checksum at bytes 56 and 57 but the UDP
        length past the first beat, and an odd offset splits every header word
        across two frame words.

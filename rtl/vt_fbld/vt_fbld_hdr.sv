@@ -341,6 +341,14 @@ module vt_fbld_hdr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_beat_valid |-> (i_beat.nbytes != '0) && (i_beat.nbytes <= 7'(BEAT_BYTES)))
   else $error("vt_fbld_hdr: byte count out of range");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat_valid && ip_on |-> (i_hdr.ip_word <= 5'(IP_OFFSET_MAX / 2)))
+  else $error("vt_fbld_hdr: IPv4 header offset past the corrected range");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat_valid && i_beat.sop |-> !$isunknown(
+      i_hdr.ip_en
+  ))
+  else $error("vt_fbld_hdr: unknown IPv4 enable at a start of frame");
 `endif
 
 endmodule
