@@ -1004,6 +1004,19 @@ module tb_fbld;
         break;
       end
     end
+    // Bytes past the end of the frame leave the builder as zeros.
+    for (int index = int'(count); index < 64; index++) begin
+      if (out_beat.data[8*index+:8] !== 8'h00) begin
+        fail($sformatf(
+             "stream %0d len %0d: byte %0d past the end is %02x",
+             cur.desc.stream,
+             cur.desc.len,
+             base + index,
+             out_beat.data[8*index+:8]
+             ));
+        break;
+      end
+    end
     beat_idx++;
     if (out_beat.eop) begin
       in_frame = 1'b0;
