@@ -27,6 +27,10 @@ task fbld_setup();
   env.analyzer_config(0, 9216, 0);
 endtask
 
+task put_template_byte(int address, byte unsigned value);
+  env.template_words[address/4][8*(address%4)+:8] = value;
+endtask
+
 // Field of a seen frame, the same bit order as the modifiers
 static function bit [31:0] field_of(const ref tb_bytes_t data, input int last, input int width);
   bit [31:0] value = 0;
@@ -142,7 +146,7 @@ task test_fbld_modes();
   longint unsigned base;
   int frames = 14;
   fbld_recorder recorder;
-  tb_stream_cfg c[9];
+  tb_stream_cfg c[12];
   bit [31:0] want_inc[4][$];
   bit [31:0] want_dec[4][$];
   bit [31:0] want_overlap[$];
@@ -247,6 +251,27 @@ task test_fbld_modes();
   set_ipv4(c[7], 14);
   set_modifier(c[7], 0, MOD_DECREMENT, 37, 16, 16'hFFFF, 16'hFFF0, 2);
 
+  // protocol and IHL are read before the modifiers; the length fields overwrite modifiers
+  set_ipv4(c[9], 14);
+  set_modifier(c[9], 0, MOD_INCREMENT, 23, 8, 6, 6, 0);
+  set_modifier(c[9], 1, MOD_INCREMENT, 14, 4, 6, 6, 0);
+  set_modifier(c[9], 2, MOD_RANDOM, 17, 16, 32'h5EED, 0, 0, 32'hFFFF);
+  set_modifier(c[9], 3, MOD_INCREMENT, 39, 16, 100, 200, 9);
+
+  // a hand-made header with checksum 0xFFFF and ID 0xFFFF in slot 6: the ID cleared by a
+  // modifier keeps 0xFFFF, as does a header with no changed word
+  for (int i = 0; i < 64; i++) put_template_byte(64 * 6 + i, env.model.template_mem[i]);
+  put_template_byte(64 * 6 + 16, 0);
+  put_template_byte(64 * 6 + 17, 128 - 18);
+  for (int i = 18; i < 20; i++) put_template_byte(64 * 6 + i, 8'hFF);
+  for (int i = 24; i < 26; i++) put_template_byte(64 * 6 + i, 8'hFF);
+  env.write_templates(16 * 7);
+  for (int s = 10; s < 12; s++) begin
+    c[s].word[W_TPL_BASE] = 6;
+    set_ipv4(c[s], 14);
+  end
+  set_modifier(c[10], 0, MOD_INCREMENT, 19, 16, 0, 0, 0);
+
   foreach (c[s]) env.program_stream(s, c[s]);
   env.regs.commit_streams();
   base = env.safe_start_key(1000);
@@ -328,6 +353,14 @@ task test_fbld_modes();
                      "[fbld] IPv4 ID 0x%04x gives checksum 0x%04x, expected 0x0000", id, checksum));
   end
   tb_report::check(zero_checksums == 1, "[fbld] no frame had its checksum corrected to 0x0000");
+  for (int s = 10; s < 12; s++) begin
+    tb_report::check(recorder.frames[s].size() == frames, $sformatf(
+                     "[fbld] stream %0d: %0d frames recorded", s, recorder.frames[s].size()));
+    for (int k = 0; k < recorder.frames[s].size(); k++)
+      tb_report::check(field_of(recorder.frames[s][k], 25, 16) == 16'hFFFF, $sformatf(
+                       "[fbld] stream %0d frame %0d: checksum 0x%04x, expected 0xFFFF", s, k,
+                       field_of(recorder.frames[s][k], 25, 16)));
+  end
   env.check_port_counters();
 endtask
 
