@@ -98,8 +98,9 @@ Top-level tests
    * - ``fbld_commit``
      - Modifier settings written to the shadow bank without a commit, then
        committed, mode changes in mid-traffic that carry the state over,
-       length-only commits, stop and restart from frame 0: every frame is the
-       next frame of its stream under its old or new configuration
+       length-only commits, stop and restart from frame 0, a transmit path
+       reset in mid-traffic: every frame is the next frame of its stream
+       under its old or new configuration
 
 Unit testbenches
 ----------------

@@ -364,7 +364,8 @@ task test_fbld_modes();
   env.check_port_counters();
 endtask
 
-// Modifier sequences across commits, a shadow write without a commit, stop and restart
+// Modifier sequences across commits, a shadow write without a commit, stop and restart, and a
+// transmit path reset
 task test_fbld_commit();
   tb_seq_checker follower;
   tb_stream_cfg a;
@@ -461,6 +462,17 @@ task test_fbld_commit();
   env.wait_cycles(3000);
   follower.expect_stream(0, a.word[W_FIRST_SEQ], a);
   env.start_stream(0, env.safe_start_key());
+  env.wait_cycles(3000);
+
+  // transmit path reset in mid-traffic: both streams begin at frame 0 on their next start
+  env.regs.write(REG_CTRL, 1);
+  env.wait_cycles(40);
+  env.regs.write(REG_CTRL, 0);
+  follower.expect_stream(0, a.word[W_FIRST_SEQ], a);
+  follower.expect_stream(1, b.word[W_FIRST_SEQ], b);
+  key = env.safe_start_key();
+  env.start_stream(0, key);
+  env.start_stream(1, key + 40);
   env.wait_cycles(3000);
   env.regs.stream_cmd(0, STREAM_OP_STOP);
   env.regs.stream_cmd(1, STREAM_OP_STOP);
