@@ -38,7 +38,9 @@ static function bit [31:0] mod_next(tb_stream_cfg c, int m, bit [31:0] previous)
   longint unsigned e = c.ext[X_MOD_END+4*m] & mask;
   longint unsigned d = c.ext[X_MOD_STEP+4*m] & mask;
   longint unsigned v = previous & mask;
-  case (mod_mode(c, m))
+  case (mod_mode(
+      c, m
+  ))
     MOD_INCREMENT: return 32'((v + d > e) ? s : v + d);
     MOD_DECREMENT: return 32'((v < e + d) ? s : v - d);
     MOD_RANDOM: return lfsr_steps(previous, 32);
@@ -57,8 +59,9 @@ function void mod_states(int stream, tb_stream_cfg c, int unsigned index,
     k = 0;
     for (int m = 0; m < NUM_MODIFIERS; m++) state[m] = mod_first(c, m);
   end
-  for (; k < index; k++) for (int m = 0; m < NUM_MODIFIERS; m++) state[m] = mod_next(c, m, state[m]);
-  mod_cache_cfg[stream] = c;
+  for (; k < index; k++)
+  for (int m = 0; m < NUM_MODIFIERS; m++) state[m] = mod_next(c, m, state[m]);
+  mod_cache_cfg[stream]   = c;
   mod_cache_index[stream] = index;
   mod_cache_state[stream] = state;
 endfunction
@@ -124,7 +127,9 @@ function void build_header(tb_tx_desc d, ref tb_bytes_t data);
   if (d.mod_given) state = d.mod_state;
   else mod_states(d.stream, c, d.index, state);
   for (int m = 0; m < NUM_MODIFIERS; m++) begin
-    case (mod_mode(c, m))
+    case (mod_mode(
+        c, m
+    ))
       MOD_INCREMENT, MOD_DECREMENT:
       put_field(data, length, mod_last(c, m), mod_width(c, m), state[m], '1);
       MOD_RANDOM:
@@ -137,7 +142,8 @@ function void build_header(tb_tx_desc d, ref tb_bytes_t data);
   o = ip_offset(c);
   h = 4 * ((original[o][3:0] < 5) ? 5 : int'(original[o][3:0]));
   put16(data, length, o + 2, 16'(length - 4 - o));
-  if (original[o+9] == 8'd17 && o + h + 6 <= 64) put16(data, length, o + h + 4, 16'(length - 4 - o - h));
+  if (original[o+9] == 8'd17 && o + h + 6 <= 64)
+    put16(data, length, o + h + 4, 16'(length - 4 - o - h));
   begin
     bit [15:0] old_words[$];
     bit [15:0] new_words[$];
@@ -152,8 +158,8 @@ function void build_header(tb_tx_desc d, ref tb_bytes_t data);
       old_words.push_back(old_word);
       new_words.push_back(new_word);
     end
-    put16(data, length, o + 10,
-          checksum_update({original[o+10], original[o+11]}, old_words, new_words));
+    put16(data, length, o + 10, checksum_update(
+          {original[o+10], original[o+11]}, old_words, new_words));
   end
 endfunction
 
@@ -190,12 +196,21 @@ function string header_fields(tb_stream_cfg c, const ref tb_bytes_t data);
   };
   if (data[position+9] == 8'd17) begin
     int u = position + 4 * int'(data[position][3:0]);
-    text = {text, $sformatf(" udp.srcport=%0d udp.dstport=%0d", word16(data, u), word16(data, u + 2))};
+    text = {
+      text, $sformatf(" udp.srcport=%0d udp.dstport=%0d", word16(data, u), word16(data, u + 2))
+    };
   end
   return text;
 endfunction
 
 static function string mac_text(const ref tb_bytes_t data, input int first);
-  return $sformatf("%02x:%02x:%02x:%02x:%02x:%02x", data[first], data[first+1], data[first+2],
-                   data[first+3], data[first+4], data[first+5]);
+  return $sformatf(
+      "%02x:%02x:%02x:%02x:%02x:%02x",
+      data[first],
+      data[first+1],
+      data[first+2],
+      data[first+3],
+      data[first+4],
+      data[first+5]
+  );
 endfunction

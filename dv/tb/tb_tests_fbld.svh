@@ -8,13 +8,13 @@ int fbld_ip_offset[FBLD_SLOTS] = '{14, 18, 14, 14, 22, 14};
 int fbld_udp_offset[FBLD_SLOTS] = '{34, 38, 34, 34, 42, 38};
 
 static function void set_modifier(tb_stream_cfg c, int m, int mode, int last, int width,
-                                  bit [31:0] start, bit [31:0] end_value = 0,
-                                  bit [31:0] step = 0, bit [31:0] mask = '1);
-  c.word[W_MOD_CTRL+m] = {11'd0, 5'(width - 1), 2'd0, 6'(last), 6'd0, 2'(mode)};
-  c.word[W_MOD_MASK+m] = mask;
+                                  bit [31:0] start, bit [31:0] end_value = 0, bit [31:0] step = 0,
+                                  bit [31:0] mask = '1);
+  c.word[W_MOD_CTRL+m]   = {11'd0, 5'(width - 1), 2'd0, 6'(last), 6'd0, 2'(mode)};
+  c.word[W_MOD_MASK+m]   = mask;
   c.ext[X_MOD_START+4*m] = start;
-  c.ext[X_MOD_END+4*m] = end_value;
-  c.ext[X_MOD_STEP+4*m] = step;
+  c.ext[X_MOD_END+4*m]   = end_value;
+  c.ext[X_MOD_STEP+4*m]  = step;
 endfunction
 
 static function void set_ipv4(tb_stream_cfg c, int offset);
@@ -48,7 +48,7 @@ task test_fbld_streams();
   int frames = 4;
   fbld_setup();
   env.channel.delay_columns = 1300;
-  env.channel.check_exact = 1;
+  env.channel.check_exact   = 1;
   env.tx_sb.open_pcap({env.out_dir, "/fbld_streams.pcap"}, {env.out_dir, "/fbld_streams.list"});
   for (int s = 0; s < NUM_TX_STREAMS; s++) begin
     tb_stream_cfg c = new();
@@ -80,14 +80,13 @@ task test_fbld_streams();
       set_ipv4(c, o);
       // IPv4 source at random within a mask, destination counting
       set_modifier(c, 1, MOD_RANDOM, o + 15, 32, $urandom, 0, 0, $urandom & 32'h00FF_FFFF);
-      set_modifier(c, 2, (s % 2) ? MOD_INCREMENT : MOD_DECREMENT, o + 19,
-                   $urandom_range(8, 32), $urandom_range(0, 100), $urandom_range(0, 100),
-                   $urandom_range(1, 40));
-    end else
-      set_modifier(c, 1, MOD_RANDOM, 5, 24, $urandom, 0, 0, $urandom);
+      set_modifier(c, 2, (s % 2) ? MOD_INCREMENT : MOD_DECREMENT, o + 19, $urandom_range(8, 32),
+                   $urandom_range(0, 100), $urandom_range(0, 100), $urandom_range(1, 40));
+    end else set_modifier(c, 1, MOD_RANDOM, 5, 24, $urandom, 0, 0, $urandom);
     // UDP source or destination port, kept clear of the tunnel ports that tshark would
     // dissect further; some overlap the IPv4 destination
-    if (s % 16 == 5 && ip_on) set_modifier(c, 3, MOD_RANDOM, o + 18, 16, $urandom, 0, 0, 32'h0F0F);
+    if (s % 16 == 5 && ip_on)
+      set_modifier(c, 3, MOD_RANDOM, o + 18, 16, $urandom, 0, 0, 32'h0F0F);
     else if (s % 3 == 0)
       set_modifier(c, 3, MOD_DECREMENT, u + 1, 16, 16'(3000 + s), 16'(2990 + s), 1);
     else set_modifier(c, 3, MOD_RANDOM, u + 3, 16, $urandom, 0, 0, 32'h00FF);
@@ -131,8 +130,7 @@ endclass
 static function bit [15:0] ones_sum(const ref byte unsigned header[64], input int first,
                                     input int words, input int skip);
   int unsigned sum = 0;
-  for (int i = 0; i < words; i++)
-  if (i != skip) sum += {header[first+2*i], header[first+2*i+1]};
+  for (int i = 0; i < words; i++) if (i != skip) sum += {header[first+2*i], header[first+2*i+1]};
   while (sum > 16'hFFFF) sum = (sum & 16'hFFFF) + (sum >> 16);
   return 16'(sum);
 endfunction
@@ -168,8 +166,14 @@ task test_fbld_modes();
   set_modifier(c[0], 2, MOD_INCREMENT, 35, 16, 0, 16'hFFFF, 16'h4000);
   set_modifier(c[0], 3, MOD_INCREMENT, 4, 3, 0, 7, 3);
   want_inc[0] = '{250, 252, 254};
-  want_inc[1] = '{32'hFFFF_FFF0, 32'hFFFF_FFF3, 32'hFFFF_FFF6, 32'hFFFF_FFF9, 32'hFFFF_FFFC,
-                  32'hFFFF_FFFF};
+  want_inc[1] = '{
+      32'hFFFF_FFF0,
+      32'hFFFF_FFF3,
+      32'hFFFF_FFF6,
+      32'hFFFF_FFF9,
+      32'hFFFF_FFFC,
+      32'hFFFF_FFFF
+  };
   want_inc[2] = '{0, 16'h4000, 16'h8000, 16'hC000};
   want_inc[3] = '{0, 3, 6};
 
@@ -194,14 +198,13 @@ task test_fbld_modes();
 
   // overlapping fields under two tags: the higher modifier decides, TTL inside the header
   c[3].word[W_TPL_BASE] = 4;
-  c[3].word[W_TPL_LEN] = fbld_tpl_len[4];
+  c[3].word[W_TPL_LEN]  = fbld_tpl_len[4];
   set_ipv4(c[3], 22);
   set_modifier(c[3], 0, MOD_INCREMENT, 41, 16, 16'h0100, 16'h01FF, 16'h11);
   set_modifier(c[3], 1, MOD_RANDOM, 40, 8, 32'h77, 0, 0, 32'h0F);
   set_modifier(c[3], 2, MOD_DECREMENT, 42, 24, 24'hABCDEF, 24'hA00000, 24'h010101);
   set_modifier(c[3], 3, MOD_INCREMENT, 30, 8, 1, 255, 1);
-  for (longint v = 24'hABCDEF; want_overlap.size() < frames;)
-  begin
+  for (longint v = 24'hABCDEF; want_overlap.size() < frames;) begin
     want_overlap.push_back(32'(v));
     v = (v < 24'hA00000 + 24'h010101) ? 24'hABCDEF : v - 24'h010101;
   end
@@ -217,7 +220,7 @@ task test_fbld_modes();
   // an odd offset, the IPv4 ID counting through a checksum of 0x0000, a modifier on the
   // checksum that the correction replaces
   c[5].word[W_TPL_BASE] = 3;
-  c[5].word[W_IP_CTRL] = {18'd0, 6'd15, 7'd0, 1'b1};
+  c[5].word[W_IP_CTRL]  = {18'd0, 6'd15, 7'd0, 1'b1};
   begin
     byte unsigned header[64];
     for (int i = 0; i < 64; i++) header[i] = env.model.template_mem[64*3+i];
@@ -238,7 +241,7 @@ task test_fbld_modes();
 
   // an IPv4 option: the UDP length after it, a modifier on the option word
   c[8].word[W_TPL_BASE] = 5;
-  c[8].word[W_TPL_LEN] = fbld_tpl_len[5];
+  c[8].word[W_TPL_LEN]  = fbld_tpl_len[5];
   set_ipv4(c[8], 14);
   set_modifier(c[8], 0, MOD_INCREMENT, 37, 16, 16'hFFFE, 16'hFFFF, 1);
   set_modifier(c[8], 1, MOD_DECREMENT, 41, 16, 5006, 5000, 1);
@@ -291,23 +294,25 @@ task test_fbld_modes();
     tb_report::check(recorder.frames[s].size() == frames, $sformatf(
                      "[fbld] stream %0d: %0d frames recorded", s, recorder.frames[s].size()));
   for (int k = 0; k < recorder.frames[0].size(); k++) begin
-    int last[4] = '{5, 33, 35, 4};
+    int last [4] = '{5, 33, 35, 4};
     int width[4] = '{8, 32, 16, 3};
     for (int m = 0; m < 4; m++) begin
       bit [31:0] seen = field_of(recorder.frames[0][k], last[m], width[m]);
       bit [31:0] want = want_inc[m][k%want_inc[m].size()];
       tb_report::check(seen == want, $sformatf(
-                       "[fbld] increment %0d frame %0d: 0x%0h, expected 0x%0h", m, k, seen, want));
+                       "[fbld] increment %0d frame %0d: 0x%0h, expected 0x%0h", m, k, seen, want
+                       ));
     end
   end
   for (int k = 0; k < recorder.frames[1].size(); k++) begin
-    int last[4] = '{15, 37, 39, 41};
+    int last [4] = '{15, 37, 39, 41};
     int width[4] = '{12, 32, 16, 8};
     for (int m = 0; m < 4; m++) begin
       bit [31:0] seen = field_of(recorder.frames[1][k], last[m], width[m]);
       bit [31:0] want = want_dec[m][k%want_dec[m].size()];
       tb_report::check(seen == want, $sformatf(
-                       "[fbld] decrement %0d frame %0d: 0x%0h, expected 0x%0h", m, k, seen, want));
+                       "[fbld] decrement %0d frame %0d: 0x%0h, expected 0x%0h", m, k, seen, want
+                       ));
     end
   end
   begin
@@ -332,17 +337,16 @@ task test_fbld_modes();
       end
     end
     for (int m = 0; m < 3; m++)
-      tb_report::check(changed[m] == mask[m], $sformatf(
-                       "[fbld] random %0d changed bits 0x%0h of mask 0x%0h", m, changed[m], mask[m]));
+    tb_report::check(changed[m] == mask[m], $sformatf(
+                     "[fbld] random %0d changed bits 0x%0h of mask 0x%0h", m, changed[m], mask[m]
+                     ));
   end
   for (int k = 0; k < recorder.frames[3].size(); k++) begin
     bit [31:0] seen = field_of(recorder.frames[3][k], 42, 24);
-    tb_report::check(seen == want_overlap[k], $sformatf(
-                     "[fbld] overlap frame %0d: bytes 40 to 42 0x%0h, expected 0x%0h",
-                     k,
-                     seen,
-                     want_overlap[k]
-                     ));
+    tb_report::check(
+        seen == want_overlap[k], $sformatf(
+        "[fbld] overlap frame %0d: bytes 40 to 42 0x%0h, expected 0x%0h", k, seen, want_overlap[k]
+        ));
   end
   for (int k = 0; k < recorder.frames[5].size(); k++) begin
     bit [15:0] id = field_of(recorder.frames[5][k], 19, 16);
@@ -350,16 +354,22 @@ task test_fbld_modes();
     if (id != zero_id) continue;
     zero_checksums++;
     tb_report::check(checksum == 0, $sformatf(
-                     "[fbld] IPv4 ID 0x%04x gives checksum 0x%04x, expected 0x0000", id, checksum));
+                     "[fbld] IPv4 ID 0x%04x gives checksum 0x%04x, expected 0x0000", id, checksum
+                     ));
   end
   tb_report::check(zero_checksums == 1, "[fbld] no frame had its checksum corrected to 0x0000");
   for (int s = 10; s < 12; s++) begin
     tb_report::check(recorder.frames[s].size() == frames, $sformatf(
                      "[fbld] stream %0d: %0d frames recorded", s, recorder.frames[s].size()));
     for (int k = 0; k < recorder.frames[s].size(); k++)
-      tb_report::check(field_of(recorder.frames[s][k], 25, 16) == 16'hFFFF, $sformatf(
-                       "[fbld] stream %0d frame %0d: checksum 0x%04x, expected 0xFFFF", s, k,
-                       field_of(recorder.frames[s][k], 25, 16)));
+    tb_report::check(field_of(recorder.frames[s][k], 25, 16) == 16'hFFFF, $sformatf(
+                     "[fbld] stream %0d frame %0d: checksum 0x%04x, expected 0xFFFF",
+                     s,
+                     k,
+                     field_of(
+                         recorder.frames[s][k], 25, 16
+                     )
+                     ));
   end
   env.check_port_counters();
 endtask
@@ -406,7 +416,7 @@ task test_fbld_commit();
   begin
     tb_stream_cfg a2 = a.copy();
     a2.ext[X_MOD_STEP+4*3] = 1000;
-    a2.word[W_MOD_MASK+1] = 32'hFFFF_0000;
+    a2.word[W_MOD_MASK+1]  = 32'hFFFF_0000;
     env.program_stream(0, a2);
     env.wait_cycles(2500);
 
