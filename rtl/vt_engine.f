@@ -42,5 +42,6 @@ rtl/vt_an_common/vt_an_snap.sv
 rtl/vt_seq_an/vt_seq_an.sv
 rtl/vt_lat/vt_lat.sv
 rtl/vt_pstat/vt_pstat_counter.sv
+rtl/vt_pstat/vt_pstat_hist.sv
 rtl/vt_pstat/vt_pstat.sv
 rtl/vt_engine/vt_engine.sv

@@ -125,6 +125,22 @@
 #define VT_CNT_RX_FRAMES_LAST_SEC   14u
 #define VT_CNT_RX_BYTES_LAST_SEC    15u
 
+/* PORT HISTOGRAMS, BIN b AT COUNTER INDEX BASE + b */
+#define VT_CNT_TX_SIZE_BASE         16u
+#define VT_CNT_RX_SIZE_BASE         32u
+#define VT_CNT_RX_GAP_BASE          48u
+#define VT_SIZE_BINS                9u
+#define VT_SIZE_BIN_64              0u
+#define VT_SIZE_BIN_65_127          1u
+#define VT_SIZE_BIN_128_255         2u
+#define VT_SIZE_BIN_256_511         3u
+#define VT_SIZE_BIN_512_1023        4u
+#define VT_SIZE_BIN_1024_1518       5u
+#define VT_SIZE_BIN_1519_MAX        6u
+#define VT_SIZE_BIN_RUNT            7u
+#define VT_SIZE_BIN_OVERSIZE        8u
+#define VT_GAP_BINS                 9u
+
 /* ANALYZER CONFIGURATION */
 #define VT_AN_FIRST_SEQ             0x1000u
 #define VT_AN_MAX_LEN               0x1004u

@@ -1,4 +1,4 @@
-// Port statistics: 64-bit counters, snapshot and last-second rates.
+// Port statistics: 64-bit counters, histograms, snapshot and last-second rates.
 module vt_pstat
   import vt_pkg::*;
 (
@@ -42,7 +42,14 @@ module vt_pstat
   localparam int RATE_N = 4;
   localparam int CNT_N = LIVE_N + RATE_N;
   localparam int INC_W = LEN_W + 3;  // every receive lane's length in one cycle
-  localparam int WIN_BYTES = 8 * CNT_N;
+  localparam int WIN_BYTES = 1024;  // 128 counter slots, histograms included
+  localparam int WIN_INDEX_W = 7;
+  localparam int SIZE_BINS = 9;
+  localparam int GAP_BINS = 9;
+  localparam int HIST_N = 2 * SIZE_BINS + GAP_BINS;
+  localparam int TX_SIZE_INDEX = 16;
+  localparam int RX_SIZE_INDEX = 32;
+  localparam int GAP_INDEX = 48;
 
   // Counters with a per-second rate, in the order of the LAST_SEC entries.
   localparam cnt_index_e RATE_SOURCE[RATE_N] = '{
@@ -179,23 +186,64 @@ module vt_pstat
     end
   end
 
+  // HISTOGRAMS
+  logic [63:0] hist_snap[HIST_N];
+
+  vt_pstat_hist u_hist (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_tx_evt    (i_tx_evt),
+      .i_stat_valid(i_stat_valid),
+      .i_stat_rec  (i_stat_rec),
+      .i_snapshot  (snapshot_r),
+      .i_clear     (clear_r),
+      .o_snap      (hist_snap)
+  );
+
   // WINDOW
   // Counter i reads at byte 8i (bits 31:0) and 8i+4 (bits 63:32). Writes and
-  // addresses past the last counter answer with an error. The read waits one
-  // cycle after the request, so a request in the cycle after a SNAPSHOT still
-  // reads the new copy.
-  logic                     busy_r;
-  logic                     ack_r;
-  logic                     err_r;
-  logic [             31:0] rdata_r;
-  logic                     win_start;
-  logic                     win_hit;
-  logic [$clog2(CNT_N)-1:0] win_index;
+  // unassigned slots answer with an error. The read waits one cycle after the
+  // request, so a request in the cycle after a SNAPSHOT still reads the new
+  // copy.
+  logic                   busy_r;
+  logic                   ack_r;
+  logic                   err_r;
+  logic [           31:0] rdata_r;
+  logic                   win_start;
+  logic                   win_hit;
+  logic                   win_slot;
+  logic [WIN_INDEX_W-1:0] win_index;
+  logic [           63:0] win_value;
 
   assign win_start = i_win_req.valid && !busy_r && !ack_r;
-  assign win_index = i_win_req.addr[3+:$clog2(CNT_N)];
-  assign win_hit = !i_win_req.we && (i_win_req.addr < WIN_AW'(WIN_BYTES)) &&
+  assign win_index = i_win_req.addr[3+:WIN_INDEX_W];
+  assign win_hit = !i_win_req.we && win_slot && (i_win_req.addr < WIN_AW'(WIN_BYTES)) &&
       (i_win_req.addr[1:0] == 2'b00);
+
+  always_comb begin
+    win_slot  = 1'b0;
+    win_value = '0;
+    if (win_index < WIN_INDEX_W'(CNT_N)) begin
+      win_slot  = 1'b1;
+      win_value = snap_r[win_index[$clog2(CNT_N)-1:0]];
+    end
+    for (int bin = 0; bin < SIZE_BINS; bin++) begin
+      if (win_index == WIN_INDEX_W'(TX_SIZE_INDEX + bin)) begin
+        win_slot  = 1'b1;
+        win_value = hist_snap[bin];
+      end
+      if (win_index == WIN_INDEX_W'(RX_SIZE_INDEX + bin)) begin
+        win_slot  = 1'b1;
+        win_value = hist_snap[SIZE_BINS+bin];
+      end
+    end
+    for (int bin = 0; bin < GAP_BINS; bin++) begin
+      if (win_index == WIN_INDEX_W'(GAP_INDEX + bin)) begin
+        win_slot  = 1'b1;
+        win_value = hist_snap[2*SIZE_BINS+bin];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -207,9 +255,8 @@ module vt_pstat
       busy_r <= win_start;
       ack_r  <= busy_r;
       if (busy_r) begin
-        err_r <= !win_hit;
-        rdata_r <= !win_hit ? '0 : i_win_req.addr[2] ? snap_r[win_index][63:32] :
-            snap_r[win_index][31:0];
+        err_r   <= !win_hit;
+        rdata_r <= !win_hit ? '0 : i_win_req.addr[2] ? win_value[63:32] : win_value[31:0];
       end
     end
   end

@@ -341,7 +341,7 @@ module vt_regs
         endcase
       end else if (op_addr_r[11:5] == 7'h04) begin
         dec_reg = REG_RUNNING;
-      end else if (op_addr_r[11:7] == 5'h08) begin
+      end else if (op_addr_r[11:10] == 2'b01) begin
         dec_area = AREA_CNT;
       end
     end else if (op_addr_r[19:12] == 8'h01) begin

@@ -5,6 +5,12 @@ module tb_pstat;
 
   localparam int CNT_N = 16;
   localparam int LIVE_N = 12;
+  localparam int HIST_N = 27;  // transmit sizes, receive sizes, receive gaps
+  localparam int HIST_INDEX[HIST_N] = '{
+      16, 17, 18, 19, 20, 21, 22, 23, 24,
+      32, 33, 34, 35, 36, 37, 38, 39, 40,
+      48, 49, 50, 51, 52, 53, 54, 55, 56
+  };
 
   // DUT
   logic     clk;
@@ -43,6 +49,9 @@ module tb_pstat;
   longint unsigned second       [     4];
   longint unsigned last_sec     [     4];
   longint unsigned snap         [ CNT_N];
+  longint unsigned hist         [HIST_N];
+  longint unsigned hist_snap    [HIST_N];
+  int unsigned     hist_hits    [HIST_N];
   int              errors;
   int              reads;
   int              snapshots;
@@ -54,6 +63,32 @@ module tb_pstat;
     foreach (second[index]) second[index] = 0;
     foreach (last_sec[index]) last_sec[index] = 0;
     foreach (snap[index]) snap[index] = 0;
+    foreach (hist[index]) hist[index] = 0;
+    foreach (hist_snap[index]) hist_snap[index] = 0;
+  endfunction
+
+  // Bins as the specification lists them
+  function automatic int size_bin(input int len, input bit runt, input bit oversize);
+    if (runt) return 7;
+    if (oversize) return 8;
+    if (len == 64) return 0;
+    if (len <= 127) return 1;
+    if (len <= 255) return 2;
+    if (len <= 511) return 3;
+    if (len <= 1023) return 4;
+    if (len <= 1518) return 5;
+    return 6;
+  endfunction
+
+  function automatic int gap_bin(input int gap);
+    int limit[8] = '{4, 19, 63, 255, 1023, 4095, 16383, 65534};
+    foreach (limit[bin]) if (gap <= limit[bin]) return bin;
+    return 8;
+  endfunction
+
+  function automatic void hist_add(input int index);
+    hist[index]++;
+    hist_hits[index]++;
   endfunction
 
   function automatic void model_cycle();
@@ -63,8 +98,10 @@ module tb_pstat;
     if (snapshot) begin
       for (int index = 0; index < LIVE_N; index++) snap[index] = live[index];
       for (int index = 0; index < 4; index++) snap[LIVE_N+index] = last_sec[index];
+      hist_snap = hist;
     end
     if (clear) begin
+      foreach (hist[index]) hist[index] = 0;
       foreach (live[index]) live[index] = 0;
       foreach (second[index]) second[index] = 0;
       foreach (last_sec[index]) last_sec[index] = 0;
@@ -79,6 +116,7 @@ module tb_pstat;
       add[0] = 1;
       add[1] = tx_evt.len;
       add[2] = tx_evt.fcs_err;
+      hist_add(size_bin(int'(tx_evt.len), tx_evt.len < 64, tx_evt.len > FRAME_MAX));
     end
     add[3] = tx_nofit;
     for (int lane = 0; lane < STAT_LANES; lane++) begin
@@ -93,6 +131,8 @@ module tb_pstat;
         add[9] += rec.code_err;
         if (rec.len >= 64 && !rec.code_err && !rec.fcs_err && !rec.sig_ok) add[10]++;
         if (rec.sig_ok && rec.stream >= 1024) add[11]++;
+        hist_add(9 + size_bin(int'(rec.len), rec.runt, rec.oversize));
+        hist_add(18 + gap_bin(int'(rec.gap)));
       end
     end
     foreach (live[index]) live[index] += add[index];
@@ -122,6 +162,17 @@ module tb_pstat;
     rec.oversize = ($urandom % 8 == 0);
     rec.code_err = ($urandom % 8 == 0);
     rec.sig_ok = !rec.runt && !rec.fcs_err && !rec.code_err && ($urandom % 4 != 0);
+    case ($urandom % 10)
+      0: rec.gap = 16'($urandom_range(0, 4));
+      1: rec.gap = 16'($urandom_range(5, 19));
+      2: rec.gap = 16'(12);
+      3: rec.gap = 16'($urandom_range(20, 300));
+      4: rec.gap = 16'(65535);
+      5: rec.gap = 16'(65534);
+      default: rec.gap = 16'($urandom);
+    endcase
+    if ($urandom % 4 == 0) rec.len = LEN_W'($urandom_range(60, 1600));
+    rec.runt = (rec.len < 64);
     case ($urandom % 6)
       0: rec.stream = SIG_SID_W'(RX_STREAMS);
       1: rec.stream = SIG_SID_W'(RX_STREAMS - 1);
@@ -134,6 +185,10 @@ module tb_pstat;
   always @(negedge clk) begin
     tx_evt.valid = ($urandom % 100) < traffic_pct;
     tx_evt.len = traffic_max ? LEN_W'(FRAME_MAX) : LEN_W'($urandom_range(FRAME_MIN, FRAME_MAX));
+    if (!traffic_max && ($urandom % 2 == 0)) tx_evt.len = LEN_W'($urandom_range(FRAME_MIN, 1600));
+    // Lengths the generator never sends, for the runt and oversize bins
+    if (!traffic_max && ($urandom % 50 == 0)) tx_evt.len = LEN_W'($urandom_range(1, FRAME_MIN - 1));
+    if (!traffic_max && ($urandom % 50 == 0)) tx_evt.len = LEN_W'($urandom_range(FRAME_MAX + 1, 16383));
     tx_evt.fcs_err = ($urandom % 8 == 0);
     tx_nofit = ($urandom % 100) < traffic_pct / 4;
     for (int lane = 0; lane < STAT_LANES; lane++) begin
@@ -181,6 +236,16 @@ module tb_pstat;
       if (snap[index] > 64'hFFFF_FFFF) carries_seen++;
       reads++;
     end
+    for (int bin = 0; bin < HIST_N; bin++) begin
+      win_access(1'b0, WIN_AW'(8 * HIST_INDEX[bin]), err, low);
+      win_access(1'b0, WIN_AW'(8 * HIST_INDEX[bin] + 4), err, high);
+      if (err || {high, low} !== hist_snap[bin]) begin
+        errors++;
+        $error("histogram index %0d reads %h (err %0b), expected %h", HIST_INDEX[bin], {high, low},
+               err, hist_snap[bin]);
+      end
+      reads++;
+    end
   endtask
 
   task automatic pulse(ref logic strobe);
@@ -190,6 +255,7 @@ module tb_pstat;
   endtask
 
   task automatic check_errors();
+    int          RESERVED[6] = '{25, 31, 41, 47, 57, 127};
     logic        err;
     logic [31:0] rdata;
     win_access(1'b1, WIN_AW'(8), err, rdata);
@@ -197,10 +263,17 @@ module tb_pstat;
       errors++;
       $error("write to the counter window accepted");
     end
-    win_access(1'b0, WIN_AW'(8 * CNT_N), err, rdata);
+    foreach (RESERVED[index]) begin
+      win_access(1'b0, WIN_AW'(8 * RESERVED[index]), err, rdata);
+      if (!err) begin
+        errors++;
+        $error("read of reserved counter slot %0d accepted", RESERVED[index]);
+      end
+    end
+    win_access(1'b0, WIN_AW'(1024), err, rdata);
     if (!err) begin
       errors++;
-      $error("read past the last counter accepted");
+      $error("read past the counter window accepted");
     end
     win_access(1'b0, WIN_AW'(2), err, rdata);
     if (!err) begin
@@ -217,6 +290,7 @@ module tb_pstat;
     carry_snap = 1'b0;
     traffic_pct = 50;
     traffic_max = 1'b0;
+    foreach (hist_hits[bin]) hist_hits[bin] = 0;
     rst_n = 1'b0;
     win_req = '0;
     sec_tick = 1'b0;
@@ -296,6 +370,12 @@ module tb_pstat;
     snapshots++;
     read_all();
 
+    foreach (hist_hits[bin]) begin
+      if (hist_hits[bin] == 0) begin
+        errors++;
+        $error("histogram index %0d never counted", HIST_INDEX[bin]);
+      end
+    end
     if (carries_seen < 2 || snapshots < 50 || !carry_snap) begin
       errors++;
       $error("too little seen: %0d counters over 32 bits, %0d snapshots", carries_seen, snapshots);

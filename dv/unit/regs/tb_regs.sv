@@ -256,7 +256,7 @@ module tb_regs;
         return OKAY;
       end
       if (is_ro(addr)) return SLVERR;
-      if (addr >= 32'h400 && addr <= 32'h47C) return SLVERR;
+      if (addr >= 32'h400 && addr <= 32'h7FC) return SLVERR;
       if (addr >= 32'h40000 && addr <= 32'h7FFFF) return SLVERR;
       if (addr == 32'h107C) return OKAY;
       if (addr >= 32'h20000 && addr <= 32'h3FFFF) begin
@@ -334,7 +334,7 @@ module tb_regs;
         data = stream_running[32*((addr-32'h080)/4)+:32];
         return;
       end
-      if (addr >= 32'h400 && addr <= 32'h47C) begin
+      if (addr >= 32'h400 && addr <= 32'h7FC) begin
         data = win_hash(WIN_CNT, addr - 32'h400);
         return;
       end
@@ -1128,7 +1128,7 @@ module tb_regs;
         axi_read(20'(addr), data);
         axi_read(20'(32'h20000 + 4 * $urandom_range(0, 32767)), data);
         axi_read(20'(32'h40000 + 4 * $urandom_range(0, 32767)), data);
-        axi_read(20'(32'h400 + 4 * $urandom_range(0, 31)), data);
+        axi_read(20'(32'h400 + 4 * $urandom_range(0, 255)), data);
       end
     end
     axi_read(20'h3FFFC, data);
