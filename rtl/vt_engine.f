@@ -52,5 +52,6 @@ rtl/vt_cap/vt_cap_rec.sv
 rtl/vt_cap/vt_cap_regs.sv
 rtl/vt_cap/vt_cap.sv
 rtl/vt_pstat/vt_pstat_counter.sv
+rtl/vt_pstat/vt_pstat_hist.sv
 rtl/vt_pstat/vt_pstat.sv
 rtl/vt_engine/vt_engine.sv

@@ -356,7 +356,7 @@ module vt_regs
         dec_reg = REG_RUNNING;
       end else if ((op_addr_r[11:7] == 5'h02) && sched_mapped) begin
         dec_reg = REG_SCHED;
-      end else if (op_addr_r[11:7] == 5'h08) begin
+      end else if (op_addr_r[11:10] == 2'b01) begin
         dec_area = AREA_CNT;
       end else if (op_addr_r[11:8] == 4'h2) begin
         dec_area = AREA_CAP;
