@@ -421,6 +421,30 @@ class tb_model;
     end
   endfunction
 
+  // A clear that took effect at a logged cut: the watched streams go back to the cut, are
+  // cleared, and take the later records again.
+  function void clear_at_cut(tb_an_checkpoint cut, bit state, bit counts);
+    bit [63:0] counters[PC_COUNT] = counter;
+    int unsigned rollovers = rollover_frames;
+    int unsigned splits = sig_split_one;
+    bit replay = 0;
+    foreach (an.watch[i]) rx_state[an.watch[i]] = cut.streams[an.watch[i]].copy();
+    if (state) rx_state_clear();
+    if (counts) rx_count_clear();
+    foreach (an.rx_log[i]) begin
+      if (replay) begin
+        bit tracked;
+        int stream;
+        receive(an.rx_log[i].frame, tracked, stream);
+        foreach (an.watch[w]) an.rx_log[i].streams[an.watch[w]] = rx_state[an.watch[w]].copy();
+      end
+      if (an.rx_log[i] == cut) replay = 1;
+    end
+    counter = counters;
+    rollover_frames = rollovers;
+    sig_split_one = splits;
+  endfunction
+
   static function void sequence_update(tb_rx_state st, bit [31:0] seq);
     int signed d;
     st.touched = 1;

@@ -57,6 +57,7 @@ endclass
 // Per-stream state after one receive record, kept while a test looks for a snapshot's cut
 class tb_an_checkpoint;
   bit [63:0] rx_frames;
+  tb_frame frame;  // the record that ended here
   tb_rx_state streams[int];
   tb_port_hist hist;
 endclass
@@ -183,6 +184,7 @@ class tb_an_model;
     if (logging) begin
       tb_an_checkpoint c = new();
       c.rx_frames = hist.rx_frames;
+      c.frame = f;
       foreach (watch[i]) c.streams[watch[i]] = state[watch[i]].copy();
       c.hist = hist.copy();
       rx_log.push_back(c);

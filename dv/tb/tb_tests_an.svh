@@ -302,6 +302,40 @@ class tb_tests_an;
     env.check_port_counters();
   endtask
 
+  // Snapshots at random times until the scoreboard has seen a number of frames, some written
+  // together with a clear
+  task snapshots_during(int watch[$], int unsigned last_frame, ref int cuts);
+    while (env.tx_sb.matched < last_frame) begin
+      bit [63:0] rx_frames;
+      bit [63:0] tx_frames;
+      tb_an_checkpoint cut;
+      tb_port_hist tx_cut;
+      bit [31:0] clears;
+      env.wait_cycles($urandom_range(1, 100));
+      clears = (cuts % 4 == 1) ? CMD_RX_COUNT_CLEAR : (cuts % 4 == 3) ? CMD_RX_STATE_CLEAR : 0;
+      env.regs.write(REG_CMD, CMD_SNAPSHOT | clears);
+      env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_RX_FRAMES), rx_frames);
+      env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_TX_FRAMES), tx_frames);
+      cut = env.model.an.rx_cut(rx_frames);
+      if (cut == null) begin
+        tb_report::error($sformatf(
+                         "[snapshot] RX_FRAMES %0d matches no record count of the model", rx_frames));
+        continue;
+      end
+      $display("[snapshot] cut %0d during traffic at RX_FRAMES %0d, TX_FRAMES %0d, clears 0x%0h",
+               cuts, rx_frames, tx_frames, clears);
+      foreach (watch[i]) env.compare_stream(watch[i], cut.streams[watch[i]], 1);
+      if (clears != 0)
+        env.model.clear_at_cut(cut, clears[4], clears[5]);
+      tx_cut = env.model.an.tx_cut(tx_frames);
+      if (tx_cut == null)
+        tb_report::error($sformatf(
+                         "[snapshot] TX_FRAMES %0d matches no frame count of the model", tx_frames));
+      else check_port_hist(cut.hist, tx_cut, $sformatf("cut %0d", cuts));
+      cuts++;
+    end
+  endtask
+
   // 4. SNAPSHOTS DURING TRAFFIC
   // The snapshot holds exactly the records counted in its RX_FRAMES: find that cut in the
   // model and compare the watched streams and the port histograms with it.
@@ -337,36 +371,25 @@ class tb_tests_an;
     foreach (streams[i]) env.start_stream(streams[i], keys[i]);
     while (env.tx_sb.matched < 100) env.wait_cycles(1);
 
-    while (env.tx_sb.matched < 4 * frames - 300) begin
-      bit [63:0] rx_frames;
-      bit [63:0] tx_frames;
-      tb_an_checkpoint cut;
-      tb_port_hist tx_cut;
-      env.wait_cycles($urandom_range(1, 100));
-      env.regs.write(REG_CMD, CMD_SNAPSHOT);
-      env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_RX_FRAMES), rx_frames);
-      env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_TX_FRAMES), tx_frames);
-      cut = env.model.an.rx_cut(rx_frames);
-      if (cut == null) begin
-        tb_report::error($sformatf(
-                         "[snapshot] RX_FRAMES %0d matches no record count of the model", rx_frames));
-        continue;
-      end
-      $display("[snapshot] cut %0d during traffic at RX_FRAMES %0d, TX_FRAMES %0d", cuts,
-               rx_frames, tx_frames);
-      foreach (watch[i]) env.compare_stream(watch[i], cut.streams[watch[i]], 1);
-      tx_cut = env.model.an.tx_cut(tx_frames);
-      if (tx_cut == null)
-        tb_report::error($sformatf(
-                         "[snapshot] TX_FRAMES %0d matches no frame count of the model", tx_frames));
-      else check_port_hist(cut.hist, tx_cut, $sformatf("cut %0d", cuts));
-      cuts++;
-    end
+    snapshots_during(watch, 4 * frames - 300, cuts);
+    env.drain(200000);
+    env.model.an.stop_log();
+    foreach (watch[i]) env.check_stream_results(watch[i], 1);
+
+    // one stream at line rate: back-to-back records of one stream in every stage
+    env.model.an.start_log('{0}, env.model.rx_state);
+    env.program_stream(0, base.fixed_gap_cfg(64, 12, 6000, 32'(frames), 0));
+    env.regs.commit_streams();
+    base_key = env.safe_start_key();
+    base.expect_streams('{0}, '{base_key}, '{6000});
+    env.start_stream(0, base_key);
+    while (env.tx_sb.matched < 4 * frames + 100) env.wait_cycles(1);
+    snapshots_during('{0}, 4 * frames + 5800, cuts);
     env.drain(200000);
     varying = 0;
     env.model.an.stop_log();
     env.print_tx_summary();
-    tb_report::check(cuts >= 4, $sformatf("only %0d snapshots during traffic", cuts));
+    tb_report::check(cuts >= 8, $sformatf("only %0d snapshots during traffic", cuts));
     foreach (watch[i]) env.check_stream_results(watch[i], 1);
     check_port_hist(env.model.an.hist, env.model.an.hist, "after the traffic");
     env.check_port_counters();
