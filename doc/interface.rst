@@ -593,7 +593,7 @@ cases. Each is counted and the frame takes no room in the ring.
 * A frame that ends in the same receive word as an earlier frame is counted
   in CAP_SKIP_WORD. Its end is the byte that ends it under Delineation. Only
   frames of 23 bytes or less can end second in a word.
-* A frame that starts while the capture holds 32 records whose headers are not
+* A frame that starts while the capture holds 28 records whose headers are not
   yet written is counted in CAP_SKIP_BUSY. This does not happen with frames of
   64 bytes or more at any gap, so with 64-byte frames at line rate and any
   slice every frame is written.

@@ -15,7 +15,7 @@ package vt_cap_pkg;
   // RECORDS
   localparam int FCOL_W = 11;  // frame column index, 0 to 2047
   localparam int TAG_W = 3;  // run number, steps at every ARM
-  localparam int CREDITS = 32;  // records started and not yet in the ring
+  localparam int CREDITS = 28;  // records started and not yet in the ring, 4,032 bits of queue
   localparam int CREDIT_W = 6;
   localparam int COUNT_W = 32;
   localparam int PRE_W = 11;

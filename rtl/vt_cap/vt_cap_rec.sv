@@ -39,28 +39,34 @@ module vt_cap_rec
 );
 
   // RECORD DELAY
-  // The record waits for its sequence verdict. The latency verdict comes one
-  // cycle earlier and waits one cycle.
-  localparam int RANGE_WAIT = SEQ_LAG - LAT_LAG;
+  // The record waits for its sequence verdict, which is registered on entry.
+  // The latency verdict comes one cycle earlier and waits one cycle more.
+  localparam int JOIN_LAG = SEQ_LAG + 1;
+  localparam int RANGE_WAIT = JOIN_LAG - LAT_LAG;
 
-  logic                     rec_valid_r [SEQ_LAG];
-  rx_rec_t                  rec_r       [SEQ_LAG];
-  logic    [RANGE_WAIT-1:0] range_err_r;
+  logic                          rec_valid_r                            [JOIN_LAG];
+  rx_rec_t                       rec_r                                  [JOIN_LAG];
+  logic         [RANGE_WAIT-1:0] range_err_r;
+  // verilator lint_off UNUSEDSIGNAL
+  seq_verdict_t                  verdict_r;  // the stream is not needed
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rec_valid_r <= '{default: 1'b0};
+      verdict_r   <= '0;
     end else begin
       rec_valid_r[0] <= i_rec_valid;
-      for (int stage = 1; stage < SEQ_LAG; stage++) begin
+      for (int stage = 1; stage < JOIN_LAG; stage++) begin
         rec_valid_r[stage] <= rec_valid_r[stage-1];
       end
+      verdict_r <= i_verdict;
     end
   end
 
   always_ff @(posedge i_clk) begin
     rec_r[0] <= i_rec;
-    for (int stage = 1; stage < SEQ_LAG; stage++) begin
+    for (int stage = 1; stage < JOIN_LAG; stage++) begin
       rec_r[stage] <= rec_r[stage-1];
     end
     range_err_r <= RANGE_WAIT'({range_err_r, i_range_err});
@@ -78,11 +84,11 @@ module vt_cap_rec
   logic       [  RING_COL_W:0] end_pos;
   seq_class_e                  seq_class;
 
-  assign join_valid  = rec_valid_r[SEQ_LAG-1];
-  assign rec         = rec_r[SEQ_LAG-1];
+  assign join_valid  = rec_valid_r[JOIN_LAG-1];
+  assign rec         = rec_r[JOIN_LAG-1];
   assign o_entry_pop = join_valid;
-  assign seq_class   = rec.runt ? SEQ_NONE : i_verdict.cls;
-  assign lost        = !rec.runt && (i_verdict.cls == SEQ_IN_ORDER) && (i_verdict.lost_added != '0);
+  assign seq_class   = rec.runt ? SEQ_NONE : verdict_r.cls;
+  assign lost        = !rec.runt && (verdict_r.cls == SEQ_IN_ORDER) && (verdict_r.lost_added != '0);
   assign stored      = (rec.len < i_cfg.slice) ? rec.len : i_cfg.slice;
   assign size        = RING_COL_W'(HDR_COLS) + RING_COL_W'((stored + LEN_W'(COL_BYTES - 1)) >> 3);
   assign end_pos     = {1'b0, i_entry.pos} + {1'b0, size};
@@ -206,38 +212,57 @@ module vt_cap_rec
 
   // RECORD START HISTORY
   // Record r started at hist[r mod 2048]. The first record kept is looked up
-  // once, at the trigger or at a STOP without one.
-  logic                  hist_re;
+  // once, at the trigger or at a STOP without one. The lookup is registered
+  // and read in the next cycle, after the RAM holds the record of this cycle.
+  // With PRE = 2047 that read meets the write of the next record on the same
+  // address and gets the old start, which is the one wanted.
   logic                  hist_we;
-  logic [    HIST_W-1:0] hist_raddr;
+  logic                  hist_re;
   logic [RING_COL_W-1:0] hist_rdata;
-  logic [   COUNT_W-1:0] first_index;
+  logic [    HIST_W-1:0] first_index;
   logic [   COUNT_W-1:0] keep_count;
-  logic                  first_bypass;
-  logic [RING_COL_W-1:0] first_bypass_pos;
-  logic                  first_load_r;
-  logic                  first_bypass_r;
-  logic [RING_COL_W-1:0] first_bypass_pos_r;
+  logic                  look_r;
+  logic [    HIST_W-1:0] look_index_r;
+  logic                  look_bypass_r;
+  logic [RING_COL_W-1:0] look_pos_r;
+  logic                  load_r;
+  logic                  load_bypass_r;
+  logic [RING_COL_W-1:0] load_pos_r;
   logic [RING_COL_W-1:0] first_pos_r;
 
   always_comb begin
     keep_count = (records_next < COUNT_W'(i_cfg.pre)) ? records_next : COUNT_W'(i_cfg.pre);
-    first_index = trig_hit ? (records_r - COUNT_W'(i_cfg.pre)) : (records_next - keep_count);
-    first_bypass = 1'b0;
-    first_bypass_pos = '0;
-    if (first_index == records_next) begin
-      first_bypass     = 1'b1;
-      first_bypass_pos = kept ? end_pos[RING_COL_W-1:0] : write_pos_r;
-    end else if (kept && (first_index == records_r)) begin
-      first_bypass     = 1'b1;
-      first_bypass_pos = i_entry.pos;
+    first_index = HIST_W'(trig_hit ? (records_r - COUNT_W'(i_cfg.pre)) : (records_next - keep_count));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_r <= 1'b0;
+      load_r <= 1'b0;
+      first_pos_r <= '0;
+    end else begin
+      look_r <= !i_arm && (trig_hit || (host_stop && !triggered_r));
+      load_r <= look_r && !i_arm;
+      if (i_arm) begin
+        first_pos_r <= '0;
+      end else if (load_r) begin
+        first_pos_r <= load_bypass_r ? load_pos_r : hist_rdata;
+      end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    look_index_r  <= first_index;
+    // No record to keep before the stop, so the first is the write position.
+    look_bypass_r <= !trig_hit && ((i_cfg.pre == '0) || ((records_r == '0) && !kept));
+    look_pos_r    <= kept ? end_pos[RING_COL_W-1:0] : write_pos_r;
+    load_bypass_r <= look_bypass_r;
+    load_pos_r    <= look_pos_r;
+  end
+
   // Both enables are held low in reset, so the RAM never sees them unknown.
-  assign hist_re    = i_rst_n && (trig_hit || (host_stop && !triggered_r));
-  assign hist_we    = i_rst_n && kept;
-  assign hist_raddr = first_index[HIST_W-1:0];
+  assign hist_we = i_rst_n && kept;
+  assign hist_re = i_rst_n && look_r && !look_bypass_r;
 
   vt_ram_1r1w #(
       .WIDTH(RING_COL_W),
@@ -249,28 +274,9 @@ module vt_cap_rec
       .i_waddr(records_r[HIST_W-1:0]),
       .i_wdata(i_entry.pos),
       .i_re   (hist_re),
-      .i_raddr(hist_raddr),
+      .i_raddr(look_index_r),
       .o_rdata(hist_rdata)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      first_load_r <= 1'b0;
-      first_pos_r  <= '0;
-    end else begin
-      first_load_r <= hist_re && !i_arm;
-      if (i_arm) begin
-        first_pos_r <= '0;
-      end else if (first_load_r) begin
-        first_pos_r <= first_bypass_r ? first_bypass_pos_r : hist_rdata;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    first_bypass_r     <= first_bypass;
-    first_bypass_pos_r <= first_bypass_pos;
-  end
 
   // HEADER
   logic [HDR_W-1:0] header;
@@ -357,16 +363,19 @@ module vt_cap_rec
   localparam int SETTLE = 4;
 
   logic [SETTLE-1:0] settle_r;
+  logic [       1:0] triggered_wait_r;
   logic              triggered_shown_r;
   logic              stopped_shown;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       settle_r          <= '0;
+      triggered_wait_r  <= '0;
       triggered_shown_r <= 1'b0;
     end else begin
       settle_r          <= i_arm ? '0 : {settle_r[SETTLE-2:0], stop_r};
-      triggered_shown_r <= triggered_r && !i_arm;
+      triggered_wait_r  <= i_arm ? '0 : {triggered_wait_r[0], triggered_r};
+      triggered_shown_r <= triggered_wait_r[1] && !i_arm;
     end
   end
 
@@ -391,9 +400,9 @@ module vt_cap_rec
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) join_valid |-> i_entry_valid)
   else $error("vt_cap_rec: decoder record without a front-end frame");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_verdict.valid |-> join_valid && !rec.runt)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) verdict_r.valid |-> join_valid && !rec.runt)
   else $error("vt_cap_rec: sequence verdict without its record");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) join_valid && !rec.runt |-> i_verdict.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) join_valid && !rec.runt |-> verdict_r.valid)
   else $error("vt_cap_rec: record without its sequence verdict");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) kept |-> i_entry.pos == write_pos_r)
   else $error("vt_cap_rec: record does not start where the last one ended");

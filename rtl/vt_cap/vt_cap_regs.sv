@@ -123,12 +123,13 @@ module vt_cap_regs
 
   // WINDOW
   // A register access is answered in the cycle after the request. A ring read
-  // waits for its bank and then for the read data.
+  // is registered, waits for its bank, and is answered after the read data.
   logic        start;
   logic        reg_start;
   logic        ring_start;
   logic        ring_wait_r;
   logic        ring_read_r;
+  logic [15:2] ring_addr_r;
   logic        ack_r;
   logic        err_r;
   logic [31:0] rdata_r;
@@ -155,29 +156,54 @@ module vt_cap_regs
         err_r   <= 1'b0;
         rdata_r <= i_rd_data;
       end
-      if (ring_start || ring_wait_r) begin
-        ring_wait_r <= !i_rd_grant;
-        ring_read_r <= i_rd_grant;
-      end else if (i_rd_valid) begin
+      if (ring_start) begin
+        ring_wait_r <= 1'b1;
+      end else if (ring_wait_r && i_rd_grant) begin
+        ring_wait_r <= 1'b0;
+        ring_read_r <= 1'b1;
+      end else if (ring_read_r && i_rd_valid) begin
         ring_read_r <= 1'b0;
       end
     end
   end
 
-  assign o_rd_valid = ring_start || ring_wait_r;
-  assign o_rd_addr = i_win_req.addr[15:2];
+  always_ff @(posedge i_clk) begin
+    if (ring_start) begin
+      ring_addr_r <= i_win_req.addr[15:2];
+    end
+  end
+
+  assign o_rd_valid = ring_wait_r;
+  assign o_rd_addr = ring_addr_r;
 
   assign o_win_rsp.ack = ack_r;
   assign o_win_rsp.err = err_r;
   assign o_win_rsp.rdata = rdata_r;
 
   // COMMANDS
+  // Commands act in the cycle of the acknowledge, one cycle after the write.
   logic arm;
+  logic arm_r;
+  logic stop_r;
+  logic trigger_r;
 
-  assign arm       = write_go && (reg_sel == REG_CMD) && i_win_req.wdata[0];
-  assign o_arm     = arm;
-  assign o_stop    = write_go && (reg_sel == REG_CMD) && i_win_req.wdata[1] && !arm;
-  assign o_trigger = write_go && (reg_sel == REG_CMD) && i_win_req.wdata[2] && !arm;
+  assign arm = write_go && (reg_sel == REG_CMD) && i_win_req.wdata[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_path_rst_n) begin
+      arm_r     <= 1'b0;
+      stop_r    <= 1'b0;
+      trigger_r <= 1'b0;
+    end else begin
+      arm_r     <= arm;
+      stop_r    <= write_go && (reg_sel == REG_CMD) && i_win_req.wdata[1] && !arm;
+      trigger_r <= write_go && (reg_sel == REG_CMD) && i_win_req.wdata[2] && !arm;
+    end
+  end
+
+  assign o_arm     = arm_r;
+  assign o_stop    = stop_r;
+  assign o_trigger = trigger_r;
 
   // CONFIGURATION WRITES
   always_ff @(posedge i_clk) begin
@@ -245,7 +271,7 @@ module vt_cap_regs
   else $error("vt_cap_regs: acknowledge longer than one cycle");
   assert property (@(posedge i_clk) disable iff (!i_path_rst_n) (ring_wait_r || ring_read_r) |-> i_win_req.valid)
   else $error("vt_cap_regs: request dropped before its acknowledge");
-  assert property (@(posedge i_clk) disable iff (!i_path_rst_n) ring_start |-> ##[1:4] ack_r)
+  assert property (@(posedge i_clk) disable iff (!i_path_rst_n) ring_start |-> ##[2:5] ack_r)
   else $error("vt_cap_regs: ring read not answered in time");
 `endif
 

@@ -3,7 +3,8 @@ module tb_cap;
   import vt_pkg::*;
 
   localparam int RING = 65536;
-  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int WATCHDOG_CYCLES = 4_000_000;
+  localparam int MATCH_OFFSETS[5] = '{21, 0, 7, 29, 45};
   localparam logic [19:0] CAP_CMD = 20'h00200;
   localparam logic [19:0] CAP_STATUS = 20'h00204;
   localparam logic [19:0] CAP_SLICE = 20'h00208;
@@ -563,15 +564,15 @@ module tb_cap;
   endtask
 
   // Masked field match over a word boundary, with frames started in every column.
-  task automatic test_match();
+  task automatic test_match(input int offset);
     int target;
-    test_name = "match";
+    test_name = $sformatf("match_%0d", offset);
     defaults();
     cfg_slice = 100;
     cfg_pre = 3;
     cfg_post = 4;
     cfg_mask = 1 << 9;
-    cfg_offset = 21;
+    cfg_offset = offset;
     for (int part = 0; part < 16; part++) begin
       cfg_data[part] = 8'($urandom);
       cfg_bits[part] = (part % 5 == 2) ? 8'h00 : (part == 7) ? 8'h0F : 8'hFF;
@@ -623,6 +624,36 @@ module tb_cap;
     put_idle(12);
     for (int index = 0; index < 4; index++) begin
       random_frame(64 + $urandom % 9153, CC_TERM);
+      put_idle(12);
+    end
+    idle_cycles(200);
+    check_capture(1'b0);
+  endtask
+
+  // The trigger record starts where the ring wraps (over = 0), or straddles
+  // the end of the ring by over bytes.
+  task automatic test_wrap_trigger(input int over);
+    test_name = $sformatf("wrap_trigger_%0d", over);
+    defaults();
+    cfg_pre  = 1;
+    cfg_post = 2;
+    cfg_mask = 1 << 0;
+    arm();
+    for (int index = 0; index < 40; index++) begin
+      random_frame(1600, CC_TERM);
+      put_idle(12);
+    end
+    random_frame(65536 - 40 * 1616 - over - 16, CC_TERM);
+    put_idle(12);
+    begin
+      byte unsigned body[$];
+      random_body(64, body);
+      body[3] = ~body[3];
+      put_frame(64, CC_TERM, body);
+      put_idle(12);
+    end
+    for (int index = 0; index < 4; index++) begin
+      random_frame(64 + $urandom % 400, CC_TERM);
       put_idle(12);
     end
     idle_cycles(200);
@@ -783,7 +814,9 @@ module tb_cap;
 
     test_window();
     test_line_rate();
-    test_match();
+    foreach (MATCH_OFFSETS[index]) test_match(MATCH_OFFSETS[index]);
+    test_wrap_trigger(0);
+    test_wrap_trigger(40);
     test_wrap();
     test_short();
     test_stop();
