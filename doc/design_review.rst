@@ -207,3 +207,67 @@ and fixed.
      - High
      - Both are written as one balanced XOR tree per CRC bit.
      - Synthesis of each unit alone
+
+Capture
+-------
+
+Before the capture RTL was written, its plan was worked through concrete cases
+in the same way: a line of 64-byte frames at the 12-byte gap, frames cut in
+their preamble, commands meeting records in flight, and a ring that wraps
+under a trigger. These faults were shown by a failing case, and each fix is
+part of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 8 36 18
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A header written in line before the frame bytes needs the frame's
+       length, flags and verdicts, which come up to 530 cycles after its first
+       byte for a 16,383-byte frame. The whole frame would have to wait in a
+       buffer.
+     - High
+     - Ring space is taken at the frame start, the bytes are written as they
+       arrive, and the header goes into its two reserved columns when the
+       record completes.
+     - ``unit_cap``, ``top_cap_slice.1``
+   * - With one 256-bit ring word per cycle, 64-byte frames fill 95% of the
+       cycles with rows of frame bytes. A header written later into a row is a
+       second write and found a free cycle only for one record in four, so
+       the header queue grew without bound.
+     - High
+     - The ring is eight banks of 64-bit columns. Frame bytes use at most four
+       consecutive columns a cycle, on four banks, and headers and host reads
+       take banks left free.
+     - ``unit_cap`` (line rate), ``top_cap_line_rate.1``
+   * - Runts cut by starts can end five frames in one receive word, which
+       asked for five records and ten header columns in one cycle.
+     - Medium
+     - Only the first frame that ends in a word is captured. The others, 23
+       bytes or shorter, are counted in CAP_SKIP_WORD.
+     - ``unit_cap`` (short frames)
+   * - An ARM while records of the previous run were in flight let their
+       headers land in the new run's ring.
+     - High
+     - Every record and queued header carries the number of its run, and those
+       of an earlier run are dropped.
+     - ``unit_cap`` (ARM with a record in flight)
+   * - After the ring wrapped, the host had no record start to walk from.
+     - Medium
+     - The start of each record is kept in a 2,048-entry history, and
+       CAP_FIRST_POS gives the first record kept.
+     - ``unit_cap`` (wrap), ``top_cap_wrap.1``
+   * - Records in flight at the stop were written past the last record kept
+       and, with a full ring, over the oldest pre-trigger record.
+     - Medium
+     - The host keeps ``PRE + POST + 2`` records within 61,440 bytes. The last
+       4 KiB holds what can be in flight (64 cycles of at most 48 bytes).
+     - By the programming rule
+   * - STOPPED showed while headers were still queued, so a host read right
+       after it could return an old header.
+     - Medium
+     - STOPPED shows only when the header queue is empty.
+     - ``unit_cap``, ``top_cap_depth.1``

@@ -299,7 +299,8 @@ module tb_cap;
   byte unsigned cfg_data[16];
   byte unsigned cfg_bits[16];
   int first_frame;  // first frame sent after the ARM
-  int seen_first;  // first observed record after the ARM
+  int seen_first;
+  bit seen_from_end;  // the first record after the ARM is found by counting back  // first observed record after the ARM
   int host_after;  // records completed before a host TRIGGER, -1 without one
 
   task automatic configure();
@@ -320,8 +321,9 @@ module tb_cap;
     idle_cycles(8);
     configure();
     first_frame = frames.size();
-    seen_first  = seen.size();
-    host_after  = -1;
+    seen_first = seen.size();
+    host_after = -1;
+    seen_from_end = 1'b0;
     wr(CAP_CMD, 32'h1);
     idle_cycles(8);
   endtask
@@ -378,6 +380,9 @@ module tb_cap;
       entry.pos = next_pos;
       next_pos = (next_pos + entry.size) % RING;
       recs.push_back(entry);
+    end
+    if (seen_from_end) begin
+      foreach (recs[r]) recs[r].seen = seen.size() - recs.size() + r;
     end
   endfunction
 
@@ -468,7 +473,7 @@ module tb_cap;
     logic [31:0] status;
 
     build_records(frames.size());
-    if (seen.size() - seen_first != recs.size()) begin
+    if (!seen_from_end && (seen.size() - seen_first != recs.size())) begin
       $error("%s: %0d first-lane records after the ARM, model has %0d", test_name,
              seen.size() - seen_first, recs.size());
       errors++;
@@ -660,6 +665,39 @@ module tb_cap;
     check_capture(1'b0);
   endtask
 
+  // ARM again while the record of the last frame is still in flight: that
+  // record belongs to the earlier run and must not reach the new ring.
+  task automatic test_rearm();
+    int seen_at_arm;
+    test_name = "rearm";
+    defaults();
+    cfg_pre  = 2;
+    cfg_post = 3;
+    cfg_mask = 1 << 3;
+    arm();
+    for (int index = 0; index < 20; index++) begin
+      random_frame(64 + $urandom % 300, CC_TERM);
+      put_idle(12);
+    end
+    idle_cycles(1);
+    seen_at_arm = seen.size();
+    wr(CAP_CMD, 32'h1);
+    first_frame   = frames.size();
+    seen_from_end = 1'b1;
+    idle_cycles(20);
+    for (int index = 0; index < 12; index++) begin
+      random_frame(64 + $urandom % 300, (index == 6) ? CC_ERROR : CC_TERM);
+      put_idle(12);
+    end
+    idle_cycles(200);
+    check_capture(1'b0);
+    if (seen.size() - seen_at_arm <= 12) begin
+      $error("rearm: %0d records after the ARM, expected 12 and those in flight",
+             seen.size() - seen_at_arm);
+      errors++;
+    end
+  endtask
+
   // Header alone, runts, code errors, frames cut in their preamble and two
   // short frames ending in one word, a host trigger.
   task automatic test_short();
@@ -820,6 +858,7 @@ module tb_cap;
     test_wrap();
     test_short();
     test_stop();
+    test_rearm();
     test_reset();
 
     if (errors == 0) begin
