@@ -648,10 +648,38 @@ class tb_cap_tests;
     // capture again on the rest of the stream
     command(CAP_CMD_ARM);
     env.loop_on = 1;
-    env.wait_cycles(3000);
+    while (cap.records < 20) env.wait_cycles(1);
     quiet_command(CAP_CMD_TRIGGER);
     settle();
     check_stopped_ring("after RX_RESET");
+    env.check_port_counters();
+
+    // the reset in the middle of a 9,216-byte frame: that frame is discarded and not counted,
+    // and the frame before it ended more than 16 cycles earlier
+    configure(256, 2, 2, 0);
+    command(CAP_CMD_ARM);
+    send(1, stream_cfg(9216, 100, 12), 12);
+    while (cap.records < 4 || env.channel.out_data.size() > 8500 ||
+           env.channel.out_data.size() < 8000)
+      env.wait_cycles(1);
+    begin
+      tb_frame cut = env.channel.sent[$];
+      env.regs.write(REG_CTRL, 2);
+      tb_report::check(env.channel.out_data.size() > 100, "[cap] the frame ended before RX_RESET");
+      env.regs.read(CAP_RING_BASE, data, RESP_SLVERR);
+      env.regs.write(REG_CTRL, 0);
+      env.regs.check_read(REG_CAP_RECORDS, 0, '1, "CAP_RECORDS in the first cycle after RX_RESET",
+                          1);
+      env.model.counter[PC_RX_FRAMES]--;
+      env.model.counter[PC_RX_BYTES] -= cut.data.size();
+      env.model.rx_state_clear();
+      cap.rx_reset();
+    end
+    check_status("after RX_RESET in a frame");
+    command(CAP_CMD_ARM);
+    command(CAP_CMD_TRIGGER);
+    settle();
+    check_stopped_ring("after RX_RESET in a frame");
     env.print_tx_summary();
     env.check_port_counters();
   endtask
