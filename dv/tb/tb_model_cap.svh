@@ -63,61 +63,6 @@ class tb_rx_verdict;
   endfunction
 endclass
 
-// CHANNEL WITH PLANNED FAULTS
-// Applies one named fault to the transmit frame of a given index, on top of the set rates.
-class tb_cap_channel extends tb_channel;
-  typedef enum int {
-    FAULT_DROP,
-    FAULT_DUPLICATE,
-    FAULT_REORDER,
-    FAULT_CORRUPT,
-    FAULT_TRUNCATE,
-    FAULT_CODE_ERROR,
-    FAULT_SKEW,
-    FAULT_UNTRACK,
-    FAULT_PARK
-  } fault_e;
-
-  fault_e planned[int unsigned];
-
-  // Index counted from the next frame the channel takes
-  function void plan(int unsigned tx_index, fault_e kind);
-    planned[tx_seen+tx_index] = kind;
-  endfunction
-
-  virtual function void put(tb_frame f);
-    int rates[8];
-    if (f.aborted || !planned.exists(tx_seen)) begin
-      super.put(f);
-      return;
-    end
-    rates = '{drop_permille, duplicate_permille, reorder_permille, corrupt_permille,
-              truncate_permille, code_error_permille, skew_permille, untrack_permille};
-    set_rates(0, 0, 0, 0);
-    truncate_permille = 0;
-    code_error_permille = 0;
-    skew_permille = 0;
-    untrack_permille = 0;
-    case (planned[tx_seen])
-      FAULT_DROP: drop_permille = 1000;
-      FAULT_DUPLICATE: duplicate_permille = 1000;
-      FAULT_REORDER: reorder_permille = 1000;
-      FAULT_CORRUPT: corrupt_permille = 1000;
-      FAULT_TRUNCATE: truncate_permille = 1000;
-      FAULT_CODE_ERROR: code_error_permille = 1000;
-      FAULT_SKEW: skew_permille = 1000;
-      FAULT_UNTRACK: untrack_permille = 1000;
-      default: park_next = 1;
-    endcase
-    super.put(f);
-    set_rates(rates[0], rates[1], rates[2], rates[3]);
-    truncate_permille = rates[4];
-    code_error_permille = rates[5];
-    skew_permille = rates[6];
-    untrack_permille = rates[7];
-  endfunction
-endclass
-
 // CAPTURE CONSTANTS
 localparam bit [19:0] REG_CAP_CMD = 20'h00200;
 localparam bit [19:0] REG_CAP_STATUS = 20'h00204;

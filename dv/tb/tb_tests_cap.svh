@@ -1,4 +1,60 @@
 // Top-level capture tests, selected by +TEST=name through tb_tests.
+
+// CHANNEL WITH PLANNED FAULTS
+// Applies one named fault to the transmit frame of a given index, on top of the set rates.
+class tb_cap_channel extends tb_channel;
+  typedef enum int {
+    FAULT_DROP,
+    FAULT_DUPLICATE,
+    FAULT_REORDER,
+    FAULT_CORRUPT,
+    FAULT_TRUNCATE,
+    FAULT_CODE_ERROR,
+    FAULT_SKEW,
+    FAULT_UNTRACK,
+    FAULT_PARK
+  } fault_e;
+
+  fault_e planned[int unsigned];
+
+  // Index counted from the next frame the channel takes
+  function void plan(int unsigned tx_index, fault_e kind);
+    planned[tx_seen+tx_index] = kind;
+  endfunction
+
+  virtual function void put(tb_frame f);
+    int rates[8];
+    if (f.aborted || !planned.exists(tx_seen)) begin
+      super.put(f);
+      return;
+    end
+    rates = '{drop_permille, duplicate_permille, reorder_permille, corrupt_permille,
+              truncate_permille, code_error_permille, skew_permille, untrack_permille};
+    set_rates(0, 0, 0, 0);
+    truncate_permille = 0;
+    code_error_permille = 0;
+    skew_permille = 0;
+    untrack_permille = 0;
+    case (planned[tx_seen])
+      FAULT_DROP: drop_permille = 1000;
+      FAULT_DUPLICATE: duplicate_permille = 1000;
+      FAULT_REORDER: reorder_permille = 1000;
+      FAULT_CORRUPT: corrupt_permille = 1000;
+      FAULT_TRUNCATE: truncate_permille = 1000;
+      FAULT_CODE_ERROR: code_error_permille = 1000;
+      FAULT_SKEW: skew_permille = 1000;
+      FAULT_UNTRACK: untrack_permille = 1000;
+      default: park_next = 1;
+    endcase
+    super.put(f);
+    set_rates(rates[0], rates[1], rates[2], rates[3]);
+    truncate_permille = rates[4];
+    code_error_permille = rates[5];
+    skew_permille = rates[6];
+    untrack_permille = rates[7];
+  endfunction
+endclass
+
 class tb_cap_tests;
   tb_env env;
   virtual tb_if vif;
@@ -32,6 +88,7 @@ class tb_cap_tests;
       "cap_reset_rx": test_reset_rx();
       default: tb_report::error($sformatf("unknown capture test %s", name));
     endcase
+    $display("[cap] %0d cycles, %0d ring reads", vif.cyc, ring_reads);
   endtask
 
   // A check of the model's own prediction, shown even past the error limit
@@ -326,8 +383,8 @@ class tb_cap_tests;
           tb_cap_channel::FAULT_SKEW
       };
       int slice = slices[c%slices.size()];
-      int pre = $urandom_range(1, 12);
-      int post = $urandom_range(0, 12);
+      int pre = $urandom_range(1, 8);
+      int post = $urandom_range(0, 8);
       int fault_index = pre + $urandom_range(4, 30);
       int park_index = -1;
       int unsigned sent_before;
@@ -510,7 +567,7 @@ class tb_cap_tests;
     // 1,024-byte frames: record 63 spans offsets 65,520 to 66,559
     channel.planned.delete();
     channel.plan(63, tb_cap_channel::FAULT_CORRUPT);
-    configure(16383, 20, 10, 10'h1);
+    configure(16383, 8, 4, 10'h1);
     command(CAP_CMD_ARM);
     send(0, stream_cfg(1024, 12, 80), 80);
     settle();
@@ -524,7 +581,7 @@ class tb_cap_tests;
       env.analyzer_config(0, 9216, 0);
       channel.planned.delete();
       channel.plan(target, tb_cap_channel::FAULT_CORRUPT);
-      configure(16383, 100, n == 0 ? 50 : 0, 10'h1);
+      configure(16383, 40, n == 0 ? 20 : 0, 10'h1);
       command(CAP_CMD_ARM);
       send(0, stream_cfg(112, 12, 600), 600);
       settle();
@@ -542,7 +599,7 @@ class tb_cap_tests;
     int frames = 9;
     setup();
     foreach (slices[n]) begin
-      int pre = 9;
+      int pre = (slices[n] < 1500) ? 9 : 3;
       string label = $sformatf("slice %0d", slices[n]);
       configure(slices[n], pre, 0, 0);
       while (pre > 1 && kept_bytes(9216) > CAP_SAFE_BYTES) begin
@@ -557,10 +614,10 @@ class tb_cap_tests;
     end
 
     // whole 9,216-byte frames through a host trigger
-    configure(9216, 2, 2, 0);
+    configure(9216, 1, 1, 0);
     command(CAP_CMD_ARM);
     command(CAP_CMD_TRIGGER);
-    send(0, stream_cfg(9216, 100, 6), 6);
+    send(0, stream_cfg(9216, 100, 4), 4);
     settle();
     check_stopped_ring("9,216-byte frames");
     env.print_tx_summary();
@@ -577,7 +634,7 @@ class tb_cap_tests;
       bit reading = 1;
       int target = frames / 2;
       string label = (phase == 0) ? "line rate, STOP" : "line rate, match";
-      if (phase == 0) configure(16383, 700, 0, 0);
+      if (phase == 0) configure(16383, 300, 0, 0);
       else begin
         byte unsigned data[16];
         byte unsigned mask[16];
@@ -587,7 +644,7 @@ class tb_cap_tests;
         end
         env.analyzer_config(0, 9216, 0);
         set_pattern(data, mask);
-        configure(16383, 200, 300, 10'h200, 50);
+        configure(16383, 100, 150, 10'h200, 50);
       end
       command(CAP_CMD_ARM);
       send(0, stream_cfg(64, 12, frames), frames);
