@@ -630,11 +630,12 @@ class tb_cap_tests;
     if (!$value$plusargs("FRAMES=%d", frames)) frames = 3000;
     setup();
     env.set_port_ipg(12);
-    for (int phase = 0; phase < 2; phase++) begin
+    for (int phase = 0; phase < 3; phase++) begin
       bit reading = 1;
       int target = frames / 2;
-      string label = (phase == 0) ? "line rate, STOP" : "line rate, match";
-      if (phase == 0) configure(16383, 300, 0, 0);
+      string label = (phase == 0) ? "line rate, STOP" : (phase == 1) ? "line rate, match" :
+          "line rate with errors";
+      if (phase != 1) configure(16383, 300, 0, 0);
       else begin
         byte unsigned data[16];
         byte unsigned mask[16];
@@ -645,6 +646,12 @@ class tb_cap_tests;
         env.analyzer_config(0, 9216, 0);
         set_pattern(data, mask);
         configure(16383, 100, 150, 10'h200, 50);
+      end
+      // short frames ended by an error character, some second in their receive word
+      if (phase == 2) begin
+        env.channel.code_error_permille = 150;
+        env.channel.truncate_permille = 50;
+        env.channel.corrupt_permille = 30;
       end
       command(CAP_CMD_ARM);
       send(0, stream_cfg(64, 12, frames), frames);
@@ -660,7 +667,7 @@ class tb_cap_tests;
           reading = 0;
         end
       join
-      if (phase == 0) begin
+      if (phase != 1) begin
         expect_model(!cap.triggered, "triggered without a class");
         command(CAP_CMD_STOP);
       end
@@ -669,6 +676,11 @@ class tb_cap_tests;
       if (phase == 0)
         expect_model(cap.records == frames && cap.skip_word == 0, $sformatf(
                      "%0d records of %0d frames at line rate", cap.records, frames));
+      if (phase == 2) begin
+        $display("[cap] %0d code errors, %0d runts, %0d frames second in their word",
+                 env.channel.code_errors, env.channel.truncated, cap.skip_word);
+        expect_model(cap.skip_word != 0, "no frame ended second in its receive word");
+      end
     end
     env.print_tx_summary();
     $display("[cap] %0d ring reads, longest answer %0d cycles", ring_reads, max_ring_latency);
