@@ -3,7 +3,8 @@ module tb_cap;
   import vt_pkg::*;
 
   localparam int RING = 65536;
-  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int WATCHDOG_CYCLES = 4_000_000;
+  localparam int MATCH_OFFSETS[5] = '{21, 0, 7, 29, 45};
   localparam logic [19:0] CAP_CMD = 20'h00200;
   localparam logic [19:0] CAP_STATUS = 20'h00204;
   localparam logic [19:0] CAP_SLICE = 20'h00208;
@@ -298,7 +299,8 @@ module tb_cap;
   byte unsigned cfg_data[16];
   byte unsigned cfg_bits[16];
   int first_frame;  // first frame sent after the ARM
-  int seen_first;  // first observed record after the ARM
+  int seen_first;
+  bit seen_from_end;  // the first record after the ARM is found by counting back  // first observed record after the ARM
   int host_after;  // records completed before a host TRIGGER, -1 without one
 
   task automatic configure();
@@ -319,8 +321,9 @@ module tb_cap;
     idle_cycles(8);
     configure();
     first_frame = frames.size();
-    seen_first  = seen.size();
-    host_after  = -1;
+    seen_first = seen.size();
+    host_after = -1;
+    seen_from_end = 1'b0;
     wr(CAP_CMD, 32'h1);
     idle_cycles(8);
   endtask
@@ -377,6 +380,9 @@ module tb_cap;
       entry.pos = next_pos;
       next_pos = (next_pos + entry.size) % RING;
       recs.push_back(entry);
+    end
+    if (seen_from_end) begin
+      foreach (recs[r]) recs[r].seen = seen.size() - recs.size() + r;
     end
   endfunction
 
@@ -467,7 +473,7 @@ module tb_cap;
     logic [31:0] status;
 
     build_records(frames.size());
-    if (seen.size() - seen_first != recs.size()) begin
+    if (!seen_from_end && (seen.size() - seen_first != recs.size())) begin
       $error("%s: %0d first-lane records after the ARM, model has %0d", test_name,
              seen.size() - seen_first, recs.size());
       errors++;
@@ -563,15 +569,15 @@ module tb_cap;
   endtask
 
   // Masked field match over a word boundary, with frames started in every column.
-  task automatic test_match();
+  task automatic test_match(input int offset);
     int target;
-    test_name = "match";
+    test_name = $sformatf("match_%0d", offset);
     defaults();
     cfg_slice = 100;
     cfg_pre = 3;
     cfg_post = 4;
     cfg_mask = 1 << 9;
-    cfg_offset = 21;
+    cfg_offset = offset;
     for (int part = 0; part < 16; part++) begin
       cfg_data[part] = 8'($urandom);
       cfg_bits[part] = (part % 5 == 2) ? 8'h00 : (part == 7) ? 8'h0F : 8'hFF;
@@ -627,6 +633,69 @@ module tb_cap;
     end
     idle_cycles(200);
     check_capture(1'b0);
+  endtask
+
+  // The trigger record starts where the ring wraps (over = 0), or straddles
+  // the end of the ring by over bytes.
+  task automatic test_wrap_trigger(input int over);
+    test_name = $sformatf("wrap_trigger_%0d", over);
+    defaults();
+    cfg_pre  = 1;
+    cfg_post = 2;
+    cfg_mask = 1 << 0;
+    arm();
+    for (int index = 0; index < 40; index++) begin
+      random_frame(1600, CC_TERM);
+      put_idle(12);
+    end
+    random_frame(65536 - 40 * 1616 - over - 16, CC_TERM);
+    put_idle(12);
+    begin
+      byte unsigned body[$];
+      random_body(64, body);
+      body[3] = ~body[3];
+      put_frame(64, CC_TERM, body);
+      put_idle(12);
+    end
+    for (int index = 0; index < 4; index++) begin
+      random_frame(64 + $urandom % 400, CC_TERM);
+      put_idle(12);
+    end
+    idle_cycles(200);
+    check_capture(1'b0);
+  endtask
+
+  // ARM again while the record of the last frame is still in flight: that
+  // record belongs to the earlier run and must not reach the new ring.
+  task automatic test_rearm();
+    int seen_at_arm;
+    test_name = "rearm";
+    defaults();
+    cfg_pre  = 2;
+    cfg_post = 3;
+    cfg_mask = 1 << 3;
+    arm();
+    for (int index = 0; index < 20; index++) begin
+      random_frame(64 + $urandom % 300, CC_TERM);
+      put_idle(12);
+    end
+    idle_cycles(1);
+    seen_at_arm = seen.size();
+    wr(CAP_CMD, 32'h1);
+    first_frame   = frames.size();
+    seen_from_end = 1'b1;
+    idle_cycles(20);
+    for (int index = 0; index < 12; index++) begin
+      random_frame(64 + $urandom % 300, (index == 6) ? CC_ERROR : CC_TERM);
+      put_idle(12);
+    end
+    idle_cycles(200);
+    check_capture(1'b0);
+    if (seen.size() - seen_at_arm <= 12) begin
+      $error("rearm: %0d records after the ARM, expected 12 and those in flight",
+             seen.size() - seen_at_arm);
+      errors++;
+    end
   endtask
 
   // Header alone, runts, code errors, frames cut in their preamble and two
@@ -783,10 +852,13 @@ module tb_cap;
 
     test_window();
     test_line_rate();
-    test_match();
+    foreach (MATCH_OFFSETS[index]) test_match(MATCH_OFFSETS[index]);
+    test_wrap_trigger(0);
+    test_wrap_trigger(40);
     test_wrap();
     test_short();
     test_stop();
+    test_rearm();
     test_reset();
 
     if (errors == 0) begin
