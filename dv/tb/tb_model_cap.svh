@@ -343,6 +343,25 @@ class tb_cap_model;
     if (triggered && records == trig_index + 1 + post) stop();
   endfunction
 
+  // A STOP in traffic: the records kept are the first n since the ARM
+  function void stop_after(int unsigned n);
+    while (history.size() > n) void'(history.pop_back());
+    records = n;
+    bytes_written = 0;
+    foreach (history[r]) bytes_written += longint'(history[r].size);
+    write_pos = int'(bytes_written % CAP_RING_BYTES);
+    wrapped = bytes_written >= CAP_RING_BYTES;
+    armed = 0;
+    stopped = 1;
+  endfunction
+
+  // Cycle of the receive word that holds the end of record r
+  function longint unsigned end_cycle(int r);
+    tb_cap_record record = history[r];
+    return (record.cycle * WORD_BYTES + longint'(COLUMN_BYTES * record.column + 8 + record.length)) /
+        WORD_BYTES;
+  endfunction
+
   // STATUS AND THE KEPT RECORDS
   function bit [31:0] status();
     return {28'd0, wrapped, stopped, triggered, armed};

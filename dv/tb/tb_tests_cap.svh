@@ -255,6 +255,31 @@ class tb_cap_tests;
     check_ring({label, " while running"}, 0, first);
   endtask
 
+  // STOP while frames arrive: records of frames that ended 64 cycles before the acceptance are
+  // kept, records of frames that end after the response are not
+  task stop_in_traffic(string label);
+    longint unsigned accepted;
+    longint unsigned response;
+    int lower = 0;
+    int upper = 0;
+    bit [31:0] seen;
+    env.regs.write(REG_CAP_CMD, CAP_CMD_STOP);
+    accepted = (env.bus.last_write_addr_cycle > env.bus.last_write_data_cycle) ?
+        env.bus.last_write_addr_cycle : env.bus.last_write_data_cycle;
+    response = env.bus.last_write_resp_cycle;
+    for (int r = 0; r < int'(cap.records); r++) begin
+      if (cap.end_cycle(r) + 64 <= accepted) lower = r + 1;
+      if (cap.end_cycle(r) <= response) upper = r + 1;
+    end
+    env.wait_cycles(100);
+    env.regs.read(REG_CAP_RECORDS, seen);
+    tb_report::check(int'(seen) >= lower && int'(seen) <= upper, $sformatf(
+                     "[cap] %s: %0d records kept, %0d to %0d allowed", label, seen, lower, upper));
+    $display("[cap] %s: STOP accepted in cycle %0d kept %0d records (%0d to %0d allowed)", label,
+             accepted, seen, lower, upper);
+    cap.stop_after((int'(seen) < upper) ? seen : upper);
+  endtask
+
   task check_stopped_ring(string label);
     expect_model(cap.stopped, {label, ": the capture did not stop"});
     check_status(label);
@@ -627,14 +652,14 @@ class tb_cap_tests;
   // 64-byte frames back to back at the 12-byte gap with the full slice; ring reads meanwhile
   task test_line_rate();
     int frames;
-    if (!$value$plusargs("FRAMES=%d", frames)) frames = 3000;
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = 2000;
     setup();
     env.set_port_ipg(12);
-    for (int phase = 0; phase < 3; phase++) begin
+    for (int phase = 0; phase < 4; phase++) begin
       bit reading = 1;
       int target = frames / 2;
       string label = (phase == 0) ? "line rate, STOP" : (phase == 1) ? "line rate, match" :
-          "line rate with errors";
+          (phase == 2) ? "line rate with errors" : "line rate, STOP in traffic";
       if (phase != 1) configure(16383, 300, 0, 0);
       else begin
         byte unsigned data[16];
@@ -648,11 +673,9 @@ class tb_cap_tests;
         configure(16383, 100, 150, 10'h200, 50);
       end
       // short frames ended by an error character, some second in their receive word
-      if (phase == 2) begin
-        env.channel.code_error_permille = 150;
-        env.channel.truncate_permille = 50;
-        env.channel.corrupt_permille = 30;
-      end
+      env.channel.code_error_permille = (phase == 2) ? 150 : 0;
+      env.channel.truncate_permille = (phase == 2) ? 50 : 0;
+      env.channel.corrupt_permille = (phase == 2) ? 30 : 0;
       command(CAP_CMD_ARM);
       send(0, stream_cfg(64, 12, frames), frames);
       fork
@@ -663,11 +686,15 @@ class tb_cap_tests;
           end
         end
         begin
+          if (phase == 3) begin
+            while (cap.records < frames / 3) env.wait_cycles(1);
+            stop_in_traffic(label);
+          end
           settle(frames * 8 + 20000);
           reading = 0;
         end
       join
-      if (phase != 1) begin
+      if (phase == 0 || phase == 2) begin
         expect_model(!cap.triggered, "triggered without a class");
         command(CAP_CMD_STOP);
       end
