@@ -100,8 +100,10 @@ Top-level tests
        9,216 bytes, and whole 9,216-byte frames
    * - ``cap_line_rate``
      - 64-byte frames back to back at the 12-byte gap with the full slice,
-       3,000 frames per run: no record lost, the ring read during traffic,
-       a stop on the post-trigger depth while frames still arrive
+       2,000 frames per run and the ring read during traffic: no record lost,
+       a stop on the post-trigger depth while frames still arrive, short
+       frames with code errors that end second in their receive word, and a
+       STOP in traffic that keeps exactly the records its timing allows
    * - ``cap_reset_rx``
      - The receive-path reset mid-capture, SLVERR while it is held, an access
        in the first cycle after, and a new capture on the rest of the stream
