@@ -91,7 +91,8 @@ Top-level tests
    * - ``cap_depth``
      - Exact pre- and post-trigger depths with host triggers, a trigger that
        waits for record ``PRE``, STOP without a trigger and during the
-       post-trigger records, commands after the stop, ARM while running
+       post-trigger records, commands after the stop, ARM while running, and
+       ARM while frames arrive at line rate against its acceptance window
    * - ``cap_wrap``
      - Ring wrap with triggers on the record across the ring end, on the
        record that ends an exact fill and on the one at offset 0 after it

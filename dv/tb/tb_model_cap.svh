@@ -355,6 +355,20 @@ class tb_cap_model;
     stopped = 1;
   endfunction
 
+  // An ARM in traffic: the first d frames the model took were not captured
+  function void drop_first(int unsigned d);
+    repeat (d) void'(history.pop_front());
+    bytes_written = 0;
+    foreach (history[r]) begin
+      history[r].index = r;
+      history[r].pos = int'(bytes_written % CAP_RING_BYTES);
+      bytes_written += longint'(history[r].size);
+    end
+    records = history.size();
+    write_pos = int'(bytes_written % CAP_RING_BYTES);
+    wrapped = bytes_written >= CAP_RING_BYTES;
+  endfunction
+
   // Cycle of the receive word that holds the end of record r
   function longint unsigned end_cycle(int r);
     tb_cap_record record = history[r];

@@ -580,6 +580,48 @@ class tb_cap_tests;
     send(0, stream_cfg(100, 200, 4, 0), 4);
     settle();
     check_stopped_ring("after the second ARM");
+
+    // ARM while frames arrive at line rate: frames that start after the response are captured,
+    // frames that started before the acceptance are not
+    begin
+      longint unsigned accepted;
+      longint unsigned response;
+      bit [31:0] seen;
+      int missed;
+      int unsigned sent_before = env.tx_sb.matched;
+      env.set_port_ipg(12);
+      configure(16383, 60, 0, 0);
+      send(0, stream_cfg(64, 12, 600), 600);
+      while (env.tx_sb.matched < sent_before + 200) env.wait_cycles(1);
+      cap.arm();
+      env.regs.write(REG_CAP_CMD, CAP_CMD_ARM);
+      accepted = (env.bus.last_write_addr_cycle > env.bus.last_write_data_cycle) ?
+          env.bus.last_write_addr_cycle : env.bus.last_write_data_cycle;
+      response = env.bus.last_write_resp_cycle;
+      settle();
+      command(CAP_CMD_STOP);
+      env.regs.read(REG_CAP_RECORDS, seen);
+      missed = int'(cap.records) - int'(seen);
+      tb_report::check(missed >= 0 && missed <= int'(cap.records), $sformatf(
+                       "[cap] ARM in traffic: %0d records, the model took %0d frames", seen,
+                       cap.records));
+      if (missed >= 0 && missed < int'(cap.records)) begin
+        tb_report::check(missed == 0 || cap.history[missed-1].cycle <= response, $sformatf(
+                         "[cap] ARM in traffic: a frame started in cycle %0d after the response in %0d is missing",
+                         cap.history[missed-1].cycle,
+                         response
+                         ));
+        tb_report::check(cap.history[missed].cycle >= accepted, $sformatf(
+                         "[cap] ARM in traffic: a frame started in cycle %0d before the acceptance in %0d was captured",
+                         cap.history[missed].cycle,
+                         accepted
+                         ));
+        $display("[cap] ARM accepted in cycle %0d, answered in %0d: first frame captured started in %0d",
+                 accepted, response, cap.history[missed].cycle);
+        cap.drop_first(missed);
+        check_stopped_ring("ARM in traffic");
+      end
+    end
   endtask
 
   // 5. RING WRAP
