@@ -172,7 +172,8 @@ Top-level tests
    * - ``cap_depth``
      - Exact pre- and post-trigger depths with host triggers, a trigger that
        waits for record ``PRE``, STOP without a trigger and during the
-       post-trigger records, commands after the stop, ARM while running
+       post-trigger records, commands after the stop, ARM while running, and
+       ARM while frames arrive at line rate against its acceptance window
    * - ``cap_wrap``
      - Ring wrap with triggers on the record across the ring end, on the
        record that ends an exact fill and on the one at offset 0 after it
@@ -181,8 +182,10 @@ Top-level tests
        9,216 bytes, and whole 9,216-byte frames
    * - ``cap_line_rate``
      - 64-byte frames back to back at the 12-byte gap with the full slice,
-       3,000 frames per run: no record lost, the ring read during traffic,
-       a stop on the post-trigger depth while frames still arrive
+       2,000 frames per run and the ring read during traffic: no record lost,
+       a stop on the post-trigger depth while frames still arrive, short
+       frames with code errors that end second in their receive word, and a
+       STOP in traffic that keeps exactly the records its timing allows
    * - ``cap_reset_rx``
      - The receive-path reset mid-capture, SLVERR while it is held, an access
        in the first cycle after, and a new capture on the rest of the stream

@@ -343,6 +343,39 @@ class tb_cap_model;
     if (triggered && records == trig_index + 1 + post) stop();
   endfunction
 
+  // A STOP in traffic: the records kept are the first n since the ARM
+  function void stop_after(int unsigned n);
+    while (history.size() > n) void'(history.pop_back());
+    records = n;
+    bytes_written = 0;
+    foreach (history[r]) bytes_written += longint'(history[r].size);
+    write_pos = int'(bytes_written % CAP_RING_BYTES);
+    wrapped = bytes_written >= CAP_RING_BYTES;
+    armed = 0;
+    stopped = 1;
+  endfunction
+
+  // An ARM in traffic: the first d frames the model took were not captured
+  function void drop_first(int unsigned d);
+    repeat (d) void'(history.pop_front());
+    bytes_written = 0;
+    foreach (history[r]) begin
+      history[r].index = r;
+      history[r].pos = int'(bytes_written % CAP_RING_BYTES);
+      bytes_written += longint'(history[r].size);
+    end
+    records = history.size();
+    write_pos = int'(bytes_written % CAP_RING_BYTES);
+    wrapped = bytes_written >= CAP_RING_BYTES;
+  endfunction
+
+  // Cycle of the receive word that holds the end of record r
+  function longint unsigned end_cycle(int r);
+    tb_cap_record record = history[r];
+    return (record.cycle * WORD_BYTES + longint'(COLUMN_BYTES * record.column + 8 + record.length)) /
+        WORD_BYTES;
+  endfunction
+
   // STATUS AND THE KEPT RECORDS
   function bit [31:0] status();
     return {28'd0, wrapped, stopped, triggered, armed};
