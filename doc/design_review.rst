@@ -92,8 +92,11 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
        late, and streams with one start time entered in sweep order.
      - High
      - A parked stream is picked up once its start lies within the window plus
-       the sweep's revisit period plus the insert latency.
-     - Not built yet (timed start in time of day)
+       the sweep's revisit period plus the insert latency. The sweep reads
+       every row at least once every 768 cycles and places frame 0 at the
+       first visit with the start at most 4,096 ns ahead, on the exact column.
+     - ``unit_sched`` (test ``timed``: eight streams at every column phase,
+       256 streams with one start time); top-level cases not written yet
    * - DR-9
      - After a clear, frame 1 arrived before frame 0. Frame 0 was classed
        reordered and the lost count went to -1. A dropped frame 0 was never

@@ -330,11 +330,11 @@ late by the port rule, and never early.
 Time-of-day commands with absolute-time frames running
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A SET or STEP written while absolute-time or timed frames (below) are pending
-is applied as follows:
+A SET or STEP written while absolute-time frames are pending is applied as
+follows:
 
-1. The release of absolute-time frames and of frames gated on a start time
-   stops. Schedule-time frames keep being released and sent.
+1. The release of absolute-time frames stops. Schedule-time frames keep being
+   released and sent.
 2. Every such frame already released launches at its key on the old time
    base. ``STATUS.TOD_WAIT`` is set from the command until this is done.
 3. The command applies in one cycle ``m``. ``T(m)`` is the new time.
@@ -360,34 +360,43 @@ Every stream has a start time ``START`` and a stop time ``STOP``
 ``TIME_CTRL.START_AT`` and ``TIME_CTRL.STOP_AT``. The immediate commands work
 as before.
 
-Timed start. A start command on a stream with ``START_AT`` set (or in mode 3,
-which always starts at ``START``) makes it running at once. Its frame 0
-starts at the first legal column whose time is at or after ``START``, never
-earlier, provided the command reaches the scheduler at least
-``START_LEAD_BYTES`` of schedule time (2,294 ns) before ``START``. A stream
-whose ``START`` lies further ahead is parked. A sweep that visits every parked
-stream at least once every 512 cycles picks it up when ``START`` is within the
-lookahead plus the sweep period plus the generation latency, so frame 0 is in
-the launch order in time, and streams with one ``START`` are sent in stream
-order. When ``START`` is less than the lead ahead, a schedule-time stream
-starts as without ``START_AT`` and an absolute-time stream skips as above.
+Start and stop times are placed on the schedule-time grid by a sweep that
+reads every stream's row of the active bank at least once every 768 cycles.
+For a time ``X`` that the sweep finds at most 4,096 ns ahead, the column of
+``X`` is the first column whose time, predicted from the time of day and
+``TOD_INC`` at the visit, is at or after ``X``. Column ``k`` of the word ``m``
+words after the visited one is predicted at ``T + m * INC + k * Q``, the same
+grid as the time of day itself, so the column is exact while the increment is
+not changed and no SET, STEP or SLEW acts between the visit and the launch.
+A time already passed has the column of the visited word.
 
-For schedule-time modes, ``START`` fixes the first key only:
-``key_0`` is the schedule time of the column at which ``START`` is predicted
-to fall (as for absolute-time frames, so within two columns of the exact
-column), frame 0 is also gated on ``START`` in time of day, and
-``key_1 = key_0 + 8 + len_0 + GAP`` (or the rate or burst spacing) follows
-in schedule time. A SET or STEP applied while a timed frame 0 is pending
-regenerates it, as for absolute-time frames.
+Timed start. A start command on a stream with ``START_AT`` set makes it running
+at once (``STREAM_RUNNING`` shows it) and parks it. The first sweep visit with
+``START`` at most 4,096 ns ahead places frame 0 and ends the parking:
 
-Timed stop. With ``STOP_AT`` set, no frame whose launch time is at or after
-``STOP`` is released: for an absolute-time frame its key, for a schedule-time
-frame the time at which its key is predicted to fall (frames within two
-columns of ``STOP`` may go either way). The stream becomes idle when its first
-such frame comes due for release, as by a stop command. A frame released
-before then is always sent, even if the port delays its launch past ``STOP``.
-A stream started with ``STOP`` already passed releases no frame and becomes
-idle.
+``key_0`` = the latest of the column of ``START``, the key an immediate start
+would have given (``START_KEY`` or the command's schedule time plus
+``START_LEAD_BYTES``) and the schedule time of the visit plus 24,640 bytes.
+
+The last term keeps frame 0 behind every frame already released. It does not
+act when the command reaches the scheduler at least 4,096 ns before ``START``,
+so then frame 0 starts at the first legal column at or after ``START`` by the
+port rule, never earlier, and streams with one ``START`` start in stream
+order. ``START`` fixes the first key only. Later keys follow ``key_0`` in
+schedule time by the mode's rule (``key_1 = key_0 + 8 + len_0 + GAP`` for
+fixed gap). A commit before frame 0 is released keeps the stream parked until
+a visit with the new configuration.
+
+Timed stop. With ``STOP_AT`` set, a visit that finds ``STOP`` at most 4,096 ns
+ahead (or passed) of a running stream takes the column of ``STOP`` as the
+stream's stop key. No frame keyed at or after the stop key is released. When
+such a frame reaches the head of the launch order, the stream becomes idle and
+its pending frames are removed, as by a stop command. A frame released before
+then is always sent, even if the port delays its launch past ``STOP``. The stop
+key is taken at the first visit after a start or a commit, so frames keyed less
+than 4,096 ns after the start command may still be sent when ``STOP`` has
+already passed. Clearing ``STOP_AT`` by a commit removes the stop key at the
+next visit.
 
 Commit in the cycle of a launch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -419,8 +428,8 @@ acting as 8. For the next frame:
    ``P - r`` and ``D`` becomes ``D + r``. Otherwise the candidate is
    ``P + 8 - r`` and ``D`` becomes ``max(0, D - (8 - r))``.
 3. The frame starts at ``C``, the first multiple of 8 that is at least both the
-   candidate and the key. A frame gated on the time of day (an absolute-time
-   frame, or frame 0 of a timed start) also waits for the first column whose
+   candidate and the key. An absolute-time frame, which is gated on the time
+   of day, also waits for the first column whose
    time is at or after its time-of-day key. If ``C`` is later than the
    candidate, ``D`` becomes 0.
 
@@ -1173,6 +1182,11 @@ register map leaves room for them. Where a rule is already settled, it is
 stated here so that the design and the tests follow it when they land.
 
 * Header modifiers with the IPv4 length and checksum correction.
+* Absolute-time mode (mode 3) with the skipped-frame count and the rule for
+  SET and STEP with absolute-time frames running, as specified above. Until
+  it is built, a start of a stream in mode 3 is ignored, ``ABS_SKIP_SELECT``
+  and ``ABS_SKIP_COUNT`` answer SLVERR, ``STATUS.TOD_WAIT`` reads 0 and SET
+  and STEP act as without absolute-time frames.
 * The per-stream snapshot of the sequence and latency state. A snapshot is
   taken by copy-on-write with a per-stream copied flag. The per-stream valid
   flags are copied with the snapshot, and snapshot reads and the first save of

@@ -186,7 +186,10 @@ module vt_engine
       .o_desc      (desc),
       .i_desc_ready(desc_ready),
       .o_running   (stream_running),
-      .i_mix       (mix)
+      .i_mix       (mix),
+      .i_tod       (tod_stat.now),
+      .i_inc_ns    (tod_ctrl.inc_ns),
+      .i_inc_frac  (tod_ctrl.inc_frac)
   );
 
   vt_fbld u_fbld (

@@ -1,4 +1,5 @@
-// Table sweep that reads every generator row of the active bank in turn.
+// Table sweep that reads every generator row of the active bank in turn, at
+// full rate after a reset or a commit and then every other cycle without end.
 module vt_sched_sweep
   import vt_pkg::*;
 (
@@ -16,30 +17,37 @@ module vt_sched_sweep
 
   localparam logic [TX_SID_W-1:0] LAST_ROW = TX_SID_W'(TX_STREAMS - 1);
 
-  logic                  active_r;
+  logic                  refresh_r;  // first pass after a reset or a commit
+  logic                  pace_r;
   logic [  TX_SID_W-1:0] row_r;
   logic                  granted;
   logic [TBL_RD_LAT-1:0] track_valid_r;
   logic [  TX_SID_W-1:0] track_row_r   [TBL_RD_LAT];
 
   // REQUEST
-  assign o_tbl_req.req  = active_r && i_rst_n;
+  // The bank copy after a commit takes idle cycles of this port, so the
+  // timing pass leaves every other cycle free for it.
+  assign o_tbl_req.req  = (refresh_r || pace_r) && i_rst_n;
   assign o_tbl_req.row  = row_r;
   assign o_tbl_req.bank = 1'b0;
   assign granted        = o_tbl_req.req && i_gnt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r      <= 1'b1;
+      refresh_r     <= 1'b1;
+      pace_r        <= 1'b0;
       row_r         <= '0;
       track_valid_r <= '0;
     end else begin
+      pace_r <= !pace_r;
       if (i_restart) begin
-        active_r <= 1'b1;
-        row_r    <= '0;
+        refresh_r <= 1'b1;
+        row_r     <= '0;
       end else if (granted) begin
-        active_r <= (row_r != LAST_ROW);
-        row_r    <= row_r + 1'b1;
+        if (row_r == LAST_ROW) begin
+          refresh_r <= 1'b0;
+        end
+        row_r <= row_r + 1'b1;
       end
       track_valid_r <= {track_valid_r[TBL_RD_LAT-2:0], granted};
     end

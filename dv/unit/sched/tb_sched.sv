@@ -32,6 +32,10 @@ module tb_sched;
     int unsigned     burst_len;
     longint unsigned burst_gap;
     bit [31:0]       len_seed;
+    bit              start_at;
+    bit              stop_at;
+    tod_t            start_time;
+    tod_t            stop_time;  // fraction ignored
   } stream_cfg_t;
 
   // Length mix table, shared by every stream
@@ -90,6 +94,12 @@ module tb_sched;
     row[32*11+:32] = 32'(cfg.burst_len);
     row[32*12+:32] = 32'(cfg.burst_gap);
     row[32*13+:32] = cfg.len_seed;
+    row[32*14+:32] = {30'd0, cfg.stop_at, cfg.start_at};
+    row[512+32*0+:32] = cfg.start_time.sec;
+    row[512+32*1+:32] = cfg.start_time.ns;
+    row[512+32*2+:32] = cfg.start_time.frac;
+    row[512+32*3+:32] = cfg.stop_time.sec;
+    row[512+32*4+:32] = cfg.stop_time.ns;
     // reserved words read back as written
     row[32*15+:32] = 32'hA5A5_0000 | 32'(cfg.gap);
     return row;
@@ -112,7 +122,49 @@ module tb_sched;
     cfg.burst_len = 1;
     cfg.burst_gap = 12;
     cfg.len_seed = 1;
+    cfg.start_at = 0;
+    cfg.stop_at = 0;
+    cfg.start_time = '0;
+    cfg.stop_time = '0;
     return cfg;
+  endfunction
+
+  // TIME OF DAY
+  // The time of day is kept as one count of 2^-32 ns, wide enough for any test.
+  localparam longint unsigned NS_PER_SEC_TB = 1_000_000_000;
+
+  function automatic tod_t tod_of(longint unsigned units);
+    tod_t            value;
+    longint unsigned ns;
+    ns         = units >> 32;
+    value.sec  = 32'(ns / NS_PER_SEC_TB);
+    value.ns   = 32'(ns % NS_PER_SEC_TB);
+    value.frac = units[31:0];
+    return value;
+  endfunction
+
+  function automatic longint unsigned units_of(tod_t value);
+    return ((longint'(value.sec) * NS_PER_SEC_TB + longint'(value.ns)) << 32) | value.frac;
+  endfunction
+
+  // Schedule time of the first column at or after a time, given the time and
+  // schedule time of one word and the increment: column k of a word is k
+  // quarter increments after it.
+  function automatic longint unsigned column_key(longint unsigned word_key,
+                                                  longint unsigned word_units,
+                                                  longint unsigned target,
+                                                  longint unsigned increment);
+    longint unsigned distance;
+    longint unsigned words;
+    longint unsigned quarter;
+    if (target <= word_units) return word_key;
+    distance = target - word_units;
+    quarter  = increment >> 2;
+    words    = distance / increment;
+    for (int k = 0; k < 4; k++) begin
+      if (words * increment + k * quarter >= distance) return (word_key + 32 * words + 8 * k) & KEY_MASK;
+    end
+    return (word_key + 32 * (words + 1)) & KEY_MASK;
   endfunction
 
   function automatic bit key_earlier(longint unsigned a, longint unsigned b);
@@ -181,6 +233,8 @@ module tb_sched;
     longint unsigned earlier_keys[$];  // starts overtaken by a later start
     bit              stop_pending;
     longint unsigned stop_limit;
+    bit              time_stop;     // a stop key applies
+    longint unsigned time_stop_key;
 
     function new();
       cfg = idle_cfg();
@@ -303,6 +357,15 @@ module tb_sched;
       check_margin = 0;
     endfunction
 
+    // Set by the testbench each cycle: the time of day and its increment
+    longint unsigned now_key;
+    longint unsigned now_units;
+    longint unsigned increment;
+
+    function longint unsigned time_key(tod_t value);
+      return column_key(now_key, now_units, units_of(value), increment);
+    endfunction
+
     function void fail(string msg);
       errors++;
       $error("scoreboard: %s", msg);
@@ -336,6 +399,14 @@ module tb_sched;
     endfunction
 
     function void on_start(int unsigned stream, longint unsigned first_key);
+      stream_model m;
+      m = streams[stream];
+      // a timed start keys frame 0 at the first column at or after the start time
+      if (m.cfg.start_at && key_earlier(first_key, time_key(m.cfg.start_time))) begin
+        first_key = time_key(m.cfg.start_time);
+      end
+      m.time_stop = m.cfg.stop_at;
+      m.time_stop_key = time_key(m.cfg.stop_time);
       if (streams[stream].startable()) begin
         // frames of a start that is still pending may come before the new one acts
         if (streams[stream].restart_pending) begin
@@ -388,6 +459,11 @@ module tb_sched;
         m.restart(m.restart_key);
         // the new sequence may restart below the last released key
         order_valid = 0;
+      end
+
+      if (m.time_stop && !key_earlier(key, m.time_stop_key)) begin
+        fail($sformatf("stream %0d seq %0d key %0d at or after its stop key %0d", desc.stream, desc.seq,
+                       key, m.time_stop_key));
       end
 
       continuation = m.stop_pending && !key_earlier(m.stop_limit, key);
@@ -474,6 +550,9 @@ module tb_sched;
   logic                         desc_ready;
   logic        [TX_STREAMS-1:0] running;
   mix_cfg_t                     mix;
+  tod_t                         tod;
+  logic        [          39:0] increment;
+  longint unsigned              tod_units;
 
   vt_sched u_dut (
       .i_clk       (clk),
@@ -489,7 +568,10 @@ module tb_sched;
       .o_desc      (desc),
       .i_desc_ready(desc_ready),
       .o_running   (running),
-      .i_mix       (mix)
+      .i_mix       (mix),
+      .i_tod       (tod),
+      .i_inc_ns    (increment[39:32]),
+      .i_inc_frac  (increment[31:0])
   );
 
   initial clk = 1'b0;
@@ -531,6 +613,15 @@ module tb_sched;
       stime_count++;
     end
     stime  = STIME_W'(stime_count * WORD_BYTES);
+    if (hold_reset && whole_reset) begin
+      tod_units = 0;
+    end else begin
+      tod_units += increment;
+    end
+    tod = tod_of(tod_units);
+    sb.now_key = stime;
+    sb.now_units = tod_units;
+    sb.increment = increment;
 
     // commit
     commit = 1'b0;
@@ -1231,6 +1322,95 @@ module tb_sched;
     stop_all();
   endtask
 
+  // Timed start and stop in time of day. The model keys frame 0 at the first
+  // column at or after the start time and rejects any frame keyed at or after
+  // the stop time.
+  function automatic tod_t tod_after(longint unsigned ns, longint unsigned frac);
+    return tod_of(tod_units + (ns << 32) + frac);
+  endfunction
+
+  task automatic check_first_keys(int unsigned first, int unsigned last, string what);
+    for (int s = first; s <= last; s++) begin
+      if (!sb.streams[s].any || sb.streams[s].restart_pending)
+        sb.fail($sformatf("%s: stream %0d sent nothing", what, s));
+    end
+  endtask
+
+  task automatic test_timed();
+    longint unsigned frames_at;
+    clear_cfg();
+    // start times at every column phase and with fractions, several modes
+    for (int s = 30; s < 38; s++) begin
+      shadow_cfg[s].enable = 1;
+      shadow_cfg[s].mode = (s % 3 == 0) ? MODE_RATE : ((s % 3 == 1) ? MODE_BURST : MODE_FIXED_GAP);
+      shadow_cfg[s].period = 700;
+      shadow_cfg[s].burst_len = 3;
+      shadow_cfg[s].burst_gap = 900;
+      shadow_cfg[s].gap = 40;
+      shadow_cfg[s].len_a = 64 + 13 * s;
+      shadow_cfg[s].repeat_count = 40;
+      shadow_cfg[s].start_at = 1;
+      shadow_cfg[s].start_time = tod_after(20000 + 80 * s, (s - 30) * 64'h2000_0000);
+    end
+    do_commit();
+    wait_refresh();
+    send_cmd(SCMD_START, 1, 0, 0);
+    wait_cycles(100);
+    if (running[37:30] != 8'hFF) sb.fail("timed start: parked streams do not show running");
+    wait_idle(20000);
+    check_first_keys(30, 37, "timed start");
+
+    // 256 streams with one start time, the same key for all and stream order
+    clear_cfg();
+    for (int s = 0; s < STREAMS; s++) begin
+      shadow_cfg[s].enable = 1;
+      shadow_cfg[s].len_a = 64;
+      shadow_cfg[s].gap = 20000;
+      shadow_cfg[s].repeat_count = 3;
+      shadow_cfg[s].start_at = 1;
+      shadow_cfg[s].start_time = tod_after(20000, 64'h8000_0000);
+    end
+    do_commit();
+    wait_refresh();
+    sb.check_margin = 1;
+    sb.min_margin = 64'hFFFF_FFFF;
+    send_cmd(SCMD_START, 1, 0, 0);
+    wait_idle(60000);
+    sb.check_margin = 0;
+    check_first_keys(0, STREAMS - 1, "timed start of 256 streams");
+    $display("timed start of 256 streams: least lead at release %0d bytes", sb.min_margin);
+    if (sb.min_margin < BUILD_LEAD) sb.fail("timed start of 256 streams: released too late");
+
+    // stop times, one of them already passed, with the port clock 20 ppm fast
+    increment = 40'h2_8F58_CDF7;
+    clear_cfg();
+    for (int s = 50; s < 54; s++) begin
+      shadow_cfg[s].enable = 1;
+      shadow_cfg[s].len_a = 100;
+      shadow_cfg[s].gap = 300 + s;
+      shadow_cfg[s].stop_at = 1;
+      shadow_cfg[s].stop_time = tod_after(25000 + 1000 * (s - 50), 0);
+    end
+    shadow_cfg[53].start_at = 1;
+    shadow_cfg[53].start_time = tod_after(18000, 64'h1234_5678);
+    do_commit();
+    wait_refresh();
+    frames_at = sb.frames;
+    send_cmd(SCMD_START, 1, 0, 0);
+    wait_cycles(12000);
+    if (running[53:50] != 4'h0) sb.fail("timed stop: streams still running past their stop times");
+    for (int s = 50; s < 54; s++) begin
+      // every frame keyed before the stop was sent
+      if (key_earlier(sb.streams[s].key, sb.streams[s].time_stop_key))
+        sb.fail($sformatf("timed stop: stream %0d stopped before key %0d, stop key %0d", s,
+                          sb.streams[s].key, sb.streams[s].time_stop_key));
+      sb.streams[s].running = 0;
+    end
+    $display("timed stop: %0d frames", sb.frames - frames_at);
+    increment = {INC_NS_DEFAULT, INC_FRAC_DEFAULT};
+    stop_all();
+  endtask
+
   initial begin
     sb = new();
     trace = $test$plusargs("trace");
@@ -1255,6 +1435,8 @@ module tb_sched;
     stime = '0;
     shadow_mix = reset_mix();
     mix = mix_port(shadow_mix);
+    increment = {INC_NS_DEFAULT, INC_FRAC_DEFAULT};
+    tod_units = 0;
     for (int s = 0; s < STREAMS; s++) begin
       shadow_cfg[s] = idle_cfg();
       table_rows[0][s] = cfg_row(shadow_cfg[s]);
@@ -1278,7 +1460,9 @@ module tb_sched;
         test_wrap();
         test_lengths();
         test_burst();
+        test_timed();
       end
+      "timed": test_timed();
       "lengths": test_lengths();
       "burst": test_burst();
       "line_rate": test_line_rate();
