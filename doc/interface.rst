@@ -249,7 +249,9 @@ Otherwise ``p_{j+1} = p_j + 1``. ``REPEAT`` counts whole bursts: with
 ``REPEAT - 1`` has been released, after ``REPEAT * N`` frames when ``N`` is not
 changed on the way. ``p`` and ``b`` are committed state, so after a commit the
 burst continues at its position, and a smaller new ``N`` ends the burst at
-the next frame. In the other modes ``p`` and ``b`` stay 0, so a running stream
+the next frame. Whether the last released frame ended its burst was decided
+when it was generated: after a commit its successor is keyed ``BURST_GAP``
+after it when the committed ``p`` is 0, and ``GAP`` after it otherwise. In the other modes ``p`` and ``b`` stay 0, so a running stream
 committed into burst mode takes ``BURST_GAP`` after its last released frame and
 then starts a new burst.
 
