@@ -106,6 +106,7 @@ class tb_tx_desc;
   bit [127:0] tod_key;
   bit offset_free;  // keyed from a predicted first column, within two columns of the model's
   longint unsigned plan_cycle;
+  bit droppable;  // its stream was stopped: sent only if released before the stop
 endclass
 
 // OBSERVED FRAME ON A WIRE

@@ -27,7 +27,7 @@
   endfunction
 
   function int draw_len(tb_stream_cfg c, bit [15:0] u, int stepped);
-    int length = stepped;
+    int length = (c.len_mode() == 1) ? stepped : c.len_a();
     if (c.len_mode() == 2) begin
       if (c.len_b() < c.len_a()) length = c.len_a();
       else length = c.len_a() + int'((longint'(u) * longint'(c.len_b() - c.len_a() + 1)) >>> 16);

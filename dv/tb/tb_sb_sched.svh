@@ -31,6 +31,21 @@
     return distance < ORDER_FREE_BYTES;
   endfunction
 
+  // Frames of a stopped stream that were not released leave no trace, and none after them
+  function void sched_drop_stopped(tb_frame f);
+    while (expected.size() != 0 && expected[0].droppable && !frame_is(f, expected[0])) begin
+      tb_tx_desc kept[$];
+      int stream = expected[0].stream;
+      foreach (expected[i])
+      if (!(expected[i].droppable && expected[i].stream == stream)) kept.push_back(expected[i]);
+      expected = kept;
+    end
+  endfunction
+
+  function void stop_stream(int stream);
+    foreach (expected[i]) if (expected[i].stream == stream) expected[i].droppable = 1;
+  endfunction
+
   function void sched_pick(tb_frame f);
     if (expected.size() < 2 || frame_is(f, expected[0])) return;
     for (int i = 1; i < expected.size() && i < 16; i++) begin

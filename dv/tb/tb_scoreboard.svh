@@ -91,6 +91,7 @@ class tb_tx_scoreboard extends tb_frame_sink;
     int length;
     if (f.aborted) return;
     length = f.data.size();
+    sched_drop_stopped(f);
     if (expected.size() == 0) begin
       unexpected++;
       tb_report::error($sformatf(

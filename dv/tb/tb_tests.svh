@@ -1124,7 +1124,7 @@ class tb_tests;
   endtask
 
   // STREAM CONTROL
-  // ENABLE, reserved modes, repeat, stop, STREAM_RUNNING, ALL and a start key behind the lead
+  // ENABLE in every mode, repeat, stop, STREAM_RUNNING, ALL and a start key behind the lead
   task test_stream_ctrl();
     tb_stream_cfg c;
     longint unsigned key;
@@ -1141,6 +1141,7 @@ class tb_tests;
     env.program_stream(1, c);
     c = fixed_gap_cfg(100, 200, 20, 0, 0);
     c.word[W_GEN_CTRL][1:0] = 2;
+    c.word[W_GEN_CTRL][8] = 0;
     env.program_stream(2, c);
     c.word[W_GEN_CTRL][1:0] = 3;
     env.program_stream(3, c);
@@ -1151,7 +1152,7 @@ class tb_tests;
     env.program_stream(4, c);
     env.regs.commit_streams();
 
-    // starts of streams without ENABLE or in modes 2 and 3 are ignored
+    // starts of streams without ENABLE are ignored in every mode
     key = env.safe_start_key();
     for (int s = 1; s <= 3; s++) env.start_stream(s, key);
     expect_streams('{0, 4}, '{key, key + 50}, '{20, 1000});

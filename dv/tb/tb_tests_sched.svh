@@ -202,6 +202,7 @@
         longint unsigned key;
         while (env.tx_sb.matched < 40) env.wait_cycles(10);
         env.regs.stream_cmd(0, STREAM_OP_STOP);
+        env.tx_sb.stop_stream(0);
         env.wait_cycles(1500);
         env.tx_sb.trim_stream(0);
         key = env.safe_start_key();
@@ -517,7 +518,7 @@
     c.word[W_LEN_SEED] = 32'hC0FF_EE01;
     env.program_stream(0, c);
     other = new();
-    other.set_rate(7000, 1, 3, 128);
+    other.set_rate(7000, 0, 0, 128);
     other.set_builder(1, 1, 0, 1, 46, 0, 31'h1);
     env.program_stream(1, other);
     commit_sched();
@@ -562,7 +563,7 @@
         3: begin
           c.word[W_GEN_CTRL][1:0] = 2;
           c.word[W_BURST_LEN] = 3;
-          c.word[W_BURST_GAP] = 60000;
+          c.word[W_BURST_GAP] = 35000;
           c.set_lengths(2, 64, 256, c.word[W_LEN_SEED]);
         end
         4: begin
@@ -578,7 +579,8 @@
 
       // the next launch of stream 0, and the commit written to act in its cycle
       foreach (env.tx_sb.expected[i])
-      if (env.tx_sb.expected[i].stream == 0) begin
+      if (env.tx_sb.expected[i].stream == 0 &&
+          round_up8(env.tx_sb.expected[i].key) / WORD_BYTES > vif.cyc + 16) begin
         launching = env.tx_sb.expected[i];
         break;
       end
