@@ -28,6 +28,8 @@ class tb_tx_scoreboard extends tb_frame_sink;
   int list_file;
   int unsigned pcap_index;
 
+  `include "tb_sb_sched.svh"
+
   function new(tb_model model);
     this.model   = model;
     check_starts = 1;
@@ -89,12 +91,14 @@ class tb_tx_scoreboard extends tb_frame_sink;
     int length;
     if (f.aborted) return;
     length = f.data.size();
+    sched_drop_stopped(f);
     if (expected.size() == 0) begin
       unexpected++;
       tb_report::error($sformatf(
                        "[tx] unexpected frame of %0d bytes at schedule time %0d", length, f.start));
       return;
     end
+    sched_before(f);
     d = expected.pop_front();
 
     // a start whose first key is the command time plus the lead: every floating key moves alike
@@ -148,6 +152,7 @@ class tb_tx_scoreboard extends tb_frame_sink;
                        expected_start
                        ));
     end
+    sched_after(f, d, port_free);
     if (!port_first) idle_bytes += (f.start - port_end) & STIME_MASK;
     if (!port_first && f.start != cand) dic_next = 0;
     dic = dic_next;
