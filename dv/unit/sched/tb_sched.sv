@@ -1381,6 +1381,32 @@ module tb_sched;
     $display("timed start of 256 streams: least lead at release %0d bytes", sb.min_margin);
     if (sb.min_margin < BUILD_LEAD) sb.fail("timed start of 256 streams: released too late");
 
+    // a stop command on a parked stream: it sends nothing and a later
+    // immediate start runs as usual
+    clear_cfg();
+    shadow_cfg[60].enable = 1;
+    shadow_cfg[60].len_a = 200;
+    shadow_cfg[60].gap = 1000;
+    shadow_cfg[60].repeat_count = 5;
+    shadow_cfg[60].start_at = 1;
+    shadow_cfg[60].start_time = tod_after(60000, 0);
+    do_commit();
+    wait_refresh();
+    frames_at = sb.frames;
+    send_cmd(SCMD_START, 0, 60, 0);
+    wait_cycles(2000);
+    if (!running[60]) sb.fail("timed start: parked stream 60 not running");
+    send_cmd(SCMD_STOP, 0, 60, 0);
+    wait_cycles(30000);
+    if (running[60] || (sb.frames != frames_at)) sb.fail("timed start: a stopped parked stream sent frames");
+    sb.streams[60].stop_pending = 0;
+    shadow_cfg[60].start_at = 0;
+    do_commit();
+    wait_refresh();
+    send_cmd(SCMD_START, 0, 60, 0);
+    wait_idle(20000);
+    if (sb.frames != frames_at + 5) sb.fail("timed start: stream 60 did not run after the stop");
+
     // stop times, one of them already passed, with the port clock 20 ppm fast
     increment = 40'h2_8F58_CDF7;
     clear_cfg();
