@@ -89,8 +89,10 @@ Top-level tests
        fields, plain counters, a start beyond the end), random fields that
        never change a bit outside their mask and reach every bit inside it,
        three overlapping modifiers, fields at and past ``L-4`` on 64-byte
-       frames, a header with an option, a checksum corrected to 0x0000, a
-       hand-made header that keeps 0xFFFF with and without a changed word,
+       frames, a header with an option, a header of IHL 15 that reaches past
+       byte 63 and leaves the UDP length alone, a checksum corrected to
+       0x0000, a hand-made header that keeps 0xFFFF with and without a
+       changed word,
        modifiers on the checksum and length fields that the correction
        overwrites, protocol and IHL taken from before the modifiers, an odd
        and an out-of-range header offset. The field sequences are also

@@ -144,7 +144,7 @@ task test_fbld_modes();
   longint unsigned base;
   int frames = 14;
   fbld_recorder recorder;
-  tb_stream_cfg c[12];
+  tb_stream_cfg c[13];
   bit [31:0] want_inc[4][$];
   bit [31:0] want_dec[4][$];
   bit [31:0] want_overlap[$];
@@ -268,7 +268,15 @@ task test_fbld_modes();
   put_template_byte(64 * 6 + 17, 128 - 18);
   for (int i = 18; i < 20; i++) put_template_byte(64 * 6 + i, 8'hFF);
   for (int i = 24; i < 26; i++) put_template_byte(64 * 6 + i, 8'hFF);
-  env.write_templates(16 * 7);
+
+  // IHL 15 in slot 7: the header reaches past byte 63 and the UDP length is left alone
+  for (int i = 0; i < 64; i++) put_template_byte(64 * 7 + i, env.model.template_mem[i]);
+  put_template_byte(64 * 7 + 14, 8'h4F);
+  env.write_templates(16 * 8);
+  c[12].word[W_TPL_BASE] = 7;
+  set_ipv4(c[12], 14);
+  set_modifier(c[12], 0, MOD_INCREMENT, 61, 8, 0, 255, 37);
+  set_modifier(c[12], 1, MOD_RANDOM, 63, 16, 32'h600D, 0, 0, 32'hFFFF);
   for (int s = 10; s < 12; s++) begin
     c[s].word[W_TPL_BASE] = 6;
     set_ipv4(c[s], 14);
@@ -370,6 +378,12 @@ task test_fbld_modes();
                          recorder.frames[s][k], 25, 16
                      )
                      ));
+  end
+  for (int k = 0; k < recorder.frames[12].size(); k++) begin
+    bit [15:0] udp_length = field_of(recorder.frames[12][k], 39, 16);
+    tb_report::check(
+        udp_length == {env.model.template_mem[38], env.model.template_mem[39]}, $sformatf(
+        "[fbld] IHL 15 frame %0d: bytes 38 and 39 changed to 0x%04x", k, udp_length));
   end
   env.check_port_counters();
 endtask
