@@ -14,7 +14,7 @@ TOP_TESTS := $(shell test -f $(TOP_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print 
 KNOWN_FAIL := $(shell test -f dv/tests/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/tests/known_failures.list)
 TOP_C := $(wildcard dv/tb/*.c)
 
-PCAP_TEST := all_streams.1 fbld_streams.1
+PCAP_TEST := all_streams.1 fbld_streams.1 fbld_streams.2
 # The RAM wrappers mapped to the PDK's macros, with behavioural macro models.
 MACRO_MODELS := dv/unit/ram_macros/asap7_ram_models.sv
 MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)

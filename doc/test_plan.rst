@@ -83,7 +83,8 @@ Top-level tests
        untagged, single-tagged and double-tagged templates, fixed, stepped and
        9,216-byte lengths. Every frame's bytes against the model, and the pcap
        dissected by tshark with IPv4 checksum validation on, the header fields
-       against the model and the IPv4 and UDP lengths against the frame length
+       against the model and the IPv4 and UDP lengths against the frame length.
+       Seed 2 draws another mix of widths, masks and lengths
    * - ``fbld_modes``
      - Increment and decrement across their wrap (8, 12, 16, 32 and 3-bit
        fields, plain counters, a start beyond the end), random fields that
