@@ -84,7 +84,7 @@ class tb_stream_cfg;
 
   // Extension words matter only to a stream with a modifier on
   function bit ext_used();
-    for (int m = 0; m < 4; m++) if (word[22+m][1:0] != 0) return 1;
+    for (int m = 0; m < NUM_MODIFIERS; m++) if (word[W_MOD_CTRL+m][1:0] != 0) return 1;
     foreach (ext[w]) if (ext[w] != 0) return 1;
     return 0;
   endfunction
@@ -108,7 +108,7 @@ class tb_tx_desc;
   longint unsigned key;
   bit floating;  // first key still unknown: taken from the first frame that is seen
   tb_stream_cfg cfg;
-  bit [31:0] mod_state[4];  // modifier states r_k when mod_given, else from cfg and index
+  bit [31:0] mod_state[NUM_MODIFIERS];  // modifier states r_k when mod_given, else from cfg and index
   bit mod_given;
 endclass
 
