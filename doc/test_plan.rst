@@ -103,14 +103,17 @@ Top-level tests
        untagged, single-tagged and double-tagged templates, fixed, stepped and
        9,216-byte lengths. Every frame's bytes against the model, and the pcap
        dissected by tshark with IPv4 checksum validation on, the header fields
-       against the model and the IPv4 and UDP lengths against the frame length
+       against the model and the IPv4 and UDP lengths against the frame length.
+       Seed 2 draws another mix of widths, masks and lengths
    * - ``fbld_modes``
      - Increment and decrement across their wrap (8, 12, 16, 32 and 3-bit
        fields, plain counters, a start beyond the end), random fields that
        never change a bit outside their mask and reach every bit inside it,
        three overlapping modifiers, fields at and past ``L-4`` on 64-byte
-       frames, a header with an option, a checksum corrected to 0x0000, a
-       hand-made header that keeps 0xFFFF with and without a changed word,
+       frames, a header with an option, a header of IHL 15 that reaches past
+       byte 63 and leaves the UDP length alone, a checksum corrected to
+       0x0000, a hand-made header that keeps 0xFFFF with and without a
+       changed word,
        modifiers on the checksum and length fields that the correction
        overwrites, protocol and IHL taken from before the modifiers, an odd
        and an out-of-range header offset. The field sequences are also
