@@ -710,12 +710,31 @@ module tb_analyzer;
     check_stream(311);
   endtask
 
-  // MAIN
-  initial begin
+  // A record in every cycle, with snapshots in between, and every record must
+  // give its verdict and its update.
+  task automatic rate_phase(input int cycles, input shape_e shape, input int base);
     int phase_records;
     int phase_verdicts;
     longint unsigned phase_start;
     longint unsigned phase_cycles;
+    phase_records = records_driven;
+    phase_verdicts = verdicts_seen;
+    phase_start = cycle;
+    traffic(cycles, shape, base, (shape == SHAPE_SINGLE) ? 1 : RX_STREAMS, 100, 0, 1);
+    phase_cycles  = cycle - phase_start;
+    phase_records = records_driven - phase_records;
+    drain();
+    phase_verdicts = verdicts_seen - phase_verdicts;
+    $display("analyzer rate: %0d records in %0d cycles, %0d verdicts", phase_records, phase_cycles,
+             phase_verdicts);
+    if (longint'(phase_records) != longint'(phase_cycles) || phase_verdicts != phase_records) begin
+      errors++;
+      $error("analyzer did not take one record per cycle");
+    end
+  endtask
+
+  // MAIN
+  initial begin
 
     seq_ref = new();
     lat_ref = new();
@@ -769,8 +788,7 @@ module tb_analyzer;
     random_edges();
 
     $display("one stream, back to back");
-    traffic(3000, SHAPE_SINGLE, 30, 1, 100, 0, 1);
-    drain();
+    rate_phase(3000, SHAPE_SINGLE, 30);
     check_stream(30);
 
     $display("one stream, every other cycle");
@@ -799,19 +817,15 @@ module tb_analyzer;
     for (int s = 0; s < 4; s++) check_stream(s);
 
     $display("many streams, one record every cycle");
-    phase_records = records_driven;
-    phase_verdicts = verdicts_seen;
-    phase_start = cycle;
-    traffic(30000, SHAPE_MANY, 0, RX_STREAMS, 100, 0, 1);
-    phase_cycles  = cycle - phase_start;
-    phase_records = records_driven - phase_records;
-    drain();
-    phase_verdicts = verdicts_seen - phase_verdicts;
-    $display("analyzer rate: %0d records in %0d cycles, %0d verdicts", phase_records, phase_cycles,
-             phase_verdicts);
-    if (longint'(phase_records) != longint'(phase_cycles) || phase_verdicts != phase_records) begin
-      errors++;
-      $error("analyzer did not take one record per cycle");
+    rate_phase(30000, SHAPE_MANY, 0);
+    begin
+      int streams_touched;
+      streams_touched = 0;
+      foreach (touched[s]) streams_touched += int'(touched[s]);
+      if (streams_touched != RX_STREAMS) begin
+        errors++;
+        $error("only %0d streams got records", streams_touched);
+      end
     end
     for (int s = 0; s < RX_STREAMS; s += 7) check_stream(s);
 
