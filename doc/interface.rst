@@ -643,7 +643,10 @@ copy. An RX_STATE_CLEAR or RX_COUNT_CLEAR therefore never changes what the
 snapshot reads, whether or not the stream has received traffic since.
 
 * A SNAPSHOT together with RX_STATE_CLEAR or RX_COUNT_CLEAR in one write
-  snapshots the state before the clears.
+  snapshots the state before the clears, and the snapshot and the clears cut
+  at one point. A record accepted in the cycle of that write is therefore
+  counted after the clears, unlike a record in the cycle of a clear alone,
+  so every record is counted exactly once.
 * Before the first SNAPSHOT after the whole-block reset or a receive path
   reset, every stream reads its initial state, as after RX_STATE_CLEAR.
 * A second SNAPSHOT replaces the first for every stream, including streams

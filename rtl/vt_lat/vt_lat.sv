@@ -311,17 +311,28 @@ module vt_lat
   end
 
   // STAGE 0: MATCH AND RAM READ
+  // A record in the cycle of a snapshot written with a clear is taken after
+  // the clear too, so that the snapshot and the clear cut at one point and
+  // the record is counted once.
   logic [WB:1] fwd;
   logic fwd_count;
+  logic cut_state;
+  logic cut_count;
+  logic [EPOCH_W-1:0] entry_state_epoch;
+  logic [EPOCH_W-1:0] entry_count_epoch;
 
   assign ram_re = entry_r.track || entry_r.read;
+  assign cut_state = snapshot && clear_state;
+  assign cut_count = snapshot && clear_count;
+  assign entry_state_epoch = state_epoch + EPOCH_W'(cut_state);
+  assign entry_count_epoch = count_epoch + EPOCH_W'(cut_count);
 
   // Reads take the snapshot, never an update in flight.
   vt_an_forward u_forward (
       .i_enable     (entry_r.track),
       .i_stream     (entry_r.index),
-      .i_state_epoch(state_epoch),
-      .i_count_epoch(count_epoch),
+      .i_state_epoch(entry_state_epoch),
+      .i_count_epoch(entry_count_epoch),
       .i_stage      (stage_tag),
       .o_fwd        (fwd),
       .o_fwd_count  (fwd_count)
@@ -331,10 +342,10 @@ module vt_lat
     lat_op_t op;
 
     op = entry_r;
-    op.state_epoch = state_epoch;
-    op.count_epoch = count_epoch;
-    op.state_valid = state_valid[op.index];
-    op.count_valid = count_valid[op.index];
+    op.state_epoch = entry_state_epoch;
+    op.count_epoch = entry_count_epoch;
+    op.state_valid = state_valid[op.index] && !cut_state;
+    op.count_valid = (count_valid[op.index] || cut_state) && !cut_count;
     op.fwd = fwd;
     op.fwd_count = fwd_count;
     op.captured = fwd[WB];

@@ -182,6 +182,19 @@ module vt_seq_an
   );
 
   // STAGE 0: ACCEPT, MATCH, RAM READ
+  // A record in the cycle of a snapshot written with a clear is taken after
+  // the clear too, so that the snapshot and the clear cut at one point and
+  // the record is counted once.
+  logic cut_state;
+  logic cut_count;
+  logic [EPOCH_W-1:0] entry_state_epoch;
+  logic [EPOCH_W-1:0] entry_count_epoch;
+
+  assign cut_state = i_snapshot && i_state_clear;
+  assign cut_count = i_snapshot && i_cnt_clear;
+  assign entry_state_epoch = state_epoch + EPOCH_W'(cut_state);
+  assign entry_count_epoch = count_epoch + EPOCH_W'(cut_count);
+
   logic track_in;
   logic [STREAM_W-1:0] index_in;
   logic [WB:1] fwd;
@@ -194,8 +207,8 @@ module vt_seq_an
   vt_an_forward u_forward (
       .i_enable     (track_in),
       .i_stream     (index_in),
-      .i_state_epoch(state_epoch),
-      .i_count_epoch(count_epoch),
+      .i_state_epoch(entry_state_epoch),
+      .i_count_epoch(entry_count_epoch),
       .i_stage      (stage_tag),
       .o_fwd        (fwd),
       .o_fwd_count  (fwd_count)
@@ -211,12 +224,14 @@ module vt_seq_an
     op.stream = read_in ? SIG_SID_W'(read_stream) : i_rec.stream;
     op.seq = i_rec.seq;
     op.word = read_word;
-    op.state_epoch = state_epoch;
-    op.count_epoch = count_epoch;
+    op.state_epoch = entry_state_epoch;
+    op.count_epoch = entry_count_epoch;
     // Both valid bits are looked up before the record and read are told apart,
     // because the record valid arrives late in the cycle.
     op.state_valid = read_in ? state_valid[read_stream] : state_valid[i_rec.stream[STREAM_W-1:0]];
     op.count_valid = read_in ? count_valid[read_stream] : count_valid[i_rec.stream[STREAM_W-1:0]];
+    op.state_valid = op.state_valid && !cut_state;
+    op.count_valid = (op.count_valid || cut_state) && !cut_count;
     op.first_seq = i_cfg.first_seq;
     op.fwd = fwd;
     op.fwd_count = fwd_count;

@@ -127,6 +127,7 @@ module tb_analyzer;
   // DRIVER
   // One call is one cycle. The models take a snapshot of the cycle first,
   // then its record, then its clears, which is the order the units must keep.
+  // With a snapshot in the cycle the clears come before the record.
   task automatic drive(input bit valid, input rx_rec_t value, input bit state_clr,
                        input bit count_clr);
     @(posedge clk);
@@ -135,6 +136,7 @@ module tb_analyzer;
 
   task automatic drive_now(input bit valid, input rx_rec_t value, input bit state_clr,
                            input bit count_clr);
+    bit cut;
     rec_valid <= valid;
     rec <= value;
     state_clear <= state_clr;
@@ -144,12 +146,15 @@ module tb_analyzer;
       snap_request = 1'b0;
       return;
     end
+    // A snapshot written with a clear puts the record of its cycle after both.
+    cut = snap_request;
     if (snap_request) begin
       seq_snap = new seq_ref;
       lat_snap = new lat_ref;
       snapshots++;
       snap_request = 1'b0;
     end
+    if (cut) apply_clears(state_clr, count_clr);
     if (valid) begin
       records_driven++;
       expected_verdicts.push_back(seq_ref.record(value));
@@ -158,6 +163,10 @@ module tb_analyzer;
         touched[value.stream[RX_SID_W-1:0]] = 1'b1;
       end
     end
+    if (!cut) apply_clears(state_clr, count_clr);
+  endtask
+
+  function automatic void apply_clears(input bit state_clr, input bit count_clr);
     if (state_clr) begin
       seq_ref.state_clear();
       lat_ref.state_clear();
@@ -166,7 +175,7 @@ module tb_analyzer;
       seq_ref.count_clear();
       lat_ref.count_clear();
     end
-  endtask
+  endfunction
 
   task automatic idle(input int cycles);
     rx_rec_t none;
