@@ -638,6 +638,20 @@ class tb_tests_an;
       tb_report::check(env.model.an.hist.rx_size[b] != 0, $sformatf(
                        "[model] receive size bin %0d never hit", b));
 
+    // the first frame after a receive path reset has the saturated gap
+    env.regs.write(REG_CTRL, 2);
+    env.regs.write(REG_CTRL, 0);
+    env.model.rx_state_clear();
+    env.model.an.rx_reset(env.model.an_first_seq);
+    env.program_stream(2, base.fixed_gap_cfg(300, 100, 20, 0, 2));
+    env.regs.commit_streams();
+    base_key = env.safe_start_key();
+    base.expect_streams('{2}, '{base_key}, '{20});
+    env.start_stream(2, base_key);
+    env.drain(100000);
+    env.check_port_counters();
+    check_port_hist(env.model.an.hist, env.model.an.hist, "after RX_RESET");
+
     // PORT_CLEAR zeroes every bin
     env.regs.write(REG_CMD, CMD_PORT_CLEAR);
     foreach (env.model.counter[i]) env.model.counter[i] = 0;
