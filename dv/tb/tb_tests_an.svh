@@ -304,16 +304,19 @@ class tb_tests_an;
 
   // Snapshots at random times until the scoreboard has seen a number of frames, some written
   // together with a clear
-  task snapshots_during(int watch[$], int unsigned last_frame, ref int cuts);
+  // Light runs compare only every fifth snapshot in full, so many more cuts fall in the traffic.
+  task snapshots_during(int watch[$], int unsigned last_frame, ref int cuts, input bit light = 0);
     while (env.tx_sb.matched < last_frame) begin
       bit [63:0] rx_frames;
       bit [63:0] tx_frames;
       tb_an_checkpoint cut;
       tb_port_hist tx_cut;
       bit [31:0] clears;
-      env.wait_cycles($urandom_range(1, 100));
+      bit [31:0] first_read;
+      env.wait_cycles($urandom_range(1, light ? 20 : 100));
       clears = (cuts % 4 == 1) ? CMD_RX_COUNT_CLEAR : (cuts % 4 == 3) ? CMD_RX_STATE_CLEAR : 0;
       env.regs.write(REG_CMD, CMD_SNAPSHOT | clears);
+      env.regs.read(env.regs.result_addr(watch[0], R_IN_ORDER), first_read, RESP_OKAY, 1);
       env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_RX_FRAMES), rx_frames);
       env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_TX_FRAMES), tx_frames);
       cut = env.model.an.rx_cut(rx_frames);
@@ -322,8 +325,18 @@ class tb_tests_an;
                          "[snapshot] RX_FRAMES %0d matches no record count of the model", rx_frames));
         continue;
       end
+      if (light && cuts % 5 != 0) begin
+        if (clears != 0) env.model.clear_at_cut(cut, clears[4], clears[5]);
+        cuts++;
+        continue;
+      end
       $display("[snapshot] cut %0d during traffic at RX_FRAMES %0d, TX_FRAMES %0d, clears 0x%0h",
                cuts, rx_frames, tx_frames, clears);
+      tb_report::check(first_read == cut.streams[watch[0]].in_order[31:0], $sformatf(
+                       "[snapshot] IN_ORDER read right after the SNAPSHOT response is %0d, cut %0d",
+                       first_read,
+                       cut.streams[watch[0]].in_order[31:0]
+                       ));
       foreach (watch[i]) env.compare_stream(watch[i], cut.streams[watch[i]], 1);
       if (clears != 0)
         env.model.clear_at_cut(cut, clears[4], clears[5]);
@@ -384,7 +397,7 @@ class tb_tests_an;
     base.expect_streams('{0}, '{base_key}, '{6000});
     env.start_stream(0, base_key);
     while (env.tx_sb.matched < 4 * frames + 100) env.wait_cycles(1);
-    snapshots_during('{0}, 4 * frames + 5800, cuts);
+    snapshots_during('{0}, 4 * frames + 5800, cuts, 1);
     env.drain(200000);
     varying = 0;
     env.model.an.stop_log();
