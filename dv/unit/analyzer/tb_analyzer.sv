@@ -127,6 +127,7 @@ module tb_analyzer;
   // DRIVER
   // One call is one cycle. The models take a snapshot of the cycle first,
   // then its record, then its clears, which is the order the units must keep.
+  // With a snapshot in the cycle the clears come before the record.
   task automatic drive(input bit valid, input rx_rec_t value, input bit state_clr,
                        input bit count_clr);
     @(posedge clk);
@@ -135,6 +136,7 @@ module tb_analyzer;
 
   task automatic drive_now(input bit valid, input rx_rec_t value, input bit state_clr,
                            input bit count_clr);
+    bit cut;
     rec_valid <= valid;
     rec <= value;
     state_clear <= state_clr;
@@ -144,12 +146,15 @@ module tb_analyzer;
       snap_request = 1'b0;
       return;
     end
+    // A snapshot written with a clear puts the record of its cycle after both.
+    cut = snap_request;
     if (snap_request) begin
       seq_snap = new seq_ref;
       lat_snap = new lat_ref;
       snapshots++;
       snap_request = 1'b0;
     end
+    if (cut) apply_clears(state_clr, count_clr);
     if (valid) begin
       records_driven++;
       expected_verdicts.push_back(seq_ref.record(value));
@@ -158,6 +163,10 @@ module tb_analyzer;
         touched[value.stream[RX_SID_W-1:0]] = 1'b1;
       end
     end
+    if (!cut) apply_clears(state_clr, count_clr);
+  endtask
+
+  function automatic void apply_clears(input bit state_clr, input bit count_clr);
     if (state_clr) begin
       seq_ref.state_clear();
       lat_ref.state_clear();
@@ -166,7 +175,7 @@ module tb_analyzer;
       seq_ref.count_clear();
       lat_ref.count_clear();
     end
-  endtask
+  endfunction
 
   task automatic idle(input int cycles);
     rx_rec_t none;
@@ -710,12 +719,31 @@ module tb_analyzer;
     check_stream(311);
   endtask
 
-  // MAIN
-  initial begin
+  // A record in every cycle, with snapshots in between, and every record must
+  // give its verdict and its update.
+  task automatic rate_phase(input int cycles, input shape_e shape, input int base);
     int phase_records;
     int phase_verdicts;
     longint unsigned phase_start;
     longint unsigned phase_cycles;
+    phase_records = records_driven;
+    phase_verdicts = verdicts_seen;
+    phase_start = cycle;
+    traffic(cycles, shape, base, (shape == SHAPE_SINGLE) ? 1 : RX_STREAMS, 100, 0, 1);
+    phase_cycles  = cycle - phase_start;
+    phase_records = records_driven - phase_records;
+    drain();
+    phase_verdicts = verdicts_seen - phase_verdicts;
+    $display("analyzer rate: %0d records in %0d cycles, %0d verdicts", phase_records, phase_cycles,
+             phase_verdicts);
+    if (longint'(phase_records) != longint'(phase_cycles) || phase_verdicts != phase_records) begin
+      errors++;
+      $error("analyzer did not take one record per cycle");
+    end
+  endtask
+
+  // MAIN
+  initial begin
 
     seq_ref = new();
     lat_ref = new();
@@ -769,8 +797,7 @@ module tb_analyzer;
     random_edges();
 
     $display("one stream, back to back");
-    traffic(3000, SHAPE_SINGLE, 30, 1, 100, 0, 1);
-    drain();
+    rate_phase(3000, SHAPE_SINGLE, 30);
     check_stream(30);
 
     $display("one stream, every other cycle");
@@ -799,19 +826,15 @@ module tb_analyzer;
     for (int s = 0; s < 4; s++) check_stream(s);
 
     $display("many streams, one record every cycle");
-    phase_records = records_driven;
-    phase_verdicts = verdicts_seen;
-    phase_start = cycle;
-    traffic(30000, SHAPE_MANY, 0, RX_STREAMS, 100, 0, 1);
-    phase_cycles  = cycle - phase_start;
-    phase_records = records_driven - phase_records;
-    drain();
-    phase_verdicts = verdicts_seen - phase_verdicts;
-    $display("analyzer rate: %0d records in %0d cycles, %0d verdicts", phase_records, phase_cycles,
-             phase_verdicts);
-    if (longint'(phase_records) != longint'(phase_cycles) || phase_verdicts != phase_records) begin
-      errors++;
-      $error("analyzer did not take one record per cycle");
+    rate_phase(30000, SHAPE_MANY, 0);
+    begin
+      int streams_touched;
+      streams_touched = 0;
+      foreach (touched[s]) streams_touched += int'(touched[s]);
+      if (streams_touched != RX_STREAMS) begin
+        errors++;
+        $error("only %0d streams got records", streams_touched);
+      end
     end
     for (int s = 0; s < RX_STREAMS; s += 7) check_stream(s);
 
