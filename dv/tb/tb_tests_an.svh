@@ -645,11 +645,6 @@ class tb_tests_an;
     tb_report::check(env.channel.placed_late > 50, "the channel built no backlog");
     env.check_port_counters();
     check_port_hist(env.model.an.hist, env.model.an.hist, "backlog");
-    for (int b = 0; b < GAP_BINS; b++)
-      tb_report::check(env.model.an.hist.gap[b] != 0, $sformatf("[model] gap bin %0d never hit", b));
-    for (int b = 0; b < SIZE_BINS; b++)
-      tb_report::check(env.model.an.hist.rx_size[b] != 0, $sformatf(
-                       "[model] receive size bin %0d never hit", b));
 
     // the first frame after a receive path reset has the saturated gap
     env.regs.write(REG_CTRL, 2);
@@ -664,6 +659,11 @@ class tb_tests_an;
     env.drain(100000);
     env.check_port_counters();
     check_port_hist(env.model.an.hist, env.model.an.hist, "after RX_RESET");
+    for (int b = 0; b < GAP_BINS; b++)
+      tb_report::check(env.model.an.hist.gap[b] != 0, $sformatf("[model] gap bin %0d never hit", b));
+    for (int b = 0; b < SIZE_BINS; b++)
+      tb_report::check(env.model.an.hist.rx_size[b] != 0, $sformatf(
+                       "[model] receive size bin %0d never hit", b));
 
     // PORT_CLEAR zeroes every bin
     env.regs.write(REG_CMD, CMD_PORT_CLEAR);
