@@ -90,10 +90,13 @@ Top-level tests
      - Snapshots with a stream idle between two of them (design review DR-5),
        and with no traffic at all between them
    * - ``an_snapshot_traffic``
-     - Snapshots during traffic near line rate with the delay stepped across
-       the edges: each snapshot's RX_FRAMES names one cut of the model's record
-       order, and every result, latency bin and port histogram read during the
-       traffic matches the model at that cut
+     - Snapshots during traffic with the delay stepped across the edges, first
+       four streams at 90 % of line rate, then one stream at line rate with
+       many snapshots: each snapshot's RX_FRAMES names one cut of the model's
+       record order, and every result, latency bin and port histogram read
+       during the traffic (one read right after the SNAPSHOT response) matches
+       the model at that cut. Some snapshots are written with RX_STATE_CLEAR or
+       RX_COUNT_CLEAR, and the model clears at the same cut
    * - ``an_lat_edges``
      - Latencies of exactly each edge, one column below and above it and
        between edges, with the channel delay stepped through them (launches on
