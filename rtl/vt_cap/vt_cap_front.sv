@@ -71,18 +71,26 @@ module vt_cap_front
     end
   end
 
+  logic [POS_W-1:0] first_ctrl[COL_N];
+
+  always_comb begin
+    for (int col = 0; col < COL_N; col++) begin
+      first_ctrl[col] = POS_NONE;
+      for (int index = COL_BYTES - 1; index >= 0; index--) begin
+        if (port_ctrl_r[COL_BYTES*col+index]) begin
+          first_ctrl[col] = POS_W'(index);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    cls_data_r <= port_data_r;
+    cls_data_r  <= port_data_r;
+    cls_first_r <= first_ctrl;
     for (int col = 0; col < COL_N; col++) begin
       cls_start_r[col] <= port_ctrl_r[COL_BYTES*col] &&
           (port_data_r[8*COL_BYTES*col+:8] == CC_START);
       cls_pre_ctrl_r[col] <= |port_ctrl_r[COL_BYTES*col+1+:COL_BYTES-1];
-      cls_first_r[col] <= POS_NONE;
-      for (int index = COL_BYTES - 1; index >= 0; index--) begin
-        if (port_ctrl_r[COL_BYTES*col+index]) begin
-          cls_first_r[col] <= POS_W'(index);
-        end
-      end
     end
   end
 
