@@ -729,7 +729,7 @@ class tb_cap_tests;
         end
         begin
           if (phase == 3) begin
-            while (cap.records < frames / 3) env.wait_cycles(1);
+            while (cap.records < frames * 9 / 20) env.wait_cycles(1);
             stop_in_traffic(label);
           end
           settle(frames * 8 + 20000);
