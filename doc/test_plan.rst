@@ -93,9 +93,11 @@ Top-level tests
        waits for record ``PRE``, STOP without a trigger and during the
        post-trigger records, commands after the stop, ARM while running, and
        ARM while frames arrive at line rate against its acceptance window
+       (seed 3 from a random start state)
    * - ``cap_wrap``
      - Ring wrap with triggers on the record across the ring end, on the
        record that ends an exact fill and on the one at offset 0 after it
+       (seed 2 with the RAM wrappers mapped to the macros)
    * - ``cap_slice``
      - Slices from the header alone to 16,383 bytes over frames of 64 to
        9,216 bytes, and whole 9,216-byte frames
