@@ -107,6 +107,10 @@ Top-level tests
        a stop on the post-trigger depth while frames still arrive, short
        frames with code errors that end second in their receive word, and a
        STOP in traffic that keeps exactly the records its timing allows
+   * - ``cap_burst``
+     - 600 runts sent back to back from a backlog in the channel: every frame
+       is written or counted once, with records that find the header queue
+       full counted in CAP_SKIP_BUSY
    * - ``cap_reset_rx``
      - The receive-path reset mid-capture, SLVERR while it is held, an access
        in the first cycle after, and a new capture on the rest of the stream

@@ -66,7 +66,7 @@ class tb_tests;
       "tod": test_tod();
       "stream_ctrl": test_stream_ctrl();
       "cap_regs", "cap_classes", "cap_match", "cap_depth", "cap_wrap", "cap_slice",
-          "cap_line_rate", "cap_reset_rx": begin
+          "cap_line_rate", "cap_reset_rx", "cap_burst": begin
         tb_cap_tests cap_tests = new(env, vif, template_path);
         cap_tests.run(name);
       end

@@ -86,6 +86,7 @@ class tb_cap_tests;
       "cap_slice": test_slice();
       "cap_line_rate": test_line_rate();
       "cap_reset_rx": test_reset_rx();
+      "cap_burst": test_burst();
       default: tb_report::error($sformatf("unknown capture test %s", name));
     endcase
     $display("[cap] %0d cycles, %0d ring reads", vif.cyc, ring_reads);
@@ -756,7 +757,47 @@ class tb_cap_tests;
     tb_report::check(max_ring_latency <= 8, "[cap] a ring read took more than 8 cycles");
   endtask
 
-  // 8. RECEIVE-PATH RESET MID-CAPTURE
+  // 8. RUNTS BACK TO BACK
+  // The channel holds 600 runts and then sends them with one column between frames.
+  // Records that find the header queue full are counted; the rest equal the model.
+  task test_burst();
+    bit [31:0] busy;
+    bit [31:0] seen;
+    bit [31:0] skipped;
+    int unsigned sent_before;
+    setup();
+    env.set_port_ipg(12);
+    configure(16383, 500, 0, 0);
+    command(CAP_CMD_ARM);
+    env.loop_on = 0;
+    env.channel.truncate_permille = 1000;
+    sent_before = env.tx_sb.matched;
+    send(0, stream_cfg(64, 12, 600), 600);
+    while (env.tx_sb.matched < sent_before + 600) env.wait_cycles(1);
+    env.channel.truncate_permille = 0;
+    env.loop_on = 1;
+    settle();
+    command(CAP_CMD_STOP);
+    env.regs.read(REG_CAP_SKIP_BUSY, busy);
+    $display("[cap] %0d runts back to back: %0d records, %0d skipped for a full header queue",
+             env.channel.truncated, cap.records, busy);
+    if (busy == 0) check_stopped_ring("runts back to back");
+    else begin
+      // every frame is written or counted once
+      env.regs.read(REG_CAP_RECORDS, seen);
+      env.regs.read(REG_CAP_SKIP_WORD, skipped);
+      tb_report::check(seen + skipped + busy == cap.records + cap.skip_word, $sformatf(
+                       "[cap] runts back to back: %0d records + %0d + %0d skipped, %0d frames",
+                       seen,
+                       skipped,
+                       busy,
+                       cap.records + cap.skip_word
+                       ));
+    end
+    env.print_tx_summary();
+  endtask
+
+  // 9. RECEIVE-PATH RESET MID-CAPTURE
   task test_reset_rx();
     bit [31:0] data;
     setup();
