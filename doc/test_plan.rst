@@ -110,7 +110,8 @@ Top-level tests
    * - ``cap_burst``
      - 600 runts sent back to back from a backlog in the channel: every frame
        is written or counted once, with records that find the header queue
-       full counted in CAP_SKIP_BUSY
+       full counted in CAP_SKIP_BUSY, and every kept record, walked from
+       CAP_FIRST_POS and found in the model by its stamp, equals the model's
    * - ``cap_reset_rx``
      - The receive-path reset mid-capture, SLVERR while it is held, an access
        in the first cycle after, and a new capture on the rest of the stream

@@ -287,6 +287,70 @@ class tb_cap_tests;
     check_ring(label);
   endtask
 
+  // Kept records walked from CAP_FIRST_POS when the model cannot know which frames were
+  // skipped: each is found in the model by its receive stamp and compared whole
+  task check_ring_by_stamp(string label, int expected_records);
+    bit [31:0] first;
+    bit [31:0] write;
+    int pos;
+    int previous = -1;
+    int found = 0;
+    int errors = 0;
+    bit saved_timing = env.bus.random_timing;
+    env.bus.random_timing = 0;
+    env.regs.read(REG_CAP_FIRST_POS, first);
+    env.regs.read(REG_CAP_WRITE_POS, write);
+    pos = int'(first[15:0]);
+    while (pos != int'(write[15:0]) && found < expected_records + 1 && errors == 0) begin
+      bit [31:0] header[4];
+      int r;
+      for (int w = 0; w < 4; w++) read_ring_word((pos + 4 * w) % CAP_RING_BYTES, header[w]);
+      r = previous + 1;
+      while (r < int'(cap.records) && !(cap.history[r].header[0] == header[0] &&
+                                        cap.history[r].header[1] == header[1] &&
+                                        cap.history[r].header[3] == header[3]))
+        r++;
+      if (r >= int'(cap.records)) begin
+        errors++;
+        tb_report::error($sformatf(
+                         "[cap] %s: record at %0d (stamp %0d.%09d) is no frame of the model after record %0d",
+                         label,
+                         pos,
+                         header[0],
+                         header[1],
+                         previous
+                         ));
+        break;
+      end
+      for (int w = 4; w < cap.history[r].size / 4; w++) begin
+        bit [31:0] seen;
+        bit [31:0] expected;
+        for (int b = 0; b < 4; b++) expected[8*b+:8] = cap.history[r].data[4*w+b];
+        read_ring_word((pos + 4 * w) % CAP_RING_BYTES, seen);
+        if (seen != expected) begin
+          errors++;
+          tb_report::error($sformatf(
+                           "[cap] %s: frame %0d at %0d byte %0d reads 0x%08x, model 0x%08x",
+                           label, r, pos, 4 * w, seen, expected));
+        end
+      end
+      tb_report::check(header[2] == cap.history[r].header[2], $sformatf(
+                       "[cap] %s: frame %0d word 8 reads 0x%08x, model 0x%08x",
+                       label,
+                       r,
+                       header[2],
+                       cap.history[r].header[2]
+                       ));
+      pos = (pos + cap.history[r].size) % CAP_RING_BYTES;
+      previous = r;
+      found++;
+    end
+    env.bus.random_timing = saved_timing;
+    tb_report::check(found == expected_records, $sformatf(
+                     "[cap] %s: %0d records walked, %0d kept", label, found, expected_records));
+    $display("[cap] %s: %0d records walked from CAP_FIRST_POS, %0d differ", label, found, errors);
+  endtask
+
   // Whole records kept by the spec for this depth and the longest frame
   function int kept_bytes(int max_length);
     return (int'(cap.reg_pre) + int'(cap.reg_post) + 2) * cap.max_record_bytes(max_length);
@@ -793,6 +857,7 @@ class tb_cap_tests;
                        busy,
                        cap.records + cap.skip_word
                        ));
+      check_ring_by_stamp("runts back to back", (seen < 500) ? int'(seen) : 500);
     end
     env.print_tx_summary();
   endtask
