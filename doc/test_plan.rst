@@ -87,11 +87,13 @@ Top-level tests
        other classes in the same traffic and one of its own ahead of ``PRE``
    * - ``cap_match``
      - Field match with partial masks at offsets whose pattern spans two
-       receive words, and a mask byte past the frame that never matches
+       receive words, a mask byte past the frame that never matches, and an
+       all-zero mask that matches record ``PRE``
    * - ``cap_depth``
      - Exact pre- and post-trigger depths with host triggers, a trigger that
        waits for record ``PRE``, STOP without a trigger and during the
-       post-trigger records, commands after the stop, ARM while running, and
+       post-trigger records, TRIGGER after the trigger, commands after the
+       stop, ARM while running, and
        ARM while frames arrive at line rate against its acceptance window
        (seed 3 from a random start state)
    * - ``cap_wrap``

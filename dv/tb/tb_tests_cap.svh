@@ -578,6 +578,18 @@ class tb_cap_tests;
       end
       check_stopped_ring(label);
     end
+    // an all-zero mask matches every frame, so record PRE triggers
+    begin
+      byte unsigned zeros[16];
+      foreach (zeros[i]) zeros[i] = 0;
+      set_pattern(zeros, zeros);
+      configure(64, 3, 2, 10'h200, 100);
+      command(CAP_CMD_ARM);
+      send(0, stream_cfg(length, 300, 10), 10);
+      settle();
+      expect_model(cap.triggered && cap.trig_index == 3, "an all-zero mask did not trigger at PRE");
+      check_stopped_ring("all-zero mask");
+    end
     $display("[cap] %0d trigger records with the pattern across two receive words",
              crossing_matches);
     expect_model(crossing_matches >= 2, "too few patterns crossed a receive word");
@@ -623,6 +635,8 @@ class tb_cap_tests;
         // STOP in the post-trigger records
         expect_model(!cap.stopped, "stopped before its POST records");
         check_status({label, " before the STOP"});
+        command(CAP_CMD_TRIGGER);
+        check_status({label, " TRIGGER after the trigger"});
         command(CAP_CMD_STOP);
       end
       check_stopped_ring(label);
