@@ -219,7 +219,7 @@ class tb_cap_model;
 
   function void stop();
     if (!armed) return;
-    armed = 0;
+    armed   = 0;
     stopped = 1;
   endfunction
 
@@ -300,8 +300,7 @@ class tb_cap_model;
   endfunction
 
   function void lay(tb_cap_record r);
-    for (int w = 0; w < 4; w++)
-    for (int b = 0; b < 4; b++) r.data[4*w+b] = r.header[w][8*b+:8];
+    for (int w = 0; w < 4; w++) for (int b = 0; b < 4; b++) r.data[4*w+b] = r.header[w][8*b+:8];
     for (int i = 0; i < r.size; i++) ring[(r.pos+i)%CAP_RING_BYTES] = r.data[i];
   endfunction
 
@@ -326,7 +325,7 @@ class tb_cap_model;
     foreach (class_records[c]) if (r.classes[c]) class_records[c]++;
     seq_records[r.header[3][31:29]]++;
     r.index = int'(records);
-    r.pos = write_pos;
+    r.pos   = write_pos;
     if (!triggered && r.index >= pre && ((r.classes & trig_mask) != 0 || host_pending)) begin
       triggered = 1;
       host_pending = 0;
@@ -361,12 +360,12 @@ class tb_cap_model;
     bytes_written = 0;
     foreach (history[r]) begin
       history[r].index = r;
-      history[r].pos = int'(bytes_written % CAP_RING_BYTES);
+      history[r].pos   = int'(bytes_written % CAP_RING_BYTES);
       bytes_written += longint'(history[r].size);
     end
-    records = history.size();
+    records   = history.size();
     write_pos = int'(bytes_written % CAP_RING_BYTES);
-    wrapped = bytes_written >= CAP_RING_BYTES;
+    wrapped   = bytes_written >= CAP_RING_BYTES;
   endfunction
 
   // Cycle of the receive word that holds the end of record r

@@ -28,8 +28,16 @@ class tb_cap_channel extends tb_channel;
       super.put(f);
       return;
     end
-    rates = '{drop_permille, duplicate_permille, reorder_permille, corrupt_permille,
-              truncate_permille, code_error_permille, skew_permille, untrack_permille};
+    rates = '{
+        drop_permille,
+        duplicate_permille,
+        reorder_permille,
+        corrupt_permille,
+        truncate_permille,
+        code_error_permille,
+        skew_permille,
+        untrack_permille
+    };
     set_rates(0, 0, 0, 0);
     truncate_permille = 0;
     code_error_permille = 0;
@@ -106,9 +114,8 @@ class tb_cap_tests;
     env.analyzer_config(first_seq, max_len, 0);
   endtask
 
-  function tb_stream_cfg stream_cfg(int length, int gap, int repeat_count,
-                                    bit [31:0] first_seq = 0, int last_length = 0,
-                                    int length_step = 0);
+  function tb_stream_cfg stream_cfg(int length, int gap, int repeat_count, bit [31:0] first_seq = 0,
+                                    int last_length = 0, int length_step = 0);
     tb_stream_cfg c = new();
     c.set_fixed_gap(length, gap);
     c.word[W_REPEAT] = repeat_count;
@@ -184,18 +191,17 @@ class tb_cap_tests;
     bit [31:0] expected_status = cap.status();
     env.regs.check_read(REG_CAP_STATUS, expected_status, 32'hF, {label, ": CAP_STATUS"});
     env.regs.check_read(REG_CAP_RECORDS, cap.records, '1, {label, ": CAP_RECORDS"});
-    env.regs.check_read(REG_CAP_WRITE_POS, 32'(cap.write_pos), 32'hFFFF,
-                        {label, ": CAP_WRITE_POS"});
+    env.regs.check_read(REG_CAP_WRITE_POS, 32'(cap.write_pos), 32'hFFFF, {label, ": CAP_WRITE_POS"
+                        });
     env.regs.check_read(REG_CAP_SKIP_WORD, cap.skip_word, '1, {label, ": CAP_SKIP_WORD"});
     env.regs.check_read(REG_CAP_SKIP_BUSY, cap.skip_busy, '1, {label, ": CAP_SKIP_BUSY"});
     if (cap.triggered) begin
-      env.regs.check_read(REG_CAP_TRIG_POS, 32'(cap.trig_pos), 32'hFFFF,
-                          {label, ": CAP_TRIG_POS"});
+      env.regs.check_read(REG_CAP_TRIG_POS, 32'(cap.trig_pos), 32'hFFFF, {label, ": CAP_TRIG_POS"});
       env.regs.check_read(REG_CAP_TRIG_INDEX, cap.trig_index, '1, {label, ": CAP_TRIG_INDEX"});
     end
     if (cap.triggered || cap.stopped)
-      env.regs.check_read(REG_CAP_FIRST_POS, 32'(cap.first_pos()), 32'hFFFF,
-                          {label, ": CAP_FIRST_POS"});
+      env.regs.check_read(REG_CAP_FIRST_POS, 32'(cap.first_pos()), 32'hFFFF, {
+                          label, ": CAP_FIRST_POS"});
     $display("[cap] %s: status 0x%0h, %0d records, trigger record %0d at %0d, first %0d, write %0d",
              label, expected_status, cap.records, cap.triggered ? int'(cap.trig_index) : -1,
              cap.trig_pos, cap.first_pos(), cap.write_pos);
@@ -309,7 +315,7 @@ class tb_cap_tests;
       while (r < int'(cap.records) && !(cap.history[r].header[0] == header[0] &&
                                         cap.history[r].header[1] == header[1] &&
                                         cap.history[r].header[3] == header[3]))
-        r++;
+      r++;
       if (r >= int'(cap.records)) begin
         errors++;
         tb_report::error($sformatf(
@@ -331,7 +337,13 @@ class tb_cap_tests;
           errors++;
           tb_report::error($sformatf(
                            "[cap] %s: frame %0d at %0d byte %0d reads 0x%08x, model 0x%08x",
-                           label, r, pos, 4 * w, seen, expected));
+                           label,
+                           r,
+                           pos,
+                           4 * w,
+                           seen,
+                           expected
+                           ));
         end
       end
       tb_report::check(header[2] == cap.history[r].header[2], $sformatf(
@@ -436,7 +448,8 @@ class tb_cap_tests;
     // ARM with STOP and TRIGGER: the ARM alone acts
     configure(64, 0, 0, 0);
     command(CAP_CMD_ARM | CAP_CMD_STOP | CAP_CMD_TRIGGER);
-    env.regs.check_read(REG_CAP_STATUS, CAP_ARMED, '1, "CAP_STATUS after ARM with STOP and TRIGGER");
+    env.regs.check_read(REG_CAP_STATUS, CAP_ARMED, '1,
+                        "CAP_STATUS after ARM with STOP and TRIGGER");
     command(CAP_CMD_STOP);
     check_status("STOP without records");
 
@@ -450,7 +463,8 @@ class tb_cap_tests;
     cap.rx_reset();
     env.regs.check_read(REG_CAP_STATUS, 0, '1, "CAP_STATUS right after RX_RESET", 1);
     env.regs.check_read(REG_CAP_SLICE, 64, 32'h3FFF, "CAP_SLICE after RX_RESET");
-    foreach (read_only[i]) env.regs.check_read(read_only[i], 0, '1, "capture status after RX_RESET");
+    foreach (read_only[i])
+      env.regs.check_read(read_only[i], 0, '1, "capture status after RX_RESET");
   endtask
 
   // 2. EACH TRIGGER CLASS ALONE
@@ -568,12 +582,10 @@ class tb_cap_tests;
         check_status({label, " past the frame"});
         command(CAP_CMD_STOP);
       end else begin
-        expect_model(cap.triggered && cap.trig_index == target, $sformatf(
-                     "%s: trigger record %0d, frame %0d carries the pattern",
-                     label,
-                     cap.trig_index,
-                     target
-                     ));
+        expect_model(
+            cap.triggered && cap.trig_index == target, $sformatf(
+            "%s: trigger record %0d, frame %0d carries the pattern", label, cap.trig_index, target
+            ));
         if (pattern_crosses_word(target, offset)) crossing_matches++;
       end
       check_stopped_ring(label);
@@ -605,7 +617,7 @@ class tb_cap_tests;
   // 4. PRE- AND POST-TRIGGER DEPTHS
   // Host triggers between bursts: the next record, or record PRE when fewer came first
   task test_depth();
-    int pre_depths[] = '{0, 3, 8, 20, 0, 2, 6};
+    int pre_depths [] = '{0, 3, 8, 20, 0, 2, 6};
     int post_depths[] = '{0, 4, 2, 30, 5, 50, 0};
     int first_burst[] = '{5, 10, 3, 40, 0, 5, 15};
     setup();
@@ -681,9 +693,9 @@ class tb_cap_tests;
       command(CAP_CMD_STOP);
       env.regs.read(REG_CAP_RECORDS, seen);
       missed = int'(cap.records) - int'(seen);
-      tb_report::check(missed >= 0 && missed <= int'(cap.records), $sformatf(
-                       "[cap] ARM in traffic: %0d records, the model took %0d frames", seen,
-                       cap.records));
+      tb_report::check(
+          missed >= 0 && missed <= int'(cap.records), $sformatf(
+          "[cap] ARM in traffic: %0d records, the model took %0d frames", seen, cap.records));
       if (missed >= 0 && missed < int'(cap.records)) begin
         tb_report::check(missed == 0 || cap.history[missed-1].cycle <= response, $sformatf(
                          "[cap] ARM in traffic: a frame started in cycle %0d after the response in %0d is missing",
@@ -695,8 +707,9 @@ class tb_cap_tests;
                          cap.history[missed].cycle,
                          accepted
                          ));
-        $display("[cap] ARM accepted in cycle %0d, answered in %0d: first frame captured started in %0d",
-                 accepted, response, cap.history[missed].cycle);
+        $display(
+            "[cap] ARM accepted in cycle %0d, answered in %0d: first frame captured started in %0d",
+            accepted, response, cap.history[missed].cycle);
         cap.drop_first(missed);
         check_stopped_ring("ARM in traffic");
       end
@@ -748,7 +761,9 @@ class tb_cap_tests;
       int pre = (slices[n] < 1500) ? 9 : 3;
       string label = $sformatf("slice %0d", slices[n]);
       configure(slices[n], pre, 0, 0);
-      while (pre > 1 && kept_bytes(9216) > CAP_SAFE_BYTES) begin
+      while (pre > 1 && kept_bytes(
+          9216
+      ) > CAP_SAFE_BYTES) begin
         pre--;
         configure(slices[n], pre, 0, 0);
       end
