@@ -93,9 +93,8 @@ Top-level tests
      - Exact pre- and post-trigger depths with host triggers, a trigger that
        waits for record ``PRE``, STOP without a trigger and during the
        post-trigger records, TRIGGER after the trigger, commands after the
-       stop, ARM while running, and
-       ARM while frames arrive at line rate against its acceptance window
-       (seed 3 from a random start state)
+       stop, ARM while running, and ARM while frames arrive at line rate
+       against its acceptance window (seed 3 from a random start state)
    * - ``cap_wrap``
      - Ring wrap with triggers on the record across the ring end, on the
        record that ends an exact fill and on the one at offset 0 after it
@@ -115,8 +114,9 @@ Top-level tests
        full counted in CAP_SKIP_BUSY, and every kept record, walked from
        CAP_FIRST_POS and found in the model by its stamp, equals the model's
    * - ``cap_reset_rx``
-     - The receive-path reset mid-capture, SLVERR while it is held, an access
-       in the first cycle after, and a new capture on the rest of the stream
+     - The receive-path reset mid-capture between frames and inside a
+       9,216-byte frame, SLVERR while it is held, an access in the first
+       cycle after, and a new capture on the rest of the traffic
 
 Unit testbenches
 ----------------
