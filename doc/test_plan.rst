@@ -174,15 +174,18 @@ Top-level tests
        other classes in the same traffic and one of its own ahead of ``PRE``
    * - ``cap_match``
      - Field match with partial masks at offsets whose pattern spans two
-       receive words, and a mask byte past the frame that never matches
+       receive words, a mask byte past the frame that never matches, and an
+       all-zero mask that matches record ``PRE``
    * - ``cap_depth``
      - Exact pre- and post-trigger depths with host triggers, a trigger that
        waits for record ``PRE``, STOP without a trigger and during the
-       post-trigger records, commands after the stop, ARM while running, and
-       ARM while frames arrive at line rate against its acceptance window
+       post-trigger records, TRIGGER after the trigger, commands after the
+       stop, ARM while running, and ARM while frames arrive at line rate
+       against its acceptance window (seed 3 from a random start state)
    * - ``cap_wrap``
      - Ring wrap with triggers on the record across the ring end, on the
        record that ends an exact fill and on the one at offset 0 after it
+       (seed 2 with the RAM wrappers mapped to the macros)
    * - ``cap_slice``
      - Slices from the header alone to 16,383 bytes over frames of 64 to
        9,216 bytes, and whole 9,216-byte frames
@@ -192,9 +195,15 @@ Top-level tests
        a stop on the post-trigger depth while frames still arrive, short
        frames with code errors that end second in their receive word, and a
        STOP in traffic that keeps exactly the records its timing allows
+   * - ``cap_burst``
+     - 600 runts sent back to back from a backlog in the channel: every frame
+       is written or counted once, with records that find the header queue
+       full counted in CAP_SKIP_BUSY, and every kept record, walked from
+       CAP_FIRST_POS and found in the model by its stamp, equals the model's
    * - ``cap_reset_rx``
-     - The receive-path reset mid-capture, SLVERR while it is held, an access
-       in the first cycle after, and a new capture on the rest of the stream
+     - The receive-path reset mid-capture between frames and inside a
+       9,216-byte frame, SLVERR while it is held, an access in the first
+       cycle after, and a new capture on the rest of the traffic
    * - ``sched_burst``
      - Burst streams with one to sixteen frames a burst, inter-burst gaps
        shorter and longer than the gap, repeat counts in bursts, with ToD steps
