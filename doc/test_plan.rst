@@ -32,10 +32,11 @@ scheduler commits it (key, rate remainder, burst position, length generator,
 key index), so a commit or a ToD step regenerates the expected frames from the
 same state. An absolute-time frame, and frame 0 of a timed start, is expected
 at the first column whose ToD is at or after its key, and its launch error is
-measured in ToD. Where the specification leaves an order or a key free (frames
-less than two columns from an absolute-time frame, the predicted first key of a
-timed start), the scoreboard accepts each allowed outcome and no other. A ToD
-command is placed in its cycle by the first transmit stamp that shows it.
+measured in ToD. Where the specification leaves the order free (frames less
+than two columns from an absolute-time frame), the scoreboard accepts either
+order and no other. Frames of a stopped stream that were not yet released may
+be missing, but only from the end of the stream. A ToD command is placed in its
+cycle by the first transmit stamp that shows it.
 
 Top-level tests
 ---------------

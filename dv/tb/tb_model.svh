@@ -104,7 +104,7 @@ class tb_tx_desc;
   tb_stream_cfg cfg;
   bit gated;  // waits for its time-of-day key
   bit [127:0] tod_key;
-  bit offset_free;  // keyed from a predicted first column, within two columns of the model's
+  bit tod_check;  // frame 0 of a timed start: its launch error is measured in time of day
   longint unsigned plan_cycle;
   bit droppable;  // its stream was stopped: sent only if released before the stop
 endclass

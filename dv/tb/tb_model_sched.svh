@@ -146,13 +146,12 @@
     end else begin
       d.key = g.key & STIME_MASK;
       if (g.j == 0 && c.start_at()) begin
-        d.gated = 1;
+        d.tod_check = 1;
         d.tod_key = c.start_time();
-      end else if (c.start_at()) d.offset_free = 1;
+      end
       if (c.stop_at() && stime_tod(d.key) >= c.stop_time()) g.stopped = 1;
       g.last_key = g.key;
       g.last_len = d.len;
-      g.last_position = g.position;
       g.key = g.key + spacing(c, g, d.len);
       if (c.mode() == 2) begin
         if (g.position + 1 >= c.burst_len()) begin
@@ -201,13 +200,13 @@
   endfunction
 
   // A commit between the last released frame and the next: the next key follows the last
-  // released one at the new spacing, lengths and the generator continue
+  // released one at the new spacing, lengths and the generator continue. Whether that frame
+  // ended its burst was decided when it was generated: the committed position is then 0.
   function void sched_recommit(tb_sched_gen g, tb_stream_cfg c);
-    int position = g.position;
     g.cfg = c.copy();
     g.acc = 0;
     if (g.absolute) return;
-    g.position = g.last_position;
-    g.key = g.last_key + spacing(g.cfg, g, g.last_len);
-    g.position = position;
+    if (c.mode() == 2)
+      g.key = g.last_key + 8 + longint'(g.last_len) + ((g.position == 0) ? c.burst_gap() : c.gap());
+    else g.key = g.last_key + spacing(g.cfg, g, g.last_len);
   endfunction

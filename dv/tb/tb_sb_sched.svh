@@ -94,40 +94,22 @@
     else tod_pins++;
   endfunction
 
-  // Before the placement: the order rule, a pending time-of-day command, the launch column of
-  // a gated frame on the current time base, and the first key of a timed start
+  // Before the placement: the order rule, a pending time-of-day command and the launch column
+  // of a gated frame on the current time base
   function void sched_before(tb_frame f);
     tb_tx_desc d;
     sched_pick(f);
     d = expected[0];
     sched_place_tod(f, d);
     if (d.gated) d.key = model.tod_column(d.tod_key, d.plan_cycle);
-    if (d.offset_free) begin
-      int dic_next;
-      longint unsigned cand = candidate(dic_next);
-      longint signed offsets[5] = '{0, -8, 8, -16, 16};
-      foreach (offsets[i]) begin
-        longint unsigned key = (d.key + longint'(offsets[i])) & STIME_MASK;
-        longint unsigned start = round_up8(key);
-        if (!port_first && stime_before(start, cand)) continue;
-        if (start == f.start) begin
-          foreach (expected[e])
-          if (expected[e].stream == d.stream && expected[e].offset_free) begin
-            expected[e].key = (expected[e].key + longint'(offsets[i])) & STIME_MASK;
-            expected[e].offset_free = 0;
-          end
-          break;
-        end
-      end
-    end
   endfunction
 
-  // After the placement: a gated frame starts at a column at or after its time-of-day key,
-  // less than one column after it on a free port
+  // After the placement: a gated frame, and frame 0 of a timed start, starts at a column at or
+  // after its time-of-day key, less than one column after it on a free port
   function void sched_after(tb_frame f, tb_tx_desc d, bit port_free);
     bit [127:0] launch;
     bit [63:0] quarter;
-    if (!d.gated) return;
+    if (!d.gated && !d.tod_check) return;
     gated_launches++;
     gated_last_cycle = f.cycle;
     launch = model.tod.column_units(f.cycle, f.column);

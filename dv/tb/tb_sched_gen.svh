@@ -16,5 +16,4 @@ class tb_sched_gen;
   longint unsigned plan_cycle;
   longint unsigned last_key;
   int last_len;
-  int last_position;
 endclass

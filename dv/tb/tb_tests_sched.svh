@@ -43,8 +43,10 @@
     expect_more(fresh);
   endfunction
 
-  // A start command alone: the first key comes from the start time
+  // A start command whose first key comes from the start time: START_KEY is cleared, so that
+  // the immediate-start key never wins
   task start_timed(int stream);
+    env.regs.set_start_key(0);
     env.regs.stream_cmd(stream, STREAM_OP_START);
   endtask
 
@@ -563,7 +565,7 @@
         3: begin
           c.word[W_GEN_CTRL][1:0] = 2;
           c.word[W_BURST_LEN] = 3;
-          c.word[W_BURST_GAP] = 35000;
+          c.word[W_BURST_GAP] = 60000;
           c.set_lengths(2, 64, 256, c.word[W_LEN_SEED]);
         end
         4: begin
