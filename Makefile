@@ -20,7 +20,7 @@ MACRO_MODELS := dv/unit/ram_macros/asap7_ram_models.sv
 MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)
 RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS)) \
   $(BUILD)/results/pcap_$(PCAP_TEST) $(BUILD)/results/templates
-RESULTS += $(BUILD)/results/pcap_sched_mixed.1
+RESULTS += $(BUILD)/results/pcap_sched_mixed.1 $(BUILD)/results/pcap_sched_mixed.2
 
 .PHONY: all lint test elab clean tests_run synth synth_units
 

@@ -119,7 +119,8 @@ Top-level tests
    * - ``sched_mixed``
      - All 256 streams in the four modes with fixed, stepped, random and
        weighted lengths, timed starts and stops, looped back through the
-       analyzers, pcap dissected by tshark
+       analyzers, pcap dissected by tshark. Seed 2 leaves out absolute-time
+       mode
 
 Unit testbenches
 ----------------

@@ -72,6 +72,17 @@
     tb_report::check(!env.tod.pending, "[tod] a time-of-day command was never seen in a stamp");
   endtask
 
+  // Waits for a count of gated launches, for at most limit cycles
+  task wait_gated(int count, int limit);
+    int waited = 0;
+    while (env.tx_sb.gated_launches < count && waited < limit) begin
+      env.wait_cycles(100);
+      waited += 100;
+    end
+    tb_report::check(env.tx_sb.gated_launches >= count, $sformatf(
+                     "[sched] %0d absolute-time launches, expected %0d", env.tx_sb.gated_launches, count));
+  endtask
+
   task print_sched_summary();
     env.print_tx_summary();
     $display(
@@ -445,7 +456,7 @@
     if (env.tx_sb.expected[i].stream == 1 && env.tx_sb.expected[i].index == 1)
       abs_next = env.tx_sb.expected[i];
     key_cycle = abs_next.key / WORD_BYTES;
-    while (vif.cyc < key_cycle - 300) env.wait_cycles(1);
+    while (vif.cyc + 300 < key_cycle) env.wait_cycles(1);
     env.regs.write(REG_TOD_STEP_SEC, 32'hFFFF_FFFF);
     env.regs.write(REG_TOD_STEP_NS, 0);
     env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
@@ -476,7 +487,7 @@
     plan = {};
     resume_abs(1, abs_sent, next_k, 1, plan);
     replace_stream(1, plan);
-    while (env.tx_sb.gated_launches < 3) env.wait_cycles(100);
+    wait_gated(3, 200000);
     env.wait_cycles(2000);
 
     // forward 1 ms: ten indices are skipped
@@ -487,7 +498,7 @@
     plan = {};
     resume_abs(1, abs_sent, next_k, 1, plan);
     replace_stream(1, plan);
-    while (env.tx_sb.gated_launches < 4) env.wait_cycles(100);
+    wait_gated(4, 200000);
     env.regs.stream_cmd(0, STREAM_OP_STOP);
     env.regs.stream_cmd(1, STREAM_OP_STOP);
     env.wait_cycles(1500);
@@ -714,6 +725,7 @@
     int frames = 4;
     int lengths[MIX_ENTRIES] = '{64, 128, 256, 512, 888, 1024, 1280, 1518};
     int weights[MIX_ENTRIES] = '{4, 1, 1, 2, 1, 1, 1, 6};
+    bit schedule_time_only = $test$plusargs("SCHEDULE_TIME_ONLY");  // modes 0 to 2
     setup_traffic(0, 0);
     env.channel.delay_columns = 1300;
     env.channel.check_exact = 1;
@@ -721,9 +733,12 @@
     write_mix(lengths, weights);
     for (int s = 0; s < NUM_TX_STREAMS; s++) begin
       tb_stream_cfg c = new();
-      int mode = s % 4;
+      int mode = schedule_time_only ? s % 3 : s % 4;
       int length_mode = (s / 4) % 4;
       int slot = (s / 16) % 4;
+      // the VLAN template is 46 bytes: a signature from the end of a 64-byte frame would cover
+      // its UDP ports, so random and weighted lengths take another template
+      if (slot == 1 && length_mode >= 2) slot = 2;
       c.set_fixed_gap((slot == 0) ? 128 : (slot == 1) ? 256 : (slot == 2) ? 64 : 1518, 0);
       c.word[W_GEN_CTRL][1:0] = 2'(mode);
       c.word[W_GEN_CTRL][5:4] = 2'(length_mode);
