@@ -151,6 +151,9 @@ module vt_an_snap
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) save_result |-> i_write_tag.track)
   else $error("%m: snapshot row saved without an update");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read |-> !(i_write_tag.track && i_write_snap.pre))
+  else $error("%m: host read while an op of the last snapshot is still being saved");
 `endif
 
 endmodule
