@@ -443,9 +443,12 @@ to an edge therefore falls in the bin above that edge. Edges out of order
 are legal and follow the same count. Bins are 40 bits and wrap. A record with
 an invalid latency is counted in ``RANGE_ERR`` only and goes to no bin.
 
-A record is binned with the edges in force when its latency reaches the bin
-compare, 3 cycles after the record reached the analyzer. The edges are reset
-to 0, so until they are set every valid latency goes to bin 15.
+A record is binned with the edges in force in the cycle in which the
+analyzers accept it, like the rest of the analyzer configuration. A SNAPSHOT
+and an AN_COMMIT in one write therefore cut at one point: the records of the
+snapshot are binned with the old edges and every later record with the new
+ones. The edges are reset to 0, so until they are set every valid latency
+goes to bin 15.
 
 RX_STATE_CLEAR clears everything. RX_COUNT_CLEAR clears everything except
 ``LAT_LAST`` and whether there is one. Both zero the histogram bins.
@@ -457,8 +460,11 @@ Port counters are 64 bits and wrap. The host reads them from a snapshot taken
 by the SNAPSHOT command, which copies every counter and histogram bin as of one
 cycle. PORT_CLEAR zeroes the live counters and bins, the last-second values and
 the running second.
-Events in the cycle of a SNAPSHOT are counted after it, and events in the cycle
-of a PORT_CLEAR are counted after the clear. A SNAPSHOT and a PORT_CLEAR in
+A receive record is counted in RX_FRAMES, in the port histograms and by the
+analyzers in one cycle, the cycle in which the analyzers accept it, so
+SNAPSHOT, PORT_CLEAR, the analyzer clears and AN_COMMIT meet every record at
+one point. Events in the cycle of a SNAPSHOT are counted after it, and events
+in the cycle of a PORT_CLEAR are counted after the clear. A SNAPSHOT and a PORT_CLEAR in
 one write snapshot the values before the clear. Events in the cycle of a second
 tick count toward the new second. Only the whole-block reset and PORT_CLEAR
 clear the counters.

@@ -192,6 +192,7 @@ module vt_lat
   logic [PRE_N-1:0] state_clear_r;
   logic [PRE_N-1:0] count_clear_r;
   logic [PRE_N-1:0] snapshot_r;
+  an_edges_t edges_r[1:PRE_N];  // edges of the records in each stage ahead of stage 0
 
   pre_op_t pre_r[1:PRE_N-1];
   pre_op_t pre_nxt[0:PRE_N-2];
@@ -222,8 +223,8 @@ module vt_lat
   end
 
   // Clears and records meet the state pipeline PRE_N cycles after
-  // acceptance, so the clears and the snapshot are delayed to keep their
-  // order with records.
+  // acceptance, so the clears, the snapshot and the histogram edges are
+  // delayed to keep their order with records.
   assign clear_state = state_clear_r[PRE_N-1];
   assign clear_count = count_clear_r[PRE_N-1];
   assign snapshot = snapshot_r[PRE_N-1];
@@ -350,7 +351,7 @@ module vt_lat
     op.fwd_count = fwd_count;
     op.captured = fwd[WB];
     for (int i = 0; i < AN_EDGES; i++) begin
-      op.edge_below[i] = (i_edges[i] <= op.lat[LAT_W-1:RX_FRAC_W]);
+      op.edge_below[i] = (edges_r[PRE_N][i] <= op.lat[LAT_W-1:RX_FRAC_W]);
     end
     op_nxt[0]   = op;
 
@@ -623,6 +624,10 @@ module vt_lat
       pre_r[j] <= pre_nxt[j-1];
     end
     entry_r <= entry_nxt;
+    edges_r[1] <= i_edges;
+    for (int j = 2; j <= PRE_N; j++) begin
+      edges_r[j] <= edges_r[j-1];
+    end
     for (int j = 1; j <= WB; j++) begin
       op_r[j]   <= op_nxt[j-1];
       work_r[j] <= work_nxt[j-1];

@@ -66,6 +66,8 @@ module tb_analyzer;
   seq_model seq_snap;  // the models as of the last snapshot
   lat_model lat_snap;
   bit snap_request;
+  bit edges_request;  // new edges in the next driven cycle
+  logic [31:0] edges_next[15];
   int snapshots;
   seq_source seqs;
   stamp_source stamps;
@@ -142,6 +144,14 @@ module tb_analyzer;
     state_clear <= state_clr;
     cnt_clear <= count_clr;
     snapshot <= snap_request;
+    // Records of the cycle in which new edges appear are binned with them.
+    if (edges_request) begin
+      for (int i = 0; i < 15; i++) begin
+        edges[i] <= edges_next[i];
+        lat_ref.edges[i] = edges_next[i];
+      end
+      edges_request = 1'b0;
+    end
     if (!rst_drive) begin
       snap_request = 1'b0;
       return;
@@ -237,6 +247,30 @@ module tb_analyzer;
     end
     values.sort();
     set_edges(values);
+  endtask
+
+  // Edges switched between two sets every few cycles under back-to-back
+  // records of a few streams, with latencies around both sets.
+  task automatic edge_switch_cases();
+    logic [31:0] sets[2][15];
+    rx_rec_t value;
+    for (int i = 0; i < 15; i++) begin
+      sets[0][i] = 140 + 22 * i;
+      sets[1][i] = 300 + 7 * i;
+    end
+    for (int n = 0; n < 2000; n++) begin
+      int stream;
+      if (n % 5 == 0) begin
+        edges_next = sets[(n/5)%2];
+        edges_request = 1'b1;
+      end
+      stream = 320 + $urandom_range(0, 3);
+      value = make_delay_record(stream, seqs.next(stream), longint'($urandom_range(100, 500)),
+                                8'($urandom));
+      drive(1'b1, value, 1'b0, 1'b0);
+    end
+    drain();
+    for (int stream = 320; stream < 324; stream++) check_stream(stream);
   endtask
 
   // Latencies just below, on and just above every edge, for one stream
@@ -750,6 +784,7 @@ module tb_analyzer;
     seq_snap = new();
     lat_snap = new();
     snap_request = 1'b0;
+    edges_request = 1'b0;
     snapshots = 0;
     snapshot = 1'b0;
     seqs = new();
@@ -794,6 +829,7 @@ module tb_analyzer;
 
     $display("latencies on every histogram edge");
     edge_cases();
+    edge_switch_cases();
     random_edges();
 
     $display("one stream, back to back");
