@@ -24,6 +24,7 @@ class tb_tests_an;
       "an_loopback_all": test_loopback_all();
       "an_port_hist": test_port_hist();
       "an_line_rate": test_line_rate();
+      "an_commit_traffic": test_commit_traffic();
       default: known = 0;
     endcase
   endtask
@@ -405,6 +406,71 @@ class tb_tests_an;
     tb_report::check(cuts >= 8, $sformatf("only %0d snapshots during traffic", cuts));
     foreach (watch[i]) env.check_stream_results(watch[i], 1);
     check_port_hist(env.model.an.hist, env.model.an.hist, "after the traffic");
+    env.check_port_counters();
+  endtask
+
+  // Edges switched during traffic by SNAPSHOT with AN_COMMIT: the records in the snapshot are
+  // binned with the old edges and every later record with the new ones
+  task test_commit_traffic();
+    int watch[$] = '{0, 1, 2, 3};
+    int streams[$];
+    longint unsigned keys[$];
+    int counts[$];
+    longint unsigned base_key;
+    bit [31:0] edges[2][LAT_EDGES];
+    int frames = 1200;
+    int commits = 0;
+    base.setup_traffic();
+    even_edges(140, 22, edges[0]);
+    even_edges(300, 7, edges[1]);
+    set_edges(edges[0]);
+    vary_delay(220, 600, 5);
+    for (int s = 0; s < 4; s++) begin
+      tb_stream_cfg c = new();
+      c.set_rate(longint'(400 + 8 * s), 0, 0, 64 + 4 * s);
+      c.word[W_REPEAT] = frames;
+      c.set_builder(1, 1, 0, s, 42, 0, 31'h0);
+      env.program_stream(s, c);
+      streams.push_back(s);
+      counts.push_back(frames);
+    end
+    env.regs.commit_streams();
+    base_key = env.safe_start_key(1000);
+    foreach (streams[s]) keys.push_back(base_key + longint'(120 * s));
+    env.model.an.start_log(watch, env.model.rx_state);
+    base.expect_streams(streams, keys, counts);
+    foreach (streams[i]) env.start_stream(streams[i], keys[i]);
+    while (env.tx_sb.matched < 100) env.wait_cycles(1);
+
+    while (env.tx_sb.matched < 4 * frames - 200) begin
+      bit [31:0] next_edges[LAT_EDGES] = edges[(commits + 1) % 2];
+      bit [63:0] rx_frames;
+      tb_an_checkpoint cut;
+      foreach (next_edges[i]) env.regs.write(REG_AN_LAT_EDGE + 20'(4 * i), next_edges[i]);
+      env.wait_cycles($urandom_range(1, 30));
+      env.regs.write(REG_CMD, CMD_SNAPSHOT | CMD_AN_COMMIT);
+      env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_RX_FRAMES), rx_frames);
+      cut = env.model.an.rx_cut(rx_frames);
+      if (cut == null) begin
+        tb_report::error($sformatf(
+                         "[commit] RX_FRAMES %0d matches no record count of the model", rx_frames));
+        break;
+      end
+      env.model.an.edge_shadow = next_edges;
+      env.model.an.commit();
+      env.model.clear_at_cut(cut, 0, 0);
+      if (commits % 4 == 0) begin
+        $display("[commit] edges switched at RX_FRAMES %0d", rx_frames);
+        foreach (watch[i]) env.compare_stream(watch[i], cut.streams[watch[i]], 1);
+      end
+      commits++;
+    end
+    env.drain(200000);
+    varying = 0;
+    env.model.an.stop_log();
+    env.print_tx_summary();
+    tb_report::check(commits >= 8, $sformatf("only %0d commits during traffic", commits));
+    foreach (watch[i]) env.check_stream_results(watch[i], 1);
     env.check_port_counters();
   endtask
 
