@@ -97,6 +97,10 @@ Top-level tests
        during the traffic (one read right after the SNAPSHOT response) matches
        the model at that cut. Some snapshots are written with RX_STATE_CLEAR or
        RX_COUNT_CLEAR, and the model clears at the same cut
+   * - ``an_commit_traffic``
+     - Edges switched during traffic near line rate by SNAPSHOT written with
+       AN_COMMIT: the snapshot at the cut named by RX_FRAMES binned with the old
+       edges, every later record with the new ones
    * - ``an_lat_edges``
      - Latencies of exactly each edge, one column below and above it and
        between edges, with the channel delay stepped through them (launches on
