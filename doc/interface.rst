@@ -668,14 +668,15 @@ all-zero mask matches every frame.
 STOP stops the capture at once. Records that completed before it are kept,
 and no record is written after it.
 
-When the capture stops after a trigger, the ring holds the ``PRE + 1 + POST``
-records ``T - PRE`` to ``T + POST``. CAP_FIRST_POS is ``P_{T-PRE}``,
-CAP_TRIG_POS is ``P_T`` and CAP_WRITE_POS is the end of record ``T + POST``.
-When it stops on STOP without a trigger, the ring holds the last ``min(PRE,
-N)`` records of the ``N`` written, from CAP_FIRST_POS to CAP_WRITE_POS. These
-records are whole only if ``PRE + POST + 2`` records fit in 61,440 bytes, that
-is ``(PRE + POST + 2) * (16 + 8 * ceil(SLICE / 8))`` is at most 61,440 for the
-longest frames received. The host must keep to this. Otherwise the oldest of
+When the capture stops after a trigger, the ring holds the records from ``T -
+PRE`` to the last record that completed, which is ``T + POST`` unless a STOP
+came first. CAP_FIRST_POS is ``P_{T-PRE}``, CAP_TRIG_POS is ``P_T`` and
+CAP_WRITE_POS is the end of that last record. When it stops on STOP without a
+trigger, the ring holds the last ``min(PRE, N)`` records of the ``N`` written,
+from CAP_FIRST_POS to CAP_WRITE_POS. In both cases the records are whole
+only if ``PRE + POST + 2`` records fit in 61,440 bytes, that is ``(PRE + POST
++ 2) * (16 + 8 * ceil(SLICE / 8))`` is at most 61,440 for the longest frames
+received. The host must keep to this. Otherwise the oldest of
 them may be overwritten. The other 4 KiB holds the records in flight.
 
 Status and host reads
