@@ -657,6 +657,20 @@ class tb_cap_tests;
       check_status({label, " TRIGGER and STOP after the stop"});
     end
 
+    // STOP after the trigger, before the post-trigger records: records T - PRE to the last
+    // that completed are kept
+    configure(64, 10, 100, 0);
+    command(CAP_CMD_ARM);
+    send(0, stream_cfg(64, 200, 50, 0, 300, 37), 50);
+    settle();
+    command(CAP_CMD_TRIGGER);
+    send(1, stream_cfg(64, 200, 21, 32'h100, 300, 37), 21);
+    settle();
+    expect_model(cap.triggered && cap.trig_index == 50 && cap.records == 71,
+                 "STOP after the trigger: trigger record not 50 or records not 71");
+    command(CAP_CMD_STOP);
+    check_stopped_ring("STOP after the trigger");
+
     // ARM while running restarts the ring
     configure(200, 5, 2, 0);
     command(CAP_CMD_ARM);
