@@ -219,7 +219,7 @@ class tb_cap_model;
 
   function void stop();
     if (!armed) return;
-    armed = 0;
+    armed   = 0;
     stopped = 1;
   endfunction
 
@@ -300,8 +300,7 @@ class tb_cap_model;
   endfunction
 
   function void lay(tb_cap_record r);
-    for (int w = 0; w < 4; w++)
-    for (int b = 0; b < 4; b++) r.data[4*w+b] = r.header[w][8*b+:8];
+    for (int w = 0; w < 4; w++) for (int b = 0; b < 4; b++) r.data[4*w+b] = r.header[w][8*b+:8];
     for (int i = 0; i < r.size; i++) ring[(r.pos+i)%CAP_RING_BYTES] = r.data[i];
   endfunction
 
@@ -326,7 +325,7 @@ class tb_cap_model;
     foreach (class_records[c]) if (r.classes[c]) class_records[c]++;
     seq_records[r.header[3][31:29]]++;
     r.index = int'(records);
-    r.pos = write_pos;
+    r.pos   = write_pos;
     if (!triggered && r.index >= pre && ((r.classes & trig_mask) != 0 || host_pending)) begin
       triggered = 1;
       host_pending = 0;
@@ -341,6 +340,39 @@ class tb_cap_model;
     if (bytes_written >= CAP_RING_BYTES) wrapped = 1;
     write_pos = (write_pos + r.size) % CAP_RING_BYTES;
     if (triggered && records == trig_index + 1 + post) stop();
+  endfunction
+
+  // A STOP in traffic: the records kept are the first n since the ARM
+  function void stop_after(int unsigned n);
+    while (history.size() > n) void'(history.pop_back());
+    records = n;
+    bytes_written = 0;
+    foreach (history[r]) bytes_written += longint'(history[r].size);
+    write_pos = int'(bytes_written % CAP_RING_BYTES);
+    wrapped = bytes_written >= CAP_RING_BYTES;
+    armed = 0;
+    stopped = 1;
+  endfunction
+
+  // An ARM in traffic: the first d frames the model took were not captured
+  function void drop_first(int unsigned d);
+    repeat (d) void'(history.pop_front());
+    bytes_written = 0;
+    foreach (history[r]) begin
+      history[r].index = r;
+      history[r].pos   = int'(bytes_written % CAP_RING_BYTES);
+      bytes_written += longint'(history[r].size);
+    end
+    records   = history.size();
+    write_pos = int'(bytes_written % CAP_RING_BYTES);
+    wrapped   = bytes_written >= CAP_RING_BYTES;
+  endfunction
+
+  // Cycle of the receive word that holds the end of record r
+  function longint unsigned end_cycle(int r);
+    tb_cap_record record = history[r];
+    return (record.cycle * WORD_BYTES + longint'(COLUMN_BYTES * record.column + 8 + record.length)) /
+        WORD_BYTES;
   endfunction
 
   // STATUS AND THE KEPT RECORDS

@@ -28,8 +28,16 @@ class tb_cap_channel extends tb_channel;
       super.put(f);
       return;
     end
-    rates = '{drop_permille, duplicate_permille, reorder_permille, corrupt_permille,
-              truncate_permille, code_error_permille, skew_permille, untrack_permille};
+    rates = '{
+        drop_permille,
+        duplicate_permille,
+        reorder_permille,
+        corrupt_permille,
+        truncate_permille,
+        code_error_permille,
+        skew_permille,
+        untrack_permille
+    };
     set_rates(0, 0, 0, 0);
     truncate_permille = 0;
     code_error_permille = 0;
@@ -86,6 +94,7 @@ class tb_cap_tests;
       "cap_slice": test_slice();
       "cap_line_rate": test_line_rate();
       "cap_reset_rx": test_reset_rx();
+      "cap_burst": test_burst();
       default: tb_report::error($sformatf("unknown capture test %s", name));
     endcase
     $display("[cap] %0d cycles, %0d ring reads", vif.cyc, ring_reads);
@@ -105,9 +114,8 @@ class tb_cap_tests;
     env.analyzer_config(first_seq, max_len, 0);
   endtask
 
-  function tb_stream_cfg stream_cfg(int length, int gap, int repeat_count,
-                                    bit [31:0] first_seq = 0, int last_length = 0,
-                                    int length_step = 0);
+  function tb_stream_cfg stream_cfg(int length, int gap, int repeat_count, bit [31:0] first_seq = 0,
+                                    int last_length = 0, int length_step = 0);
     tb_stream_cfg c = new();
     c.set_fixed_gap(length, gap);
     c.word[W_REPEAT] = repeat_count;
@@ -183,18 +191,17 @@ class tb_cap_tests;
     bit [31:0] expected_status = cap.status();
     env.regs.check_read(REG_CAP_STATUS, expected_status, 32'hF, {label, ": CAP_STATUS"});
     env.regs.check_read(REG_CAP_RECORDS, cap.records, '1, {label, ": CAP_RECORDS"});
-    env.regs.check_read(REG_CAP_WRITE_POS, 32'(cap.write_pos), 32'hFFFF,
-                        {label, ": CAP_WRITE_POS"});
+    env.regs.check_read(REG_CAP_WRITE_POS, 32'(cap.write_pos), 32'hFFFF, {label, ": CAP_WRITE_POS"
+                        });
     env.regs.check_read(REG_CAP_SKIP_WORD, cap.skip_word, '1, {label, ": CAP_SKIP_WORD"});
     env.regs.check_read(REG_CAP_SKIP_BUSY, cap.skip_busy, '1, {label, ": CAP_SKIP_BUSY"});
     if (cap.triggered) begin
-      env.regs.check_read(REG_CAP_TRIG_POS, 32'(cap.trig_pos), 32'hFFFF,
-                          {label, ": CAP_TRIG_POS"});
+      env.regs.check_read(REG_CAP_TRIG_POS, 32'(cap.trig_pos), 32'hFFFF, {label, ": CAP_TRIG_POS"});
       env.regs.check_read(REG_CAP_TRIG_INDEX, cap.trig_index, '1, {label, ": CAP_TRIG_INDEX"});
     end
     if (cap.triggered || cap.stopped)
-      env.regs.check_read(REG_CAP_FIRST_POS, 32'(cap.first_pos()), 32'hFFFF,
-                          {label, ": CAP_FIRST_POS"});
+      env.regs.check_read(REG_CAP_FIRST_POS, 32'(cap.first_pos()), 32'hFFFF, {
+                          label, ": CAP_FIRST_POS"});
     $display("[cap] %s: status 0x%0h, %0d records, trigger record %0d at %0d, first %0d, write %0d",
              label, expected_status, cap.records, cap.triggered ? int'(cap.trig_index) : -1,
              cap.trig_pos, cap.first_pos(), cap.write_pos);
@@ -255,10 +262,105 @@ class tb_cap_tests;
     check_ring({label, " while running"}, 0, first);
   endtask
 
+  // STOP while frames arrive: records of frames that ended 64 cycles before the acceptance are
+  // kept, records of frames that end after the response are not
+  task stop_in_traffic(string label);
+    longint unsigned accepted;
+    longint unsigned response;
+    int lower = 0;
+    int upper = 0;
+    bit [31:0] seen;
+    env.regs.write(REG_CAP_CMD, CAP_CMD_STOP);
+    accepted = (env.bus.last_write_addr_cycle > env.bus.last_write_data_cycle) ?
+        env.bus.last_write_addr_cycle : env.bus.last_write_data_cycle;
+    response = env.bus.last_write_resp_cycle;
+    for (int r = 0; r < int'(cap.records); r++) begin
+      if (cap.end_cycle(r) + 64 <= accepted) lower = r + 1;
+      if (cap.end_cycle(r) <= response) upper = r + 1;
+    end
+    env.wait_cycles(100);
+    env.regs.read(REG_CAP_RECORDS, seen);
+    tb_report::check(int'(seen) >= lower && int'(seen) <= upper, $sformatf(
+                     "[cap] %s: %0d records kept, %0d to %0d allowed", label, seen, lower, upper));
+    $display("[cap] %s: STOP accepted in cycle %0d kept %0d records (%0d to %0d allowed)", label,
+             accepted, seen, lower, upper);
+    cap.stop_after((int'(seen) < upper) ? seen : upper);
+  endtask
+
   task check_stopped_ring(string label);
     expect_model(cap.stopped, {label, ": the capture did not stop"});
     check_status(label);
     check_ring(label);
+  endtask
+
+  // Kept records walked from CAP_FIRST_POS when the model cannot know which frames were
+  // skipped: each is found in the model by its receive stamp and compared whole
+  task check_ring_by_stamp(string label, int expected_records);
+    bit [31:0] first;
+    bit [31:0] write;
+    int pos;
+    int previous = -1;
+    int found = 0;
+    int errors = 0;
+    bit saved_timing = env.bus.random_timing;
+    env.bus.random_timing = 0;
+    env.regs.read(REG_CAP_FIRST_POS, first);
+    env.regs.read(REG_CAP_WRITE_POS, write);
+    pos = int'(first[15:0]);
+    while (pos != int'(write[15:0]) && found < expected_records + 1 && errors == 0) begin
+      bit [31:0] header[4];
+      int r;
+      for (int w = 0; w < 4; w++) read_ring_word((pos + 4 * w) % CAP_RING_BYTES, header[w]);
+      r = previous + 1;
+      while (r < int'(cap.records) && !(cap.history[r].header[0] == header[0] &&
+                                        cap.history[r].header[1] == header[1] &&
+                                        cap.history[r].header[3] == header[3]))
+      r++;
+      if (r >= int'(cap.records)) begin
+        errors++;
+        tb_report::error($sformatf(
+                         "[cap] %s: record at %0d (stamp %0d.%09d) is no frame of the model after record %0d",
+                         label,
+                         pos,
+                         header[0],
+                         header[1],
+                         previous
+                         ));
+        break;
+      end
+      for (int w = 4; w < cap.history[r].size / 4; w++) begin
+        bit [31:0] seen;
+        bit [31:0] expected;
+        for (int b = 0; b < 4; b++) expected[8*b+:8] = cap.history[r].data[4*w+b];
+        read_ring_word((pos + 4 * w) % CAP_RING_BYTES, seen);
+        if (seen != expected) begin
+          errors++;
+          tb_report::error($sformatf(
+                           "[cap] %s: frame %0d at %0d byte %0d reads 0x%08x, model 0x%08x",
+                           label,
+                           r,
+                           pos,
+                           4 * w,
+                           seen,
+                           expected
+                           ));
+        end
+      end
+      tb_report::check(header[2] == cap.history[r].header[2], $sformatf(
+                       "[cap] %s: frame %0d word 8 reads 0x%08x, model 0x%08x",
+                       label,
+                       r,
+                       header[2],
+                       cap.history[r].header[2]
+                       ));
+      pos = (pos + cap.history[r].size) % CAP_RING_BYTES;
+      previous = r;
+      found++;
+    end
+    env.bus.random_timing = saved_timing;
+    tb_report::check(found == expected_records, $sformatf(
+                     "[cap] %s: %0d records walked, %0d kept", label, found, expected_records));
+    $display("[cap] %s: %0d records walked from CAP_FIRST_POS, %0d differ", label, found, errors);
   endtask
 
   // Whole records kept by the spec for this depth and the longest frame
@@ -346,7 +448,8 @@ class tb_cap_tests;
     // ARM with STOP and TRIGGER: the ARM alone acts
     configure(64, 0, 0, 0);
     command(CAP_CMD_ARM | CAP_CMD_STOP | CAP_CMD_TRIGGER);
-    env.regs.check_read(REG_CAP_STATUS, CAP_ARMED, '1, "CAP_STATUS after ARM with STOP and TRIGGER");
+    env.regs.check_read(REG_CAP_STATUS, CAP_ARMED, '1,
+                        "CAP_STATUS after ARM with STOP and TRIGGER");
     command(CAP_CMD_STOP);
     check_status("STOP without records");
 
@@ -360,7 +463,8 @@ class tb_cap_tests;
     cap.rx_reset();
     env.regs.check_read(REG_CAP_STATUS, 0, '1, "CAP_STATUS right after RX_RESET", 1);
     env.regs.check_read(REG_CAP_SLICE, 64, 32'h3FFF, "CAP_SLICE after RX_RESET");
-    foreach (read_only[i]) env.regs.check_read(read_only[i], 0, '1, "capture status after RX_RESET");
+    foreach (read_only[i])
+      env.regs.check_read(read_only[i], 0, '1, "capture status after RX_RESET");
   endtask
 
   // 2. EACH TRIGGER CLASS ALONE
@@ -478,15 +582,25 @@ class tb_cap_tests;
         check_status({label, " past the frame"});
         command(CAP_CMD_STOP);
       end else begin
-        expect_model(cap.triggered && cap.trig_index == target, $sformatf(
-                     "%s: trigger record %0d, frame %0d carries the pattern",
-                     label,
-                     cap.trig_index,
-                     target
-                     ));
+        expect_model(
+            cap.triggered && cap.trig_index == target, $sformatf(
+            "%s: trigger record %0d, frame %0d carries the pattern", label, cap.trig_index, target
+            ));
         if (pattern_crosses_word(target, offset)) crossing_matches++;
       end
       check_stopped_ring(label);
+    end
+    // an all-zero mask matches every frame, so record PRE triggers
+    begin
+      byte unsigned zeros[16];
+      foreach (zeros[i]) zeros[i] = 0;
+      set_pattern(zeros, zeros);
+      configure(64, 3, 2, 10'h200, 100);
+      command(CAP_CMD_ARM);
+      send(0, stream_cfg(length, 300, 10), 10);
+      settle();
+      expect_model(cap.triggered && cap.trig_index == 3, "an all-zero mask did not trigger at PRE");
+      check_stopped_ring("all-zero mask");
     end
     $display("[cap] %0d trigger records with the pattern across two receive words",
              crossing_matches);
@@ -503,7 +617,7 @@ class tb_cap_tests;
   // 4. PRE- AND POST-TRIGGER DEPTHS
   // Host triggers between bursts: the next record, or record PRE when fewer came first
   task test_depth();
-    int pre_depths[] = '{0, 3, 8, 20, 0, 2, 6};
+    int pre_depths [] = '{0, 3, 8, 20, 0, 2, 6};
     int post_depths[] = '{0, 4, 2, 30, 5, 50, 0};
     int first_burst[] = '{5, 10, 3, 40, 0, 5, 15};
     setup();
@@ -533,6 +647,8 @@ class tb_cap_tests;
         // STOP in the post-trigger records
         expect_model(!cap.stopped, "stopped before its POST records");
         check_status({label, " before the STOP"});
+        command(CAP_CMD_TRIGGER);
+        check_status({label, " TRIGGER after the trigger"});
         command(CAP_CMD_STOP);
       end
       check_stopped_ring(label);
@@ -540,6 +656,20 @@ class tb_cap_tests;
       command(CAP_CMD_STOP);
       check_status({label, " TRIGGER and STOP after the stop"});
     end
+
+    // STOP after the trigger, before the post-trigger records: records T - PRE to the last
+    // that completed are kept
+    configure(64, 10, 100, 0);
+    command(CAP_CMD_ARM);
+    send(0, stream_cfg(64, 200, 50, 0, 300, 37), 50);
+    settle();
+    command(CAP_CMD_TRIGGER);
+    send(1, stream_cfg(64, 200, 21, 32'h100, 300, 37), 21);
+    settle();
+    expect_model(cap.triggered && cap.trig_index == 50 && cap.records == 71,
+                 "STOP after the trigger: trigger record not 50 or records not 71");
+    command(CAP_CMD_STOP);
+    check_stopped_ring("STOP after the trigger");
 
     // ARM while running restarts the ring
     configure(200, 5, 2, 0);
@@ -555,6 +685,49 @@ class tb_cap_tests;
     send(0, stream_cfg(100, 200, 4, 0), 4);
     settle();
     check_stopped_ring("after the second ARM");
+
+    // ARM while frames arrive at line rate: frames that start after the response are captured,
+    // frames that started before the acceptance are not
+    begin
+      longint unsigned accepted;
+      longint unsigned response;
+      bit [31:0] seen;
+      int missed;
+      int unsigned sent_before = env.tx_sb.matched;
+      env.set_port_ipg(12);
+      configure(16383, 60, 0, 0);
+      send(0, stream_cfg(64, 12, 600), 600);
+      while (env.tx_sb.matched < sent_before + 200) env.wait_cycles(1);
+      cap.arm();
+      env.regs.write(REG_CAP_CMD, CAP_CMD_ARM);
+      accepted = (env.bus.last_write_addr_cycle > env.bus.last_write_data_cycle) ?
+          env.bus.last_write_addr_cycle : env.bus.last_write_data_cycle;
+      response = env.bus.last_write_resp_cycle;
+      settle();
+      command(CAP_CMD_STOP);
+      env.regs.read(REG_CAP_RECORDS, seen);
+      missed = int'(cap.records) - int'(seen);
+      tb_report::check(
+          missed >= 0 && missed <= int'(cap.records), $sformatf(
+          "[cap] ARM in traffic: %0d records, the model took %0d frames", seen, cap.records));
+      if (missed >= 0 && missed < int'(cap.records)) begin
+        tb_report::check(missed == 0 || cap.history[missed-1].cycle <= response, $sformatf(
+                         "[cap] ARM in traffic: a frame started in cycle %0d after the response in %0d is missing",
+                         cap.history[missed-1].cycle,
+                         response
+                         ));
+        tb_report::check(cap.history[missed].cycle >= accepted, $sformatf(
+                         "[cap] ARM in traffic: a frame started in cycle %0d before the acceptance in %0d was captured",
+                         cap.history[missed].cycle,
+                         accepted
+                         ));
+        $display(
+            "[cap] ARM accepted in cycle %0d, answered in %0d: first frame captured started in %0d",
+            accepted, response, cap.history[missed].cycle);
+        cap.drop_first(missed);
+        check_stopped_ring("ARM in traffic");
+      end
+    end
   endtask
 
   // 5. RING WRAP
@@ -602,7 +775,9 @@ class tb_cap_tests;
       int pre = (slices[n] < 1500) ? 9 : 3;
       string label = $sformatf("slice %0d", slices[n]);
       configure(slices[n], pre, 0, 0);
-      while (pre > 1 && kept_bytes(9216) > CAP_SAFE_BYTES) begin
+      while (pre > 1 && kept_bytes(
+          9216
+      ) > CAP_SAFE_BYTES) begin
         pre--;
         configure(slices[n], pre, 0, 0);
       end
@@ -627,14 +802,14 @@ class tb_cap_tests;
   // 64-byte frames back to back at the 12-byte gap with the full slice; ring reads meanwhile
   task test_line_rate();
     int frames;
-    if (!$value$plusargs("FRAMES=%d", frames)) frames = 3000;
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = 2000;
     setup();
     env.set_port_ipg(12);
-    for (int phase = 0; phase < 3; phase++) begin
+    for (int phase = 0; phase < 4; phase++) begin
       bit reading = 1;
       int target = frames / 2;
       string label = (phase == 0) ? "line rate, STOP" : (phase == 1) ? "line rate, match" :
-          "line rate with errors";
+          (phase == 2) ? "line rate with errors" : "line rate, STOP in traffic";
       if (phase != 1) configure(16383, 300, 0, 0);
       else begin
         byte unsigned data[16];
@@ -648,11 +823,9 @@ class tb_cap_tests;
         configure(16383, 100, 150, 10'h200, 50);
       end
       // short frames ended by an error character, some second in their receive word
-      if (phase == 2) begin
-        env.channel.code_error_permille = 150;
-        env.channel.truncate_permille = 50;
-        env.channel.corrupt_permille = 30;
-      end
+      env.channel.code_error_permille = (phase == 2) ? 150 : 0;
+      env.channel.truncate_permille = (phase == 2) ? 50 : 0;
+      env.channel.corrupt_permille = (phase == 2) ? 30 : 0;
       command(CAP_CMD_ARM);
       send(0, stream_cfg(64, 12, frames), frames);
       fork
@@ -663,11 +836,15 @@ class tb_cap_tests;
           end
         end
         begin
+          if (phase == 3) begin
+            while (cap.records < frames * 9 / 20) env.wait_cycles(1);
+            stop_in_traffic(label);
+          end
           settle(frames * 8 + 20000);
           reading = 0;
         end
       join
-      if (phase != 1) begin
+      if (phase == 0 || phase == 2) begin
         expect_model(!cap.triggered, "triggered without a class");
         command(CAP_CMD_STOP);
       end
@@ -687,7 +864,48 @@ class tb_cap_tests;
     tb_report::check(max_ring_latency <= 8, "[cap] a ring read took more than 8 cycles");
   endtask
 
-  // 8. RECEIVE-PATH RESET MID-CAPTURE
+  // 8. RUNTS BACK TO BACK
+  // The channel holds 600 runts and then sends them with one column between frames.
+  // Records that find the header queue full are counted; the rest equal the model.
+  task test_burst();
+    bit [31:0] busy;
+    bit [31:0] seen;
+    bit [31:0] skipped;
+    int unsigned sent_before;
+    setup();
+    env.set_port_ipg(12);
+    configure(16383, 500, 0, 0);
+    command(CAP_CMD_ARM);
+    env.loop_on = 0;
+    env.channel.truncate_permille = 1000;
+    sent_before = env.tx_sb.matched;
+    send(0, stream_cfg(64, 12, 600), 600);
+    while (env.tx_sb.matched < sent_before + 600) env.wait_cycles(1);
+    env.channel.truncate_permille = 0;
+    env.loop_on = 1;
+    settle();
+    command(CAP_CMD_STOP);
+    env.regs.read(REG_CAP_SKIP_BUSY, busy);
+    $display("[cap] %0d runts back to back: %0d records, %0d skipped for a full header queue",
+             env.channel.truncated, cap.records, busy);
+    if (busy == 0) check_stopped_ring("runts back to back");
+    else begin
+      // every frame is written or counted once
+      env.regs.read(REG_CAP_RECORDS, seen);
+      env.regs.read(REG_CAP_SKIP_WORD, skipped);
+      tb_report::check(seen + skipped + busy == cap.records + cap.skip_word, $sformatf(
+                       "[cap] runts back to back: %0d records + %0d + %0d skipped, %0d frames",
+                       seen,
+                       skipped,
+                       busy,
+                       cap.records + cap.skip_word
+                       ));
+      check_ring_by_stamp("runts back to back", (seen < 500) ? int'(seen) : 500);
+    end
+    env.print_tx_summary();
+  endtask
+
+  // 9. RECEIVE-PATH RESET MID-CAPTURE
   task test_reset_rx();
     bit [31:0] data;
     setup();
