@@ -102,7 +102,8 @@ Top-level tests
        (seed 2 with the RAM wrappers mapped to the macros)
    * - ``cap_slice``
      - Slices from the header alone to 16,383 bytes over frames of 64 to
-       9,216 bytes, and whole 9,216-byte frames
+       9,216 bytes, whole 9,216-byte frames, and the header alone at line
+       rate with the largest PRE (2,047) and POST 1,500
    * - ``cap_line_rate``
      - 64-byte frames back to back at the 12-byte gap with the full slice,
        2,000 frames per run and the ring read during traffic: no record lost,

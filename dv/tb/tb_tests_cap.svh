@@ -795,6 +795,26 @@ class tb_cap_tests;
     send(0, stream_cfg(9216, 100, 4), 4);
     settle();
     check_stopped_ring("9,216-byte frames");
+
+    // the header alone at line rate with the largest PRE: 2,047 records before record 2,500
+    begin
+      byte unsigned data[16];
+      byte unsigned mask[16];
+      foreach (mask[i]) begin
+        mask[i] = (i < 4) ? 8'hFF : 8'h00;
+        data[i] = (i < 4) ? 8'(2500 >> (8 * (3 - i))) : 8'h00;
+      end
+      env.set_port_ipg(12);
+      env.analyzer_config(0, 9216, 0);
+      set_pattern(data, mask);
+      configure(0, 2047, 1500, 10'h200, 50);
+      command(CAP_CMD_ARM);
+      send(0, stream_cfg(64, 12, 4200), 4200);
+      settle();
+      expect_model(cap.triggered && cap.trig_index == 2500 && cap.records == 4001,
+                   "largest PRE: trigger record not 2,500 or records not 4,001");
+      check_stopped_ring("largest PRE, header alone");
+    end
     env.print_tx_summary();
   endtask
 
