@@ -94,8 +94,9 @@ Top-level tests
        waits for record ``PRE``, STOP without a trigger and during the
        post-trigger records (PRE 10, POST 100, trigger record 50, STOP after
        record 70 keeps records 40 to 70), TRIGGER after the trigger, commands
-       after the stop, ARM while running, and ARM while frames arrive at line
-       rate against its acceptance window (seed 3 from a random start state)
+       after the stop, ARM while running, and ARM and TRIGGER while frames
+       arrive at line rate against their acceptance windows (seed 3 from a
+       random start state)
    * - ``cap_wrap``
      - Ring wrap with triggers on the record across the ring end, on the
        record that ends an exact fill and on the one at offset 0 after it

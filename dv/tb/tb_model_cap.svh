@@ -368,6 +368,20 @@ class tb_cap_model;
     wrapped   = bytes_written >= CAP_RING_BYTES;
   endfunction
 
+  // A host trigger in traffic acted at record t: mark it and keep POST records after it
+  function void trigger_at(int unsigned t);
+    triggered = 1;
+    host_pending = 0;
+    trig_index = t;
+    trig_pos = history[t].pos;
+    history[t].header[2][30] = 1;
+    lay(history[t]);
+    if (history.size() >= t + 1 + post) begin
+      stop_after(t + 1 + post);
+      triggered = 1;
+    end
+  endfunction
+
   // Cycle of the receive word that holds the end of record r
   function longint unsigned end_cycle(int r);
     tb_cap_record record = history[r];

@@ -728,6 +728,40 @@ class tb_cap_tests;
         check_stopped_ring("ARM in traffic");
       end
     end
+
+    // TRIGGER while frames arrive at line rate: the trigger record is one that completes after
+    // the command acts
+    begin
+      longint unsigned accepted;
+      longint unsigned response;
+      bit [31:0] seen;
+      int lower = 0;
+      int upper;
+      configure(64, 100, 100, 0);
+      command(CAP_CMD_ARM);
+      send(0, stream_cfg(64, 12, 600), 600);
+      while (cap.records < 250) env.wait_cycles(1);
+      env.regs.write(REG_CAP_CMD, CAP_CMD_TRIGGER);
+      accepted = (env.bus.last_write_addr_cycle > env.bus.last_write_data_cycle) ?
+          env.bus.last_write_addr_cycle : env.bus.last_write_data_cycle;
+      response = env.bus.last_write_resp_cycle;
+      settle();
+      upper = int'(cap.records);
+      for (int r = int'(cap.records) - 1; r >= 0; r--) begin
+        if (cap.end_cycle(r) + 64 <= accepted && lower == 0) lower = r + 1;
+        if (cap.end_cycle(r) > response) upper = r;
+      end
+      env.regs.read(REG_CAP_TRIG_INDEX, seen);
+      tb_report::check(
+          int'(seen) >= lower && int'(seen) <= upper, $sformatf(
+          "[cap] TRIGGER in traffic: trigger record %0d, %0d to %0d allowed", seen, lower, upper));
+      $display("[cap] TRIGGER accepted in cycle %0d: trigger record %0d (%0d to %0d allowed)",
+               accepted, seen, lower, upper);
+      if (int'(seen) < int'(cap.records)) begin
+        cap.trigger_at(seen);
+        check_stopped_ring("TRIGGER in traffic");
+      end
+    end
   endtask
 
   // 5. RING WRAP
