@@ -940,8 +940,9 @@ class tb_cap_tests;
     settle();
     command(CAP_CMD_STOP);
     env.regs.read(REG_CAP_SKIP_BUSY, busy);
-    $display("[cap] %0d runts back to back: %0d records, %0d skipped for a full header queue",
-             env.channel.truncated, cap.records, busy);
+    $display(
+        "[cap] %0d runts back to back, %0d frames since ARM, %0d skipped for a full header queue",
+        env.channel.truncated, cap.records, busy);
     if (busy == 0) check_stopped_ring("runts back to back");
     else begin
       // every frame is written or counted once
