@@ -186,15 +186,17 @@ Top-level tests
        waits for record ``PRE``, STOP without a trigger and during the
        post-trigger records (PRE 10, POST 100, trigger record 50, STOP after
        record 70 keeps records 40 to 70), TRIGGER after the trigger, commands
-       after the stop, ARM while running, and ARM while frames arrive at line
-       rate against its acceptance window (seed 3 from a random start state)
+       after the stop, ARM while running, and ARM and TRIGGER while frames
+       arrive at line rate against their acceptance windows (seed 3 from a
+       random start state)
    * - ``cap_wrap``
      - Ring wrap with triggers on the record across the ring end, on the
        record that ends an exact fill and on the one at offset 0 after it
        (seed 2 with the RAM wrappers mapped to the macros)
    * - ``cap_slice``
      - Slices from the header alone to 16,383 bytes over frames of 64 to
-       9,216 bytes, and whole 9,216-byte frames
+       9,216 bytes, whole 9,216-byte frames, and the header alone at line
+       rate with the largest PRE (2,047) and POST 1,500
    * - ``cap_line_rate``
      - 64-byte frames back to back at the 12-byte gap with the full slice,
        2,000 frames per run and the ring read during traffic: no record lost,

@@ -728,6 +728,40 @@ class tb_cap_tests;
         check_stopped_ring("ARM in traffic");
       end
     end
+
+    // TRIGGER while frames arrive at line rate: the trigger record is one that completes after
+    // the command acts
+    begin
+      longint unsigned accepted;
+      longint unsigned response;
+      bit [31:0] seen;
+      int lower = 0;
+      int upper;
+      configure(64, 100, 100, 0);
+      command(CAP_CMD_ARM);
+      send(0, stream_cfg(64, 12, 600), 600);
+      while (cap.records < 250) env.wait_cycles(1);
+      env.regs.write(REG_CAP_CMD, CAP_CMD_TRIGGER);
+      accepted = (env.bus.last_write_addr_cycle > env.bus.last_write_data_cycle) ?
+          env.bus.last_write_addr_cycle : env.bus.last_write_data_cycle;
+      response = env.bus.last_write_resp_cycle;
+      settle();
+      upper = int'(cap.records);
+      for (int r = int'(cap.records) - 1; r >= 0; r--) begin
+        if (cap.end_cycle(r) + 64 <= accepted && lower == 0) lower = r + 1;
+        if (cap.end_cycle(r) > response) upper = r;
+      end
+      env.regs.read(REG_CAP_TRIG_INDEX, seen);
+      tb_report::check(
+          int'(seen) >= lower && int'(seen) <= upper, $sformatf(
+          "[cap] TRIGGER in traffic: trigger record %0d, %0d to %0d allowed", seen, lower, upper));
+      $display("[cap] TRIGGER accepted in cycle %0d: trigger record %0d (%0d to %0d allowed)",
+               accepted, seen, lower, upper);
+      if (int'(seen) < int'(cap.records)) begin
+        cap.trigger_at(seen);
+        check_stopped_ring("TRIGGER in traffic");
+      end
+    end
   endtask
 
   // 5. RING WRAP
@@ -795,6 +829,26 @@ class tb_cap_tests;
     send(0, stream_cfg(9216, 100, 4), 4);
     settle();
     check_stopped_ring("9,216-byte frames");
+
+    // the header alone at line rate with the largest PRE: 2,047 records before record 2,500
+    begin
+      byte unsigned data[16];
+      byte unsigned mask[16];
+      foreach (mask[i]) begin
+        mask[i] = (i < 4) ? 8'hFF : 8'h00;
+        data[i] = (i < 4) ? 8'(2500 >> (8 * (3 - i))) : 8'h00;
+      end
+      env.set_port_ipg(12);
+      env.analyzer_config(0, 9216, 0);
+      set_pattern(data, mask);
+      configure(0, 2047, 1500, 10'h200, 50);
+      command(CAP_CMD_ARM);
+      send(0, stream_cfg(64, 12, 4200), 4200);
+      settle();
+      expect_model(cap.triggered && cap.trig_index == 2500 && cap.records == 4001,
+                   "largest PRE: trigger record not 2,500 or records not 4,001");
+      check_stopped_ring("largest PRE, header alone");
+    end
     env.print_tx_summary();
   endtask
 
@@ -886,8 +940,9 @@ class tb_cap_tests;
     settle();
     command(CAP_CMD_STOP);
     env.regs.read(REG_CAP_SKIP_BUSY, busy);
-    $display("[cap] %0d runts back to back: %0d records, %0d skipped for a full header queue",
-             env.channel.truncated, cap.records, busy);
+    $display(
+        "[cap] %0d runts back to back, %0d frames since ARM, %0d skipped for a full header queue",
+        env.channel.truncated, cap.records, busy);
     if (busy == 0) check_stopped_ring("runts back to back");
     else begin
       // every frame is written or counted once
