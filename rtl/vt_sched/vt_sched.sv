@@ -53,14 +53,7 @@ module vt_sched
   logic [TX_STREAMS-1:0] com_any_nxt;
   stime_t com_key_r[TX_STREAMS];  // last released key, or the first key
   stime_t com_key_nxt[TX_STREAMS];
-  logic [TX_STREAMS-1:0] timed_r;  // START_AT in the cached configuration
-  logic [TX_STREAMS-1:0] timed_nxt;
   logic [TX_STREAMS-1:0] parked_r;  // started, waiting for the sweep to place frame 0
-  logic [TX_STREAMS-1:0] parked_nxt;
-  logic [TX_STREAMS-1:0] stop_valid_r;  // stop key known
-  logic [TX_STREAMS-1:0] stop_valid_nxt;
-  stime_t stop_key_r[TX_STREAMS];  // first column at or after the stop time
-  stime_t stop_key_nxt[TX_STREAMS];
 
   // STATE RAM PORTS
   gen_row_t g1_row;
@@ -368,99 +361,47 @@ module vt_sched
   assign can_generate = running_r & ~stale_r & ~gen_done_r & ~parked_r;
 
   // TIMED START AND STOP
-  // Every row read by the sweep goes through two converters. A parked stream
-  // is placed once its start time is near, and the stop key is taken once the
-  // stop time is near, both well before a frame can come into the window.
-  localparam stime_t PLACE_LEAD = STIME_W'(LOOKAHEAD_BYTES + 2 * WORD_BYTES);
-  localparam int WORD_TIME_CTRL = 14;
-  localparam int EXT_START = 16;  // extension words X0 to X2
-  localparam int EXT_STOP = 19;  // X3 and X4
-
-  tod_t                  start_time;
-  tod_t                  stop_time;
-  logic [           1:0] time_ctrl;  // STOP_AT, START_AT
-  logic                  start_valid;
-  logic [  TX_SID_W-1:0] start_row;
-  logic                  start_at;
-  logic                  start_near;
-  stime_t                start_key;
-  logic                  stop_conv_valid;
-  logic [  TX_SID_W-1:0] stop_row;
-  logic                  stop_at;
-  logic                  stop_near;
-  stime_t                stop_conv_key;
+  logic [TX_STREAMS-1:0] start_mask;
+  logic [TX_STREAMS-1:0] stop_mask;
   logic                  place;
+  logic [  TX_SID_W-1:0] place_stream;
   stime_t                place_key;
-  stime_t                place_floor;
-  logic                  head_stopped;
 
   always_comb begin
-    time_ctrl       = row_word(i_tbl_rsp.rdata, WORD_TIME_CTRL)[1:0];
-    start_time.sec  = row_word(i_tbl_rsp.rdata, EXT_START);
-    start_time.ns   = row_word(i_tbl_rsp.rdata, EXT_START + 1);
-    start_time.frac = row_word(i_tbl_rsp.rdata, EXT_START + 2);
-    stop_time.sec   = row_word(i_tbl_rsp.rdata, EXT_STOP);
-    stop_time.ns    = row_word(i_tbl_rsp.rdata, EXT_STOP + 1);
-    stop_time.frac  = '0;
+    for (int s = 0; s < TX_STREAMS; s++) begin
+      start_mask[s] = start_apply &&
+          (start_all_now ? startable_r[s] : (cmd_stream == TX_SID_W'(s)));
+      stop_mask[s] = stop_apply && (cmd_head.all || (cmd_stream == TX_SID_W'(s)));
+    end
   end
 
-  vt_sched_tconv u_start_conv (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (rsp_valid && (i_tbl_rsp.bank == i_gen_bank)),
-      .i_row     (rsp_row),
-      .i_flag    (time_ctrl[0]),
-      .i_target  (start_time),
-      .i_now     (i_tod),
-      .i_stime   (i_stime),
-      .i_inc_ns  (i_inc_ns),
-      .i_inc_frac(i_inc_frac),
-      .o_valid   (start_valid),
-      .o_row     (start_row),
-      .o_flag    (start_at),
-      .o_near    (start_near),
-      .o_key     (start_key)
+  vt_sched_timed u_timed (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_stime       (i_stime),
+      .i_tod         (i_tod),
+      .i_inc_ns      (i_inc_ns),
+      .i_inc_frac    (i_inc_frac),
+      .i_rsp_valid   (rsp_valid && (i_tbl_rsp.bank == i_gen_bank)),
+      .i_rsp_accept  (rsp_accept),
+      .i_rsp_row     (rsp_row),
+      .i_rsp_data    (i_tbl_rsp.rdata),
+      .i_running     (running_r),
+      .i_stale       (stale_r),
+      .i_gen_key     (gen_key_r),
+      .i_start       (start_mask),
+      .i_stop        (stop_mask),
+      .i_hold        (i_commit || start_apply || stop_apply),
+      .i_head_valid  (head_valid),
+      .i_head_key    (head.key),
+      .i_head_stream (head.stream),
+      .o_parked      (parked_r),
+      .o_place       (place),
+      .o_place_stream(place_stream),
+      .o_place_key   (place_key),
+      .o_stop        (time_stop),
+      .o_stop_stream (time_stop_stream)
   );
-
-  vt_sched_tconv u_stop_conv (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (rsp_valid && (i_tbl_rsp.bank == i_gen_bank)),
-      .i_row     (rsp_row),
-      .i_flag    (time_ctrl[1]),
-      .i_target  (stop_time),
-      .i_now     (i_tod),
-      .i_stime   (i_stime),
-      .i_inc_ns  (i_inc_ns),
-      .i_inc_frac(i_inc_frac),
-      .o_valid   (stop_conv_valid),
-      .o_row     (stop_row),
-      .o_flag    (stop_at),
-      .o_near    (stop_near),
-      .o_key     (stop_conv_key)
-  );
-
-  // Frame 0 goes no earlier than the start key, the command's key and just
-  // past the window, so that no frame released before it belongs after it.
-  always_comb begin
-    place_floor = i_stime + PLACE_LEAD;
-    place_key = gen_key_r[start_row];
-    if (start_at && key_earlier(place_key, start_key)) begin
-      place_key = start_key;
-    end
-    if (key_earlier(place_key, place_floor)) begin
-      place_key = place_floor;
-    end
-    place = start_valid && parked_r[start_row] && running_r[start_row] && !stale_r[start_row] &&
-        (!start_at || start_near);
-  end
-
-  // A head at or after its stream's stop key ends the stream instead of
-  // leaving. Commands and commits go first and the head waits for them.
-  assign head_stopped = head_valid && stop_valid_r[head.stream] &&
-      !key_earlier(head.key, stop_key_r[head.stream]);
-  assign time_stop = head_stopped && !i_commit && !start_apply && !stop_apply;
-  assign time_stop_stream = head.stream;
 
   vt_sched_pick u_pick (
       .i_clk         (i_clk),
@@ -652,20 +593,10 @@ module vt_sched
     gen_key_nxt   = gen_key_r;
     com_any_nxt   = com_any_r;
     com_key_nxt   = com_key_r;
-    timed_nxt     = timed_r;
-    parked_nxt    = parked_r;
-    stop_valid_nxt = stop_valid_r;
-    stop_key_nxt  = stop_key_r;
 
     if (place) begin
-      parked_nxt[start_row]  = 1'b0;
-      gen_key_nxt[start_row] = place_key;
-      com_key_nxt[start_row] = place_key;
-    end
-
-    if (stop_conv_valid && running_r[stop_row]) begin
-      stop_valid_nxt[stop_row] = stop_at && stop_near;
-      stop_key_nxt[stop_row]   = stop_conv_key;
+      gen_key_nxt[place_stream] = place_key;
+      com_key_nxt[place_stream] = place_key;
     end
 
     if (pop) begin
@@ -699,7 +630,6 @@ module vt_sched
 
     if (rsp_accept) begin
       startable_nxt[rsp_row] = row_startable(i_tbl_rsp.rdata);
-      timed_nxt[rsp_row] = row_word(i_tbl_rsp.rdata, WORD_TIME_CTRL)[0];
     end
 
     if (regen_apply) begin
@@ -714,17 +644,14 @@ module vt_sched
     end
 
     if (time_stop) begin
-      running_nxt[head.stream]    = 1'b0;
-      need_nxt[head.stream]       = '0;
-      queued_nxt[head.stream]     = '0;
-      stop_valid_nxt[head.stream] = 1'b0;
+      running_nxt[time_stop_stream] = 1'b0;
+      need_nxt[time_stop_stream]    = '0;
+      queued_nxt[time_stop_stream]  = '0;
     end
 
     if (stop_apply) begin
       for (int s = 0; s < TX_STREAMS; s++) begin
         if (cmd_head.all || (cmd_stream == TX_SID_W'(s))) begin
-          parked_nxt[s]  = 1'b0;
-          stop_valid_nxt[s] = 1'b0;
           running_nxt[s] = 1'b0;
           need_nxt[s]    = '0;
           queued_nxt[s]  = '0;
@@ -743,8 +670,6 @@ module vt_sched
           gen_key_nxt[s]   = cmd_head.first_key;
           com_any_nxt[s]   = 1'b0;
           com_key_nxt[s]   = cmd_head.first_key;
-          parked_nxt[s]    = timed_r[s];
-          stop_valid_nxt[s] = 1'b0;
         end
       end
     end
@@ -762,9 +687,6 @@ module vt_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       running_r   <= '0;
-      timed_r     <= '0;
-      parked_r    <= '0;
-      stop_valid_r <= '0;
       stale_r     <= '1;
       startable_r <= '0;
       gen_done_r  <= '0;
@@ -776,9 +698,6 @@ module vt_sched
       end
     end else begin
       running_r   <= running_nxt;
-      timed_r     <= timed_nxt;
-      parked_r    <= parked_nxt;
-      stop_valid_r <= stop_valid_nxt;
       stale_r     <= stale_nxt;
       startable_r <= startable_nxt;
       gen_done_r  <= gen_done_nxt;
@@ -791,7 +710,6 @@ module vt_sched
 
   always_ff @(posedge i_clk) begin
     gen_key_r <= gen_key_nxt;
-    stop_key_r <= stop_key_nxt;
     com_key_r <= com_key_nxt;
   end
 

@@ -1,0 +1,204 @@
+// Timed start and stop: parked streams, frame 0 placement and stop keys.
+module vt_sched_timed
+  import vt_pkg::*;
+  import vt_sched_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  stime_t                         i_stime,
+    input  tod_t                           i_tod,
+    input  logic        [  INC_NS_W-1:0]   i_inc_ns,
+    input  logic        [    FRAC_W-1:0]   i_inc_frac,
+    // Table rows read by the sweep
+    input  logic                           i_rsp_valid,
+    input  logic                           i_rsp_accept,
+    input  logic        [  TX_SID_W-1:0]   i_rsp_row,
+    input  logic        [ TBL_ROW_W-1:0]   i_rsp_data,
+    // Stream state and commands
+    input  logic        [TX_STREAMS-1:0]   i_running,
+    input  logic        [TX_STREAMS-1:0]   i_stale,
+    input  stime_t                         i_gen_key     [TX_STREAMS],
+    input  logic        [TX_STREAMS-1:0]   i_start,
+    input  logic        [TX_STREAMS-1:0]   i_stop,
+    input  logic                           i_hold,
+    // Launch queue head
+    input  logic                           i_head_valid,
+    input  stime_t                         i_head_key,
+    input  logic        [  TX_SID_W-1:0]   i_head_stream,
+    output logic        [TX_STREAMS-1:0]   o_parked,
+    output logic                           o_place,
+    output logic        [  TX_SID_W-1:0]   o_place_stream,
+    output stime_t                         o_place_key,
+    output logic                           o_stop,
+    output logic        [  TX_SID_W-1:0]   o_stop_stream
+);
+
+  // Every row read by the sweep goes through two converters. A parked stream
+  // is placed once its start time is near, and the stop key is taken once the
+  // stop time is near, both well before a frame can come into the window.
+  localparam stime_t PLACE_LEAD = STIME_W'(LOOKAHEAD_BYTES + 2 * WORD_BYTES);
+  localparam int WORD_TIME_CTRL = 14;
+  localparam int EXT_START = 16;  // extension words X0 to X2
+  localparam int EXT_STOP = 19;  // X3 and X4
+
+  logic   [TX_STREAMS-1:0] timed_r;  // START_AT in the cached configuration
+  logic   [TX_STREAMS-1:0] timed_nxt;
+  logic   [TX_STREAMS-1:0] parked_r;  // started, waiting for the sweep to place frame 0
+  logic   [TX_STREAMS-1:0] parked_nxt;
+  logic   [TX_STREAMS-1:0] stop_valid_r;  // stop key known
+  logic   [TX_STREAMS-1:0] stop_valid_nxt;
+  stime_t                  stop_key_r     [TX_STREAMS];  // first column at or after the stop time
+  stime_t                  stop_key_nxt   [TX_STREAMS];
+
+  // CONVERTERS
+  tod_t                    start_time;
+  tod_t                    stop_time;
+  logic   [           1:0] time_ctrl;  // STOP_AT, START_AT
+  logic                    start_valid;
+  logic   [  TX_SID_W-1:0] start_row;
+  logic                    start_at;
+  logic                    start_near;
+  stime_t                  start_key;
+  logic                    stop_conv_valid;
+  logic   [  TX_SID_W-1:0] stop_row;
+  logic                    stop_at;
+  logic                    stop_near;
+  stime_t                  stop_conv_key;
+
+  always_comb begin
+    time_ctrl       = row_word(i_rsp_data, WORD_TIME_CTRL)[1:0];
+    start_time.sec  = row_word(i_rsp_data, EXT_START);
+    start_time.ns   = row_word(i_rsp_data, EXT_START + 1);
+    start_time.frac = row_word(i_rsp_data, EXT_START + 2);
+    stop_time.sec   = row_word(i_rsp_data, EXT_STOP);
+    stop_time.ns    = row_word(i_rsp_data, EXT_STOP + 1);
+    stop_time.frac  = '0;
+  end
+
+  vt_sched_tconv u_start_conv (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (i_rsp_valid),
+      .i_row     (i_rsp_row),
+      .i_flag    (time_ctrl[0]),
+      .i_target  (start_time),
+      .i_now     (i_tod),
+      .i_stime   (i_stime),
+      .i_inc_ns  (i_inc_ns),
+      .i_inc_frac(i_inc_frac),
+      .o_valid   (start_valid),
+      .o_row     (start_row),
+      .o_flag    (start_at),
+      .o_near    (start_near),
+      .o_key     (start_key)
+  );
+
+  vt_sched_tconv u_stop_conv (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (i_rsp_valid),
+      .i_row     (i_rsp_row),
+      .i_flag    (time_ctrl[1]),
+      .i_target  (stop_time),
+      .i_now     (i_tod),
+      .i_stime   (i_stime),
+      .i_inc_ns  (i_inc_ns),
+      .i_inc_frac(i_inc_frac),
+      .o_valid   (stop_conv_valid),
+      .o_row     (stop_row),
+      .o_flag    (stop_at),
+      .o_near    (stop_near),
+      .o_key     (stop_conv_key)
+  );
+
+  // PLACEMENT
+  // Frame 0 goes no earlier than the start key, the command's key and just
+  // past the window, so that no frame released before it belongs after it.
+  stime_t place_floor;
+
+  always_comb begin
+    place_floor = i_stime + PLACE_LEAD;
+    o_place_key = i_gen_key[start_row];
+    if (start_at && key_earlier(o_place_key, start_key)) begin
+      o_place_key = start_key;
+    end
+    if (key_earlier(o_place_key, place_floor)) begin
+      o_place_key = place_floor;
+    end
+    o_place = start_valid && parked_r[start_row] && i_running[start_row] &&
+        !i_stale[start_row] && (!start_at || start_near);
+  end
+
+  assign o_place_stream = start_row;
+
+  // STOP
+  // A head at or after its stream's stop key ends the stream instead of
+  // leaving. Commands and commits go first and the head waits for them.
+  assign o_stop = i_head_valid && stop_valid_r[i_head_stream] &&
+      !key_earlier(i_head_key, stop_key_r[i_head_stream]) && !i_hold;
+  assign o_stop_stream = i_head_stream;
+
+  // STATE UPDATE
+  // Commands win over the sweep on one stream.
+  always_comb begin
+    timed_nxt      = timed_r;
+    parked_nxt     = parked_r;
+    stop_valid_nxt = stop_valid_r;
+    stop_key_nxt   = stop_key_r;
+
+    if (o_place) begin
+      parked_nxt[start_row] = 1'b0;
+    end
+
+    if (stop_conv_valid && i_running[stop_row]) begin
+      stop_valid_nxt[stop_row] = stop_at && stop_near;
+      stop_key_nxt[stop_row]   = stop_conv_key;
+    end
+
+    if (i_rsp_accept) begin
+      timed_nxt[i_rsp_row] = time_ctrl[0];
+    end
+
+    if (o_stop) begin
+      stop_valid_nxt[i_head_stream] = 1'b0;
+    end
+
+    for (int s = 0; s < TX_STREAMS; s++) begin
+      if (i_stop[s]) begin
+        parked_nxt[s]     = 1'b0;
+        stop_valid_nxt[s] = 1'b0;
+      end
+      if (i_start[s]) begin
+        parked_nxt[s]     = timed_r[s];
+        stop_valid_nxt[s] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      timed_r      <= '0;
+      parked_r     <= '0;
+      stop_valid_r <= '0;
+    end else begin
+      timed_r      <= timed_nxt;
+      parked_r     <= parked_nxt;
+      stop_valid_r <= stop_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stop_key_r <= stop_key_nxt;
+  end
+
+  assign o_parked = parked_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (parked_r & ~i_running) == '0)
+  else $error("vt_sched_timed: parked stream not running");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_start & i_stop) == '0)
+  else $error("vt_sched_timed: start and stop of one stream in one cycle");
+`endif
+
+endmodule
