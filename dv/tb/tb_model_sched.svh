@@ -2,7 +2,6 @@
   int mix_len[MIX_ENTRIES];  // active mix table
   int mix_weight[MIX_ENTRIES];
   bit [31:0] abs_skips[NUM_TX_STREAMS];  // ABS_SKIP_COUNT of each stream
-  tb_sched_gen gen[NUM_TX_STREAMS];  // generation state after the last planned frame
 
   function void sched_reset();
     foreach (mix_len[i]) begin
@@ -113,9 +112,7 @@
     g.k = first_index;
     g.plan_cycle = now_cycle;
     g.absolute = g.cfg.mode() == 3;
-    if (g.absolute || g.cfg.start_at()) g.timed_first = 1;
     if (g.cfg.mode() != 3 && g.cfg.start_at()) g.key = tod_column(g.cfg.start_time(), g.plan_cycle);
-    gen[stream] = g;
     return g;
   endfunction
 

@@ -11,7 +11,6 @@ class tb_sched_gen;
   int bursts;
   longint unsigned k;  // next absolute-time key index
   bit absolute;
-  bit timed_first;
   bit stopped;
   longint unsigned plan_cycle;
   longint unsigned last_key;

@@ -822,9 +822,12 @@ class tb_tests;
     foreach (streams[i]) env.start_stream(streams[i], keys[i]);
     env.wait_cycles(3000);
 
-    // the channel holds its frames while the receive path is in reset
+    // the channel holds its frames while the receive path is in reset. It stops between two
+    // frames, and the reset comes more than 16 cycles after the last end, because frames that
+    // end closer to the reset may be discarded.
+    while (env.channel.out_data.size() != 0) env.wait_cycles(1);
     env.loop_on = 0;
-    env.wait_cycles(4);
+    env.wait_cycles(20);
     env.regs.write(REG_CTRL, 2);
     env.regs.read(env.regs.result_addr(0, R_EXPECTED), data, RESP_SLVERR);
     env.regs.check_read(REG_STATUS, 4, 32'h6, "STATUS with RX_RESET");

@@ -362,6 +362,22 @@
     for (int s = 0; s < 4; s++) start_timed(s);
     env.wait_cycles(200);
     env.regs.check_read(REG_STREAM_RUNNING, 32'h7, 32'h7, "STREAM_RUNNING of the parked streams");
+
+    // a commit while parked: stream 1 takes a later start, stream 0 a later stop
+    begin
+      tb_tx_desc fresh[$];
+      tb_stream_cfg c = env.model.cfg[1].copy();
+      c.set_start_time(c.start_time() + ns_units(10_000) + 128'h1234_5678);
+      env.program_stream(1, c);
+      c = env.model.cfg[0].copy();
+      c.set_stop_time(start + ns_units(2136 * 50 / 12.5 + 90));
+      env.program_stream(0, c);
+      commit_sched();
+      plan_frames(0, 0, 200, fresh);
+      plan_frames(1, 0, 200, fresh);
+      env.tx_sb.trim_stream(0);
+      replace_stream(1, fresh);
+    end
     env.drain(200000);
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'hF, "STREAM_RUNNING after the stop time");
     print_sched_summary();

@@ -28,7 +28,6 @@ localparam int SCHED_EXT_WORDS = 16;
 
 // TIMING
 localparam longint unsigned SCHED_START_LEAD_BYTES = 28672;
-localparam longint unsigned SCHED_LOOKAHEAD_BYTES = 24576;
 localparam longint unsigned ABS_START_SKIP_NS = 2400;
 localparam int TOD_WAIT_CYCLES = 2616;
 localparam int ORDER_FREE_BYTES = 16;
