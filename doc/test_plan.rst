@@ -100,8 +100,10 @@ Top-level tests
        order, a stop time, a start time in the past with its skip count
    * - ``sched_timed_start``
      - Timed starts of parked streams in three modes with a stop time and a
-       stop time already passed, then 256 streams with one start time: first
-       launch error and stream order (DR-8)
+       stop time already passed, a commit of new start and stop times while
+       parked, an immediate-start key later than the start time, then 256
+       streams with one start time on a port clock 20 ppm fast: first launch
+       error and stream order (DR-8)
    * - ``sched_abs_step``
      - A backward ToD step of 1 s with an absolute-time frame released and a
        fixed-gap stream running, then forward steps of 1 s and 1 ms: the step

@@ -112,7 +112,12 @@
     g.k = first_index;
     g.plan_cycle = now_cycle;
     g.absolute = g.cfg.mode() == 3;
-    if (g.cfg.mode() != 3 && g.cfg.start_at()) g.key = tod_column(g.cfg.start_time(), g.plan_cycle);
+    // the later of the start time's column and the key of an immediate start
+    if (g.cfg.mode() != 3 && g.cfg.start_at()) begin
+      longint unsigned column = tod_column(g.cfg.start_time(), g.plan_cycle);
+      g.on_start_column = !stime_before(column, first_key);
+      if (g.on_start_column) g.key = column;
+    end
     return g;
   endfunction
 
@@ -142,7 +147,7 @@
       g.k++;
     end else begin
       d.key = g.key & STIME_MASK;
-      if (g.j == 0 && c.start_at()) begin
+      if (g.j == 0 && c.start_at() && g.on_start_column) begin
         d.tod_check = 1;
         d.tod_key = c.start_time();
       end

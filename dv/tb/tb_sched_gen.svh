@@ -11,6 +11,7 @@ class tb_sched_gen;
   int bursts;
   longint unsigned k;  // next absolute-time key index
   bit absolute;
+  bit on_start_column;  // frame 0 of a timed start keyed at the column of its start time
   bit stopped;
   longint unsigned plan_cycle;
   longint unsigned last_key;

@@ -360,8 +360,24 @@
     for (int s = 0; s < 3; s++) plan_frames(s, 0, 200, plan);
     expect_more(plan);
     for (int s = 0; s < 4; s++) start_timed(s);
+
+    // an immediate-start key later than the start time's column wins
+    begin
+      tb_stream_cfg c = fixed_gap_cfg(100, 3000, 6, 32'h40, 3);
+      tb_tx_desc more[$];
+      longint unsigned start_key;
+      c.word[W_TIME_CTRL] = 1;
+      c.set_start_time(start + ns_units(50));
+      env.program_stream(4, c);
+      commit_sched();
+      start_key = env.model.tod_column(start, vif.cyc) + 4001;
+      plan_frames(4, start_key, 6, more);
+      expect_more(more);
+      env.regs.set_start_key(start_key);
+      env.regs.stream_cmd(4, STREAM_OP_START);
+    end
     env.wait_cycles(200);
-    env.regs.check_read(REG_STREAM_RUNNING, 32'h7, 32'h7, "STREAM_RUNNING of the parked streams");
+    env.regs.check_read(REG_STREAM_RUNNING, 32'h17, 32'h17, "STREAM_RUNNING of the parked streams");
 
     // a commit while parked: stream 1 takes a later start, stream 0 a later stop
     begin
@@ -379,10 +395,15 @@
       replace_stream(1, fresh);
     end
     env.drain(200000);
-    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'hF, "STREAM_RUNNING after the stop time");
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h1F, "STREAM_RUNNING after the stop time");
     print_sched_summary();
 
-    // 256 streams, one start time
+    // 256 streams, one start time, on a port clock 20 ppm fast
+    env.regs.write(REG_TOD_INC_FRAC, 32'h8F5C_CDF7);
+    env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
+                 env.bus.last_write_resp_cycle + 16, longint'({32'd2, 32'h8F5C_CDF7}), 0);
+    env.wait_cycles(20);
+    pps_pulse();
     plan = {};
     env.tx_sb.order_swaps = 0;
     for (int s = 0; s < NUM_TX_STREAMS; s++) begin
