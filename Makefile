@@ -14,13 +14,12 @@ TOP_TESTS := $(shell test -f $(TOP_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print 
 KNOWN_FAIL := $(shell test -f dv/tests/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/tests/known_failures.list)
 TOP_C := $(wildcard dv/tb/*.c)
 
-PCAP_TEST := all_streams.1
+PCAP_TEST := all_streams.1 sched_mixed.1 sched_mixed.2
 # The RAM wrappers mapped to the PDK's macros, with behavioural macro models.
 MACRO_MODELS := dv/unit/ram_macros/asap7_ram_models.sv
 MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)
 RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS)) \
-  $(BUILD)/results/pcap_$(PCAP_TEST) $(BUILD)/results/templates
-RESULTS += $(BUILD)/results/pcap_sched_mixed.1 $(BUILD)/results/pcap_sched_mixed.2
+  $(addprefix $(BUILD)/results/pcap_,$(PCAP_TEST)) $(BUILD)/results/templates
 
 .PHONY: all lint test elab clean tests_run synth synth_units
 
