@@ -225,6 +225,17 @@
       end
       env.drain(300000);
     end
+
+    // writes of the mix table and the stream table right behind a commit are kept
+    env.regs.write(REG_CMD, CMD_STREAM_COMMIT);
+    env.regs.write(REG_MIX_WEIGHT + 20'(4 * 3), 7, RESP_OKAY, 1);
+    env.regs.write(REG_MIX_LEN + 20'(4 * 6), 4321, RESP_OKAY, 1);
+    env.regs.write(STREAM_TABLE_BASE + 20'(4 * W_LEN_SEED), 32'h5EED_0003, RESP_OKAY, 1);
+    env.regs.wait_commit_idle();
+    env.regs.check_read(REG_MIX_WEIGHT + 20'(4 * 3), 7, 32'hFF, "MIX_WEIGHT_3 written behind a commit");
+    env.regs.check_read(REG_MIX_LEN + 20'(4 * 6), 4321, 32'h3FFF, "MIX_LEN_6 written behind a commit");
+    env.regs.check_read(STREAM_TABLE_BASE + 20'(4 * W_LEN_SEED), 32'h5EED_0003, '1,
+                        "LEN_SEED written behind a commit");
     print_sched_summary();
     env.check_port_counters();
   endtask
