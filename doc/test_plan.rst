@@ -93,7 +93,8 @@ Top-level tests
      - Random and weighted lengths against the model's generator: the reset
        mix table, a reprogrammed one with zero weights and lengths outside 64
        to 9,216, all weights zero, ``LEN_B`` below ``LEN_A``, seed 0, and a
-       restart that draws the same lengths again
+       restart that draws the same lengths again, mix table and stream table
+       writes right behind a commit
    * - ``sched_abs``
      - Absolute-time streams with fractional periods, keys at every column
        phase and inside the previous frame, a schedule-time stream in the same
@@ -104,6 +105,10 @@ Top-level tests
        parked, an immediate-start key later than the start time, then 256
        streams with one start time on a port clock 20 ppm fast: first launch
        error and stream order (DR-8)
+   * - ``sched_timed_slew``
+     - Timed starts while a slew of -1000 ppm runs across the sweep visit and
+       the launch: frame 0 at the first column at or after its start time,
+       never earlier
    * - ``sched_abs_step``
      - A backward ToD step of 1 s with an absolute-time frame released and a
        fixed-gap stream running, then forward steps of 1 s and 1 ms: the step

@@ -69,6 +69,7 @@ class tb_tests;
       "sched_lengths": test_sched_lengths();
       "sched_abs": test_sched_abs();
       "sched_timed_start": test_sched_timed_start();
+      "sched_timed_slew": test_sched_timed_slew();
       "sched_abs_step": test_sched_abs_step();
       "sched_commit_launch": test_sched_commit_launch();
       "sched_abs_accuracy": test_sched_abs_accuracy();

@@ -866,3 +866,32 @@
     for (int s = 0; s < NUM_TX_STREAMS; s += 3) env.check_stream_results(s, 0);
     env.check_port_counters();
   endtask
+
+  // A timed start while a slew of -1000 ppm runs across the sweep visit and the launch: frame 0
+  // still starts at the first column at or after its start time, never earlier
+  task test_sched_timed_slew();
+    tb_tx_desc plan[$];
+    bit [127:0] start;
+    env.loop_on = 0;
+    setup_traffic();
+    start = tod_now() + ns_units(150_000);
+    for (int s = 0; s < 2; s++) begin
+      tb_stream_cfg c = fixed_gap_cfg(64 + 64 * s, 2000, 10, 32'(s), 2);
+      c.word[W_TIME_CTRL] = 1;
+      c.set_start_time(start + ns_units(1000 * s) + 128'(s * 32'h6000_0000));
+      env.program_stream(s, c);
+    end
+    commit_sched();
+    env.regs.write(REG_TOD_SLEW_FRAC, -32'sd10_995_116);
+    env.regs.write(REG_TOD_SLEW_CYCLES, 150_000);
+    tod_command(tb_tod_model::CMD_SLEW, TOD_CMD_SLEW, -64'sd10_995_116, 150_000);
+    env.wait_cycles(20);
+    pps_pulse();
+    for (int s = 0; s < 2; s++) plan_frames(s, 0, 10, plan);
+    expect_more(plan);
+    for (int s = 0; s < 2; s++) start_timed(s);
+    env.drain(200000);
+    print_sched_summary();
+    tb_report::check(env.tx_sb.gated_launches == 2, "frame 0 of a timed start was not checked");
+    env.check_port_counters();
+  endtask
