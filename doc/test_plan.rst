@@ -118,6 +118,10 @@ Top-level tests
      - STREAM_COMMIT written to act in the cycle of a launch, six times with
        new length modes, gaps, modes and builder settings: the launching frame
        keeps the old configuration, the next follows at the new spacing
+   * - ``sched_commit_edges``
+     - A commit that lowers REPEAT below the frames (bursts) already
+       released makes the stream idle at once, and a commit of another stream
+       2,100 ns before a timed start leaves frame 0 on its start time
    * - ``sched_abs_accuracy``
      - Eight absolute-time streams started 10^6 and 3 x 10^6 periods after
        their start times, on the nominal increment and a port clock 20 ppm

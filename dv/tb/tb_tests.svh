@@ -70,6 +70,7 @@ class tb_tests;
       "sched_abs": test_sched_abs();
       "sched_timed_start": test_sched_timed_start();
       "sched_timed_slew": test_sched_timed_slew();
+      "sched_commit_edges": test_sched_commit_edges();
       "sched_abs_step": test_sched_abs_step();
       "sched_commit_launch": test_sched_commit_launch();
       "sched_abs_accuracy": test_sched_abs_accuracy();

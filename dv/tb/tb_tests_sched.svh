@@ -895,3 +895,66 @@
     tb_report::check(env.tx_sb.gated_launches == 2, "frame 0 of a timed start was not checked");
     env.check_port_counters();
   endtask
+
+  // Commits at the edges of a run: REPEAT lowered below the frames (bursts) already released
+  // makes the stream idle at once, and a commit of another stream just before a timed frame 0
+  // is released leaves its first key where it was
+  task test_sched_commit_edges();
+    tb_tx_desc plan[$];
+    tb_stream_cfg c;
+    bit [127:0] start;
+    longint unsigned key;
+    env.loop_on = 0;
+    setup_traffic();
+    c = fixed_gap_cfg(64, 3000, 100, 0, 2);
+    env.program_stream(0, c);
+    c = fixed_gap_cfg(64, 200, 0, 32'h1000, 2);
+    c.word[W_GEN_CTRL][1:0] = 2;
+    c.word[W_BURST_LEN] = 10;
+    c.word[W_BURST_GAP] = 6000;
+    c.word[W_REPEAT] = 20;
+    env.program_stream(1, c);
+    commit_sched();
+    key = env.safe_start_key();
+    plan_frames(0, key, 100, plan);
+    plan_frames(1, key + 100, 200, plan);
+    expect_more(plan);
+    env.start_stream(0, key);
+    env.start_stream(1, key + 100);
+    while (env.tx_sb.matched < 50) env.wait_cycles(10);
+    c = env.model.cfg[0].copy();
+    c.word[W_REPEAT] = 10;
+    env.program_stream(0, c);
+    c = env.model.cfg[1].copy();
+    c.word[W_REPEAT] = 2;
+    env.program_stream(1, c);
+    commit_sched();
+    env.tx_sb.stop_stream(0);
+    env.tx_sb.stop_stream(1);
+    env.wait_cycles(2000);
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h3, "STREAM_RUNNING after REPEAT was lowered");
+    env.tx_sb.trim_stream(0);
+    env.tx_sb.trim_stream(1);
+    env.wait_cycles(3000);
+    tb_report::check(env.tx_sb.unexpected == 0, "frames after REPEAT was lowered below the count");
+
+    // a commit of stream 5 alone 2,100 ns before the start time of stream 3
+    plan = {};
+    c = fixed_gap_cfg(128, 1000, 5, 32'h300, 0);
+    c.word[W_TIME_CTRL] = 1;
+    start = tod_now() + ns_units(60_000);
+    c.set_start_time(start);
+    env.program_stream(3, c);
+    env.program_stream(5, fixed_gap_cfg(64, 100, 1, 0, 2));
+    commit_sched();
+    plan_frames(3, 0, 5, plan);
+    expect_more(plan);
+    start_timed(3);
+    while (tod_now() + ns_units(2100) < start) env.wait_cycles(1);
+    env.regs.write(STREAM_TABLE_BASE + 20'(5 * STREAM_STRIDE + 4 * W_GAP), 200);
+    env.model.cfg[5].word[W_GAP] = 200;
+    env.regs.write(REG_CMD, CMD_STREAM_COMMIT);
+    env.drain(50000);
+    print_sched_summary();
+    env.check_port_counters();
+  endtask
