@@ -120,8 +120,9 @@ Top-level tests
        keeps the old configuration, the next follows at the new spacing
    * - ``sched_commit_edges``
      - A commit that lowers REPEAT below the frames (bursts) already
-       released makes the stream idle at once, and a commit of another stream
-       2,100 ns before a timed start leaves frame 0 on its start time
+       released makes the stream idle at once, a commit of another stream
+       2,100 ns before a timed start leaves frame 0 on its start time, and a
+       transmit reset makes a parked stream idle
    * - ``sched_abs_accuracy``
      - Eight absolute-time streams started 10^6 and 3 x 10^6 periods after
        their start times, on the nominal increment and a port clock 20 ppm

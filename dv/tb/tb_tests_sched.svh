@@ -897,8 +897,8 @@
   endtask
 
   // Commits at the edges of a run: REPEAT lowered below the frames (bursts) already released
-  // makes the stream idle at once, and a commit of another stream just before a timed frame 0
-  // is released leaves its first key where it was
+  // makes the stream idle at once, a commit of another stream just before a timed frame 0 is
+  // released leaves its first key where it was; then a transmit reset of a parked stream
   task test_sched_commit_edges();
     tb_tx_desc plan[$];
     tb_stream_cfg c;
@@ -955,6 +955,22 @@
     env.model.cfg[5].word[W_GAP] = 200;
     env.regs.write(REG_CMD, CMD_STREAM_COMMIT);
     env.drain(50000);
+
+    // a transmit-path reset makes a parked stream idle: nothing leaves at its start time
+    c = fixed_gap_cfg(64, 500, 3, 0, 2);
+    c.word[W_TIME_CTRL] = 1;
+    start = tod_now() + ns_units(40_000);
+    c.set_start_time(start);
+    env.program_stream(6, c);
+    commit_sched();
+    start_timed(6);
+    env.regs.check_read(REG_STREAM_RUNNING, 32'h40, 32'h40, "STREAM_RUNNING of the parked stream");
+    env.regs.write(REG_CTRL, 1);
+    env.regs.write(REG_CTRL, 0);
+    env.tx_sb.reset_port();
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h40, "STREAM_RUNNING after the transmit reset");
+    while (tod_now() < start + ns_units(5000)) env.wait_cycles(100);
+    tb_report::check(env.tx_sb.unexpected == 0, "a parked stream sent frames after a transmit reset");
     print_sched_summary();
     env.check_port_counters();
   endtask
