@@ -77,6 +77,8 @@ class tb_tests;
       "sched_lengths": test_sched_lengths();
       "sched_abs": test_sched_abs();
       "sched_timed_start": test_sched_timed_start();
+      "sched_timed_slew": test_sched_timed_slew();
+      "sched_commit_edges": test_sched_commit_edges();
       "sched_abs_step": test_sched_abs_step();
       "sched_commit_launch": test_sched_commit_launch();
       "sched_abs_accuracy": test_sched_abs_accuracy();
@@ -835,8 +837,9 @@ class tb_tests;
     foreach (streams[i]) env.start_stream(streams[i], keys[i]);
     env.wait_cycles(3000);
 
-    // the channel holds its frames while the receive path is in reset
-    // Stop between frames and wait past the 16 cycles in which an ended frame may still be dropped.
+    // the channel holds its frames while the receive path is in reset. It stops between two
+    // frames, and the reset comes more than 16 cycles after the last end, because frames that
+    // end closer to the reset may be discarded.
     while (env.channel.out_data.size() != 0) env.wait_cycles(1);
     env.loop_on = 0;
     env.wait_cycles(20);
