@@ -231,6 +231,7 @@ class tb_model;
   function new(tb_tod_model tod);
     this.tod = tod;
     an = new();
+    an.owner = this;
     for (int s = 0; s < NUM_TX_STREAMS; s++) cfg[s] = new();
     for (int s = 0; s < NUM_RX_STREAMS; s++) rx_state[s] = new();
     whole_reset();

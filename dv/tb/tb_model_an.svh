@@ -24,6 +24,7 @@ class tb_port_hist;
   bit [63:0] gap[GAP_BINS];
   bit [63:0] tx_frames;
   bit [63:0] rx_frames;
+  bit [63:0] counters[PC_COUNT];  // port counters of the model when the copy was taken
 
   function void clear();
     foreach (tx_size[i]) tx_size[i] = 0;
@@ -40,6 +41,7 @@ class tb_port_hist;
     other.gap = gap;
     other.tx_frames = tx_frames;
     other.rx_frames = rx_frames;
+    other.counters = counters;
     return other;
   endfunction
 
@@ -63,6 +65,7 @@ class tb_an_checkpoint;
 endclass
 
 class tb_an_model;
+  tb_model owner;
   bit [31:0] edge_shadow[LAT_EDGES];
   bit [31:0] edge_active[LAT_EDGES];
 
@@ -187,6 +190,7 @@ class tb_an_model;
       c.frame = f;
       foreach (watch[i]) c.streams[watch[i]] = state[watch[i]].copy();
       c.hist = hist.copy();
+      c.hist.counters = owner.counter;
       rx_log.push_back(c);
     end
   endfunction
@@ -194,7 +198,11 @@ class tb_an_model;
   function void tx_frame(int length);
     hist.tx_size[size_bin(length, length < 64, length > MAX_LEN, MAX_LEN)]++;
     hist.tx_frames++;
-    if (logging) tx_log.push_back(hist.copy());
+    if (logging) begin
+      tb_port_hist c = hist.copy();
+      c.counters = owner.counter;
+      tx_log.push_back(c);
+    end
   endfunction
 
   function void port_clear();
@@ -218,14 +226,55 @@ class tb_an_model;
     c.rx_frames = hist.rx_frames;
     foreach (watch[i]) c.streams[watch[i]] = state[watch[i]].copy();
     c.hist = hist.copy();
+    c.hist.counters = owner.counter;
     rx_log.push_back(c);
-    tx_log.push_back(hist.copy());
+    tx_log.push_back(c.hist.copy());
   endfunction
 
   function void stop_log();
     logging = 0;
     rx_log = {};
     tx_log = {};
+  endfunction
+
+  // A PORT_CLEAR written with a SNAPSHOT: the receive side restarts at the record cut, the
+  // transmit side at the frame cut, and the logs keep only what a later cut can name
+  function void port_clear_at_cut(tb_an_checkpoint cut, tb_port_hist tx_cut);
+    tb_an_checkpoint rx_kept[$];
+    tb_port_hist tx_kept[$];
+    bit after = 0;
+    foreach (rx_log[i]) begin
+      if (rx_log[i] == cut) after = 1;
+      if (after) rx_kept.push_back(rx_log[i]);
+    end
+    after = 0;
+    foreach (tx_log[i]) begin
+      if (tx_log[i] == tx_cut) after = 1;
+      if (after) tx_kept.push_back(tx_log[i]);
+    end
+    hist.counters = owner.counter;
+    subtract(hist, cut.hist, tx_cut);
+    owner.counter = hist.counters;
+    for (int i = rx_kept.size() - 1; i >= 0; i--) begin
+      rx_kept[i].rx_frames -= cut.hist.rx_frames;
+      subtract(rx_kept[i].hist, cut.hist, tx_cut);
+    end
+    for (int i = tx_kept.size() - 1; i >= 0; i--) subtract(tx_kept[i], cut.hist, tx_cut);
+    rx_log = rx_kept;
+    tx_log = tx_kept;
+  endfunction
+
+  // The subtrahends are read before any object is changed: the cut itself is in the logs
+  static function void subtract(tb_port_hist h, tb_port_hist rx_at, tb_port_hist tx_at);
+    tb_port_hist rx_copy = rx_at.copy();
+    tb_port_hist tx_copy = tx_at.copy();
+    foreach (h.rx_size[b]) h.rx_size[b] -= rx_copy.rx_size[b];
+    foreach (h.gap[b]) h.gap[b] -= rx_copy.gap[b];
+    foreach (h.tx_size[b]) h.tx_size[b] -= tx_copy.tx_size[b];
+    h.rx_frames -= rx_copy.rx_frames;
+    h.tx_frames -= tx_copy.tx_frames;
+    for (int i = PC_TX_FRAMES; i <= PC_TX_SIG_NOFIT; i++) h.counters[i] -= tx_copy.counters[i];
+    for (int i = PC_RX_FRAMES; i <= PC_RX_UNTRACKED; i++) h.counters[i] -= rx_copy.counters[i];
   endfunction
 
   // Model state after the record that made RX_FRAMES equal rx_frames, or null

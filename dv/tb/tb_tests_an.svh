@@ -25,6 +25,7 @@ class tb_tests_an;
       "an_port_hist": test_port_hist();
       "an_line_rate": test_line_rate();
       "an_commit_traffic": test_commit_traffic();
+      "an_port_clear_traffic": test_port_clear_traffic();
       default: known = 0;
     endcase
   endtask
@@ -472,6 +473,80 @@ class tb_tests_an;
     tb_report::check(commits >= 8, $sformatf("only %0d commits during traffic", commits));
     foreach (watch[i]) env.check_stream_results(watch[i], 1);
     env.check_port_counters();
+  endtask
+
+  // PORT_CLEAR written with SNAPSHOT during traffic: counters and histograms restart at the cut
+  task test_port_clear_traffic();
+    int streams[$];
+    longint unsigned keys[$];
+    int counts[$];
+    longint unsigned base_key;
+    int frames = 600;
+    int clears = 0;
+    base.setup_traffic();
+    env.analyzer_config(0, 1000, 0);
+    env.channel.set_rates(10, 10, 10, 20);
+    env.channel.truncate_permille = 30;
+    env.channel.code_error_permille = 20;
+    vary_delay(220, 900, 7);
+    for (int s = 0; s < 4; s++) begin
+      tb_stream_cfg c = new();
+      c.set_rate(longint'(4000 + 100 * s), 0, 0, 64 + 60 * s);
+      c.word[W_GEN_CTRL][5:4] = 1;
+      c.word[W_LEN_B] = 1200;
+      c.word[W_LEN_STEP] = 37 + 10 * s;
+      c.word[W_REPEAT] = frames;
+      c.set_builder(1, 1, s % 2, s, 42, 0, 31'($urandom));
+      env.program_stream(s, c);
+      streams.push_back(s);
+      counts.push_back(frames);
+    end
+    env.regs.commit_streams();
+    base_key = env.safe_start_key(1000);
+    foreach (streams[s]) keys.push_back(base_key + longint'(250 * s));
+    env.model.an.start_log('{0}, env.model.rx_state);
+    base.expect_streams(streams, keys, counts);
+    foreach (streams[i]) env.start_stream(streams[i], keys[i]);
+    while (env.tx_sb.matched < 50) env.wait_cycles(1);
+
+    while (env.tx_sb.matched < 4 * frames - 100) begin
+      bit [63:0] rx_frames;
+      bit [63:0] tx_frames;
+      bit [63:0] value;
+      tb_an_checkpoint cut;
+      tb_port_hist tx_cut;
+      bit clear = (clears % 2 == 0);
+      env.wait_cycles($urandom_range(1, 200));
+      env.regs.write(REG_CMD, clear ? (CMD_SNAPSHOT | CMD_PORT_CLEAR) : CMD_SNAPSHOT);
+      env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_RX_FRAMES), rx_frames);
+      env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_TX_FRAMES), tx_frames);
+      cut = env.model.an.rx_cut(rx_frames);
+      tx_cut = env.model.an.tx_cut(tx_frames);
+      if (cut == null || tx_cut == null) begin
+        tb_report::error($sformatf(
+                         "[port-clear] RX_FRAMES %0d or TX_FRAMES %0d matches no count of the model",
+                         rx_frames, tx_frames));
+        break;
+      end
+      for (int i = PC_TX_FRAMES; i <= PC_RX_UNTRACKED; i++) begin
+        bit [63:0] expected = (i <= PC_TX_SIG_NOFIT) ? tx_cut.counters[i] : cut.hist.counters[i];
+        tb_port_counter_e index = tb_port_counter_e'(i);
+        env.regs.read64(REG_PORT_COUNTERS + 20'(8 * i), value);
+        tb_report::check(value == expected, $sformatf(
+                         "[port-clear] %s reads %0d at the cut, model %0d", index.name(), value,
+                         expected));
+      end
+      check_port_hist(cut.hist, tx_cut, $sformatf("snapshot %0d", clears));
+      if (clear) env.model.an.port_clear_at_cut(cut, tx_cut);
+      clears++;
+    end
+    env.drain(200000);
+    varying = 0;
+    env.model.an.stop_log();
+    env.print_tx_summary();
+    tb_report::check(clears >= 6, $sformatf("only %0d snapshots during traffic", clears));
+    env.check_port_counters(0);
+    check_port_hist(env.model.an.hist, env.model.an.hist, "after the traffic");
   endtask
 
   // 5. LATENCIES ON THE EDGES
