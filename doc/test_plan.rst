@@ -101,6 +101,11 @@ Top-level tests
      - Edges switched during traffic near line rate by SNAPSHOT written with
        AN_COMMIT: the snapshot at the cut named by RX_FRAMES binned with the old
        edges, every later record with the new ones
+   * - ``an_port_clear_traffic``
+     - SNAPSHOT written with and without PORT_CLEAR during traffic with runts,
+       code errors, FCS errors and oversize frames: every port counter and
+       histogram bin at each cut, the receive side cut by RX_FRAMES and the
+       transmit side by TX_FRAMES, then restarted from the cut after a clear
    * - ``an_lat_edges``
      - Latencies of exactly each edge, one column below and above it and
        between edges, with the channel delay stepped through them (launches on
