@@ -19,9 +19,14 @@ module vt_sched_pick
 
   // A release hands its stream straight to the generator, so the frame after
   // next of that stream is in the queue four cycles after the release.
-  // Other work comes from a picker one cycle ahead, streams with nothing
-  // pending first. A stream is never picked in two consecutive cycles, because
+  // Other work comes from a picker two cycles ahead, streams with nothing
+  // pending first: the lowest wanting stream of each group of 16, then the
+  // lowest group. A stream is never picked in two consecutive cycles, because
   // its state is written back two cycles after the pick.
+  localparam int GROUP_W = 16;
+  localparam int GROUPS = TX_STREAMS / GROUP_W;
+  localparam int MEMBER_W = $clog2(GROUP_W);
+
   logic                  g1_valid_r;
   logic [  TX_SID_W-1:0] g1_stream_r;
   logic                  pre_valid_r;
@@ -30,7 +35,18 @@ module vt_sched_pick
   logic [  TX_SID_W-1:0] pre_stream_nxt;
   logic [TX_STREAMS-1:0] want;
   logic [TX_STREAMS-1:0] want_first;
-  logic [TX_STREAMS-1:0] want_pick;
+  logic [    GROUPS-1:0] group_first_nxt;  // a stream with nothing pending
+  logic [    GROUPS-1:0] group_any_nxt;
+  logic [  MEMBER_W-1:0] group_first_member_nxt[GROUPS];
+  logic [  MEMBER_W-1:0] group_any_member_nxt  [GROUPS];
+  logic [    GROUPS-1:0] group_first_r;
+  logic [    GROUPS-1:0] group_any_r;
+  logic [  MEMBER_W-1:0] group_first_member_r  [GROUPS];
+  logic [  MEMBER_W-1:0] group_any_member_r    [GROUPS];
+  logic [    GROUPS-1:0] take_first;
+  logic [    GROUPS-1:0] take_any;
+  logic [  TX_SID_W-1:0] first_stream          [GROUPS];
+  logic [  TX_SID_W-1:0] any_stream            [GROUPS];
   logic                  fast_ok;
   logic                  slow_ok;
   logic                  defer_ok;
@@ -44,12 +60,45 @@ module vt_sched_pick
           !(g1_valid_r && (g1_stream_r == TX_SID_W'(s)));
       want_first[s] = want[s] && (i_need[s] == 2'd2);
     end
-    want_pick      = (want_first != '0) ? want_first : want;
-    pre_valid_nxt  = (want_pick != '0);
+
+    // First stage
+    for (int group = 0; group < GROUPS; group++) begin
+      group_first_nxt[group] = 1'b0;
+      group_any_nxt[group] = 1'b0;
+      group_first_member_nxt[group] = '0;
+      group_any_member_nxt[group] = '0;
+      for (int member = GROUP_W - 1; member >= 0; member--) begin
+        if (want_first[group*GROUP_W+member]) begin
+          group_first_nxt[group] = 1'b1;
+          group_first_member_nxt[group] = MEMBER_W'(member);
+        end
+        if (want[group*GROUP_W+member]) begin
+          group_any_nxt[group] = 1'b1;
+          group_any_member_nxt[group] = MEMBER_W'(member);
+        end
+      end
+    end
+
+    // Second stage. A group's winner that went to the picker or the generator
+    // since the first stage is passed over.
+    for (int group = 0; group < GROUPS; group++) begin
+      first_stream[group] = {TX_SID_W'(group) << MEMBER_W} | TX_SID_W'(group_first_member_r[group]);
+      any_stream[group] = {TX_SID_W'(group) << MEMBER_W} | TX_SID_W'(group_any_member_r[group]);
+      take_first[group] = group_first_r[group] &&
+          !(pre_valid_r && (pre_stream_r == first_stream[group])) &&
+          !(g1_valid_r && (g1_stream_r == first_stream[group]));
+      take_any[group] = group_any_r[group] &&
+          !(pre_valid_r && (pre_stream_r == any_stream[group])) &&
+          !(g1_valid_r && (g1_stream_r == any_stream[group]));
+    end
+    pre_valid_nxt  = (take_first != '0) || (take_any != '0);
     pre_stream_nxt = '0;
-    for (int s = TX_STREAMS - 1; s >= 0; s--) begin
-      if (want_pick[s]) begin
-        pre_stream_nxt = TX_SID_W'(s);
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (take_any[group] && (take_first == '0)) begin
+        pre_stream_nxt = any_stream[group];
+      end
+      if (take_first[group]) begin
+        pre_stream_nxt = first_stream[group];
       end
     end
 
@@ -72,6 +121,21 @@ module vt_sched_pick
 
   // A release that meets its own stream in the first stage is handed over
   // one cycle later instead of waiting for the picker.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_first_r <= '0;
+      group_any_r   <= '0;
+    end else begin
+      group_first_r <= group_first_nxt;
+      group_any_r   <= group_any_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    group_first_member_r <= group_first_member_nxt;
+    group_any_member_r   <= group_any_member_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pre_valid_r    <= 1'b0;

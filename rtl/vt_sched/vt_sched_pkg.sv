@@ -110,10 +110,26 @@ package vt_sched_pkg;
   } cmd_t;
 
   // Modular order of schedule times: a is earlier than b.
+  // The sign of a - b is the top bits' difference and the borrow out of the
+  // lower bits. The borrow is taken from a compare of 12-bit chunks, highest
+  // differing chunk first, so the queue's compares need no 47-bit carry chain.
+  localparam int KEY_CHUNK_W = 12;
+  localparam int KEY_CHUNKS = (STIME_W - 1 + KEY_CHUNK_W - 1) / KEY_CHUNK_W;
+  localparam int KEY_LOW_W = KEY_CHUNKS * KEY_CHUNK_W;
+
   function automatic logic key_earlier(input stime_t a, input stime_t b);
-    stime_t diff;
-    diff = a - b;
-    return diff[STIME_W-1];
+    logic [KEY_LOW_W-1:0] low_a;
+    logic [KEY_LOW_W-1:0] low_b;
+    logic                 borrow;
+    low_a  = KEY_LOW_W'(a[STIME_W-2:0]);
+    low_b  = KEY_LOW_W'(b[STIME_W-2:0]);
+    borrow = 1'b0;
+    for (int chunk = 0; chunk < KEY_CHUNKS; chunk++) begin
+      if (low_a[chunk*KEY_CHUNK_W+:KEY_CHUNK_W] != low_b[chunk*KEY_CHUNK_W+:KEY_CHUNK_W]) begin
+        borrow = (low_a[chunk*KEY_CHUNK_W+:KEY_CHUNK_W] < low_b[chunk*KEY_CHUNK_W+:KEY_CHUNK_W]);
+      end
+    end
+    return a[STIME_W-1] ^ b[STIME_W-1] ^ borrow;
   endfunction
 
   // Launch order: earlier key, ties to the lower stream.

@@ -130,15 +130,35 @@ module vt_sched_tconv
   end
 
   // WORD TIME
-  // Time of the estimated column's word, measured from the sampled word.
+  // Time of the estimated column's word, measured from the sampled word, and
+  // the offsets of the column and of the one before it inside the words. The
+  // increment is registered here, as it changes only by a host write.
   tag_t                 s4_tag_r;
   logic                 s4_near_r;
   logic [   DIFF_W-1:0] s4_diff_r;
   logic [    COL_W-1:0] s4_est_r;
   logic [   TIME_W-1:0] s4_word_time_r;
-  logic [    INC_W-1:0] increment;
+  logic [   TIME_W-1:0] s4_here_r;  // offset of the column
+  logic [   TIME_W-1:0] s4_prev_r;  // offset of the column before, modulo 2^TIME_W
+  logic [    INC_W-1:0] increment_r;
+  logic [   TIME_W-1:0] offset_r   [4];  // k quarters, for k = 0 to 3
+  logic [   TIME_W-1:0] wrap_r;  // three quarters less the increment
+  logic [   TIME_W-1:0] quarter;
+  logic [          1:0] column;
 
-  assign increment = {i_inc_ns, i_inc_frac};
+  always_comb begin
+    quarter = TIME_W'({i_inc_ns, i_inc_frac} >> 2);
+    column  = s3_est_r[1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    increment_r <= {i_inc_ns, i_inc_frac};
+    offset_r[0] <= '0;
+    offset_r[1] <= quarter;
+    offset_r[2] <= quarter << 1;
+    offset_r[3] <= (quarter << 1) + quarter;
+    wrap_r      <= (quarter << 1) + quarter - TIME_W'({i_inc_ns, i_inc_frac});
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -152,28 +172,18 @@ module vt_sched_tconv
     s4_near_r      <= s3_near_r;
     s4_diff_r      <= s3_passed_r ? '0 : s3_diff_r;
     s4_est_r       <= s3_est_r;
-    s4_word_time_r <= TIME_W'(s3_est_r[COL_W-1:2]) * TIME_W'(increment);
+    s4_word_time_r <= TIME_W'(s3_est_r[COL_W-1:2]) * TIME_W'(increment_r);
+    s4_here_r      <= offset_r[column];
+    s4_prev_r      <= (column == 2'd0) ? wrap_r : offset_r[column-2'd1];
   end
 
   // COLUMN TIMES
-  // Times of the estimated column and of the one before it.
   tag_t                 s5_tag_r;
   logic                 s5_near_r;
+  logic [   DIFF_W-1:0] s5_diff_r;
   logic [    COL_W-1:0] s5_est_r;
-  logic                 s5_late_r;  // the estimate is before the target
-  logic                 s5_early_r;  // the column before is already at or after it
-  logic [   TIME_W-1:0] quarter;
-  logic [   TIME_W-1:0] time_here;
-  logic [   TIME_W-1:0] time_prev;
-  logic [          1:0] column;
-
-  always_comb begin
-    quarter = TIME_W'(increment >> 2);
-    column  = s4_est_r[1:0];
-    time_here = s4_word_time_r + TIME_W'(column) * quarter;
-    time_prev = (column == 2'd0) ? s4_word_time_r - TIME_W'(increment) + 3 * quarter :
-        time_here - quarter;
-  end
+  logic [   TIME_W-1:0] s5_here_r;
+  logic [   TIME_W-1:0] s5_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -184,21 +194,44 @@ module vt_sched_tconv
     s5_tag_r.row <= s4_tag_r.row;
     s5_tag_r.flag <= s4_tag_r.flag;
     s5_tag_r.base <= s4_tag_r.base;
-    s5_near_r  <= s4_near_r;
-    s5_est_r   <= s4_est_r;
-    s5_late_r  <= (time_here < TIME_W'(s4_diff_r));
-    s5_early_r <= (s4_est_r != '0) && (time_prev >= TIME_W'(s4_diff_r));
+    s5_near_r <= s4_near_r;
+    s5_diff_r <= s4_diff_r;
+    s5_est_r  <= s4_est_r;
+    s5_here_r <= s4_word_time_r + s4_here_r;
+    s5_prev_r <= s4_word_time_r + s4_prev_r;
+  end
+
+  // CORRECTION
+  tag_t             s6_tag_r;
+  logic             s6_near_r;
+  logic [COL_W-1:0] s6_est_r;
+  logic             s6_late_r;  // the estimate is before the target
+  logic             s6_early_r;  // the column before is already at or after it
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s6_tag_r.valid <= 1'b0;
+    end else begin
+      s6_tag_r.valid <= s5_tag_r.valid;
+    end
+    s6_tag_r.row <= s5_tag_r.row;
+    s6_tag_r.flag <= s5_tag_r.flag;
+    s6_tag_r.base <= s5_tag_r.base;
+    s6_near_r  <= s5_near_r;
+    s6_est_r   <= s5_est_r;
+    s6_late_r  <= (s5_here_r < TIME_W'(s5_diff_r));
+    s6_early_r <= (s5_est_r != '0) && (s5_prev_r >= TIME_W'(s5_diff_r));
   end
 
   // KEY
   logic [COL_W-1:0] exact;
 
   always_comb begin
-    exact = s5_est_r;
-    if (s5_late_r) begin
-      exact = s5_est_r + 1'b1;
-    end else if (s5_early_r) begin
-      exact = s5_est_r - 1'b1;
+    exact = s6_est_r;
+    if (s6_late_r) begin
+      exact = s6_est_r + 1'b1;
+    end else if (s6_early_r) begin
+      exact = s6_est_r - 1'b1;
     end
   end
 
@@ -206,12 +239,12 @@ module vt_sched_tconv
     if (!i_rst_n) begin
       o_valid <= 1'b0;
     end else begin
-      o_valid <= s5_tag_r.valid;
+      o_valid <= s6_tag_r.valid;
     end
-    o_row  <= s5_tag_r.row;
-    o_flag <= s5_tag_r.flag;
-    o_near <= s5_near_r;
-    o_key  <= s5_tag_r.base + (STIME_W'(exact) << 3);
+    o_row  <= s6_tag_r.row;
+    o_flag <= s6_tag_r.flag;
+    o_near <= s6_near_r;
+    o_key  <= s6_tag_r.base + (STIME_W'(exact) << 3);
   end
 
 endmodule
