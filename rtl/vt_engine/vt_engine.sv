@@ -100,6 +100,8 @@ module vt_engine
 
   // SCHEDULER CONTROL
   mix_cfg_t mix;
+  logic sched_release_valid;
+  logic sched_release_bank;
 
   // REGISTERS
   vt_regs u_regs (
@@ -135,8 +137,8 @@ module vt_engine
       .i_stream_running(stream_running),
       .i_gen_tbl_req   (gen_tbl_req),
       .o_gen_tbl_rsp   (gen_tbl_rsp),
-      .i_release_valid (desc_valid && desc_ready),
-      .i_release_bank  (desc.bank),
+      .i_release_valid (sched_release_valid),
+      .i_release_bank  (sched_release_bank),
       .i_bld_tbl_req   (bld_tbl_req),
       .o_bld_tbl_rsp   (bld_tbl_rsp),
       .i_bld_done_valid(bld_done_valid),
@@ -187,6 +189,8 @@ module vt_engine
       .i_desc_ready(desc_ready),
       .o_running   (stream_running),
       .i_mix       (mix),
+      .o_release_valid(sched_release_valid),
+      .o_release_bank(sched_release_bank),
       .i_tod       (tod_stat.now),
       .i_inc_ns    (tod_ctrl.inc_ns),
       .i_inc_frac  (tod_ctrl.inc_frac)

@@ -17,6 +17,8 @@ module vt_sched
     input  logic                         i_desc_ready,
     output logic        [TX_STREAMS-1:0] o_running,
     input  mix_cfg_t                     i_mix,
+    output logic                         o_release_valid,
+    output logic                         o_release_bank,
     input  tod_t                         i_tod,
     input  logic        [  INC_NS_W-1:0] i_inc_ns,
     input  logic        [    FRAC_W-1:0] i_inc_frac
@@ -335,6 +337,7 @@ module vt_sched
       .o_rel_stream(rel_stream),
       .o_rel_key   (rel_key),
       .o_rel_last  (rel_last),
+      .o_rel_bank  (o_release_bank),
       .o_rel_row   (com_row),
       .o_desc_valid(o_desc_valid),
       .o_desc      (o_desc),
@@ -714,6 +717,10 @@ module vt_sched
   end
 
   assign o_running = running_r;
+
+  // A frame counts as released to the builder from the descriptor queue on,
+  // so the bank copy after a commit also waits for frames still queued here.
+  assign o_release_valid = rel_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

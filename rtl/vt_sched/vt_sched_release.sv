@@ -25,6 +25,7 @@ module vt_sched_release
     output logic     [  TX_SID_W-1:0] o_rel_stream,
     output stime_t                    o_rel_key,
     output logic                      o_rel_last,
+    output logic                      o_rel_bank,
     output com_row_t                  o_rel_row,
     output logic                      o_desc_valid,
     output tx_desc_t                  o_desc,
@@ -122,6 +123,7 @@ module vt_sched_release
   );
 
   assign o_rel_valid  = rel_valid_r;
+  assign o_rel_bank   = rel_bank_r;
   assign o_rel_stream = rel_stream_r;
   assign o_rel_key    = rel_key_r;
   assign o_rel_last   = rel_pend.last;
