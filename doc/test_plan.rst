@@ -32,10 +32,11 @@ scheduler commits it (key, rate remainder, burst position, length generator,
 key index), so a commit or a ToD step regenerates the expected frames from the
 same state. An absolute-time frame, and frame 0 of a timed start, is expected
 at the first column whose ToD is at or after its key, and its launch error is
-measured in ToD. Where the specification leaves an order or a key free (frames
-less than two columns from an absolute-time frame, the predicted first key of a
-timed start), the scoreboard accepts each allowed outcome and no other. A ToD
-command is placed in its cycle by the first transmit stamp that shows it.
+measured in ToD. Where the specification leaves the order free (frames less
+than two columns from an absolute-time frame), the scoreboard accepts either
+order and no other. Frames of a stopped stream that were not yet released may
+be missing, but only from the end of the stream. A ToD command is placed in its
+cycle by the first transmit stamp that shows it.
 
 Top-level tests
 ---------------
@@ -92,15 +93,22 @@ Top-level tests
      - Random and weighted lengths against the model's generator: the reset
        mix table, a reprogrammed one with zero weights and lengths outside 64
        to 9,216, all weights zero, ``LEN_B`` below ``LEN_A``, seed 0, and a
-       restart that draws the same lengths again
+       restart that draws the same lengths again, mix table and stream table
+       writes right behind a commit
    * - ``sched_abs``
      - Absolute-time streams with fractional periods, keys at every column
        phase and inside the previous frame, a schedule-time stream in the same
        order, a stop time, a start time in the past with its skip count
    * - ``sched_timed_start``
      - Timed starts of parked streams in three modes with a stop time and a
-       stop time already passed, then 256 streams with one start time: first
-       launch error and stream order (DR-8)
+       stop time already passed, a commit of new start and stop times while
+       parked, an immediate-start key later than the start time, then 256
+       streams with one start time on a port clock 20 ppm fast: first launch
+       error and stream order (DR-8)
+   * - ``sched_timed_slew``
+     - Timed starts while a slew of -1000 ppm runs across the sweep visit and
+       the launch: frame 0 at the first column at or after its start time,
+       never earlier
    * - ``sched_abs_step``
      - A backward ToD step of 1 s with an absolute-time frame released and a
        fixed-gap stream running, then forward steps of 1 s and 1 ms: the step
@@ -110,6 +118,11 @@ Top-level tests
      - STREAM_COMMIT written to act in the cycle of a launch, six times with
        new length modes, gaps, modes and builder settings: the launching frame
        keeps the old configuration, the next follows at the new spacing
+   * - ``sched_commit_edges``
+     - A commit that lowers REPEAT below the frames (bursts) already
+       released makes the stream idle at once, a commit of another stream
+       2,100 ns before a timed start leaves frame 0 on its start time, and a
+       transmit reset makes a parked stream idle
    * - ``sched_abs_accuracy``
      - Eight absolute-time streams started 10^6 and 3 x 10^6 periods after
        their start times, on the nominal increment and a port clock 20 ppm
@@ -118,7 +131,8 @@ Top-level tests
    * - ``sched_mixed``
      - All 256 streams in the four modes with fixed, stepped, random and
        weighted lengths, timed starts and stops, looped back through the
-       analyzers, pcap dissected by tshark
+       analyzers, pcap dissected by tshark. Seed 2 leaves out absolute-time
+       mode
 
 Unit testbenches
 ----------------

@@ -2,7 +2,6 @@
   int mix_len[MIX_ENTRIES];  // active mix table
   int mix_weight[MIX_ENTRIES];
   bit [31:0] abs_skips[NUM_TX_STREAMS];  // ABS_SKIP_COUNT of each stream
-  tb_sched_gen gen[NUM_TX_STREAMS];  // generation state after the last planned frame
 
   function void sched_reset();
     foreach (mix_len[i]) begin
@@ -113,9 +112,12 @@
     g.k = first_index;
     g.plan_cycle = now_cycle;
     g.absolute = g.cfg.mode() == 3;
-    if (g.absolute || g.cfg.start_at()) g.timed_first = 1;
-    if (g.cfg.mode() != 3 && g.cfg.start_at()) g.key = tod_column(g.cfg.start_time(), g.plan_cycle);
-    gen[stream] = g;
+    // the later of the start time's column and the key of an immediate start
+    if (g.cfg.mode() != 3 && g.cfg.start_at()) begin
+      longint unsigned column = tod_column(g.cfg.start_time(), g.plan_cycle);
+      g.on_start_column = !stime_before(column, first_key);
+      if (g.on_start_column) g.key = column;
+    end
     return g;
   endfunction
 
@@ -145,14 +147,13 @@
       g.k++;
     end else begin
       d.key = g.key & STIME_MASK;
-      if (g.j == 0 && c.start_at()) begin
-        d.gated = 1;
+      if (g.j == 0 && c.start_at() && g.on_start_column) begin
+        d.tod_check = 1;
         d.tod_key = c.start_time();
-      end else if (c.start_at()) d.offset_free = 1;
+      end
       if (c.stop_at() && stime_tod(d.key) >= c.stop_time()) g.stopped = 1;
       g.last_key = g.key;
       g.last_len = d.len;
-      g.last_position = g.position;
       g.key = g.key + spacing(c, g, d.len);
       if (c.mode() == 2) begin
         if (g.position + 1 >= c.burst_len()) begin
@@ -201,13 +202,13 @@
   endfunction
 
   // A commit between the last released frame and the next: the next key follows the last
-  // released one at the new spacing, lengths and the generator continue
+  // released one at the new spacing, lengths and the generator continue. Whether that frame
+  // ended its burst was decided when it was generated: the committed position is then 0.
   function void sched_recommit(tb_sched_gen g, tb_stream_cfg c);
-    int position = g.position;
     g.cfg = c.copy();
     g.acc = 0;
     if (g.absolute) return;
-    g.position = g.last_position;
-    g.key = g.last_key + spacing(g.cfg, g, g.last_len);
-    g.position = position;
+    if (c.mode() == 2)
+      g.key = g.last_key + 8 + longint'(g.last_len) + ((g.position == 0) ? c.burst_gap() : c.gap());
+    else g.key = g.last_key + spacing(g.cfg, g, g.last_len);
   endfunction

@@ -43,8 +43,10 @@
     expect_more(fresh);
   endfunction
 
-  // A start command alone: the first key comes from the start time
+  // A start command whose first key comes from the start time: START_KEY is cleared, so that
+  // the immediate-start key never wins
   task start_timed(int stream);
+    env.regs.set_start_key(0);
     env.regs.stream_cmd(stream, STREAM_OP_START);
   endtask
 
@@ -68,6 +70,17 @@
       waited++;
     end
     tb_report::check(!env.tod.pending, "[tod] a time-of-day command was never seen in a stamp");
+  endtask
+
+  // Waits for a count of gated launches, for at most limit cycles
+  task wait_gated(int count, int limit);
+    int waited = 0;
+    while (env.tx_sb.gated_launches < count && waited < limit) begin
+      env.wait_cycles(100);
+      waited += 100;
+    end
+    tb_report::check(env.tx_sb.gated_launches >= count, $sformatf(
+                     "[sched] %0d absolute-time launches, expected %0d", env.tx_sb.gated_launches, count));
   endtask
 
   task print_sched_summary();
@@ -212,6 +225,17 @@
       end
       env.drain(300000);
     end
+
+    // writes of the mix table and the stream table right behind a commit are kept
+    env.regs.write(REG_CMD, CMD_STREAM_COMMIT);
+    env.regs.write(REG_MIX_WEIGHT + 20'(4 * 3), 7, RESP_OKAY, 1);
+    env.regs.write(REG_MIX_LEN + 20'(4 * 6), 4321, RESP_OKAY, 1);
+    env.regs.write(STREAM_TABLE_BASE + 20'(4 * W_LEN_SEED), 32'h5EED_0003, RESP_OKAY, 1);
+    env.regs.wait_commit_idle();
+    env.regs.check_read(REG_MIX_WEIGHT + 20'(4 * 3), 7, 32'hFF, "MIX_WEIGHT_3 written behind a commit");
+    env.regs.check_read(REG_MIX_LEN + 20'(4 * 6), 4321, 32'h3FFF, "MIX_LEN_6 written behind a commit");
+    env.regs.check_read(STREAM_TABLE_BASE + 20'(4 * W_LEN_SEED), 32'h5EED_0003, '1,
+                        "LEN_SEED written behind a commit");
     print_sched_summary();
     env.check_port_counters();
   endtask
@@ -347,13 +371,50 @@
     for (int s = 0; s < 3; s++) plan_frames(s, 0, 200, plan);
     expect_more(plan);
     for (int s = 0; s < 4; s++) start_timed(s);
+
+    // an immediate-start key later than the start time's column wins
+    begin
+      tb_stream_cfg c = fixed_gap_cfg(100, 3000, 6, 32'h40, 3);
+      tb_tx_desc more[$];
+      longint unsigned start_key;
+      c.word[W_TIME_CTRL] = 1;
+      c.set_start_time(start + ns_units(50));
+      env.program_stream(4, c);
+      commit_sched();
+      start_key = env.model.tod_column(start, vif.cyc) + 4001;
+      plan_frames(4, start_key, 6, more);
+      expect_more(more);
+      env.regs.set_start_key(start_key);
+      env.regs.stream_cmd(4, STREAM_OP_START);
+    end
     env.wait_cycles(200);
-    env.regs.check_read(REG_STREAM_RUNNING, 32'h7, 32'h7, "STREAM_RUNNING of the parked streams");
+    env.regs.check_read(REG_STREAM_RUNNING, 32'h17, 32'h17, "STREAM_RUNNING of the parked streams");
+
+    // a commit while parked: stream 1 takes a later start, stream 0 a later stop
+    begin
+      tb_tx_desc fresh[$];
+      tb_stream_cfg c = env.model.cfg[1].copy();
+      c.set_start_time(c.start_time() + ns_units(10_000) + 128'h1234_5678);
+      env.program_stream(1, c);
+      c = env.model.cfg[0].copy();
+      c.set_stop_time(start + ns_units(2136 * 50 / 12.5 + 90));
+      env.program_stream(0, c);
+      commit_sched();
+      plan_frames(0, 0, 200, fresh);
+      plan_frames(1, 0, 200, fresh);
+      env.tx_sb.trim_stream(0);
+      replace_stream(1, fresh);
+    end
     env.drain(200000);
-    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'hF, "STREAM_RUNNING after the stop time");
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h1F, "STREAM_RUNNING after the stop time");
     print_sched_summary();
 
-    // 256 streams, one start time
+    // 256 streams, one start time, on a port clock 20 ppm fast
+    env.regs.write(REG_TOD_INC_FRAC, 32'h8F5C_CDF7);
+    env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
+                 env.bus.last_write_resp_cycle + 16, longint'({32'd2, 32'h8F5C_CDF7}), 0);
+    env.wait_cycles(20);
+    pps_pulse();
     plan = {};
     env.tx_sb.order_swaps = 0;
     for (int s = 0; s < NUM_TX_STREAMS; s++) begin
@@ -443,7 +504,7 @@
     if (env.tx_sb.expected[i].stream == 1 && env.tx_sb.expected[i].index == 1)
       abs_next = env.tx_sb.expected[i];
     key_cycle = abs_next.key / WORD_BYTES;
-    while (vif.cyc < key_cycle - 300) env.wait_cycles(1);
+    while (vif.cyc + 300 < key_cycle) env.wait_cycles(1);
     env.regs.write(REG_TOD_STEP_SEC, 32'hFFFF_FFFF);
     env.regs.write(REG_TOD_STEP_NS, 0);
     env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
@@ -474,7 +535,7 @@
     plan = {};
     resume_abs(1, abs_sent, next_k, 1, plan);
     replace_stream(1, plan);
-    while (env.tx_sb.gated_launches < 3) env.wait_cycles(100);
+    wait_gated(3, 200000);
     env.wait_cycles(2000);
 
     // forward 1 ms: ten indices are skipped
@@ -485,7 +546,7 @@
     plan = {};
     resume_abs(1, abs_sent, next_k, 1, plan);
     replace_stream(1, plan);
-    while (env.tx_sb.gated_launches < 4) env.wait_cycles(100);
+    wait_gated(4, 200000);
     env.regs.stream_cmd(0, STREAM_OP_STOP);
     env.regs.stream_cmd(1, STREAM_OP_STOP);
     env.wait_cycles(1500);
@@ -563,7 +624,7 @@
         3: begin
           c.word[W_GEN_CTRL][1:0] = 2;
           c.word[W_BURST_LEN] = 3;
-          c.word[W_BURST_GAP] = 35000;
+          c.word[W_BURST_GAP] = 60000;
           c.set_lengths(2, 64, 256, c.word[W_LEN_SEED]);
         end
         4: begin
@@ -712,6 +773,7 @@
     int frames = 4;
     int lengths[MIX_ENTRIES] = '{64, 128, 256, 512, 888, 1024, 1280, 1518};
     int weights[MIX_ENTRIES] = '{4, 1, 1, 2, 1, 1, 1, 6};
+    bit schedule_time_only = $test$plusargs("SCHEDULE_TIME_ONLY");  // modes 0 to 2
     setup_traffic(0, 0);
     env.channel.delay_columns = 1300;
     env.channel.check_exact = 1;
@@ -719,9 +781,12 @@
     write_mix(lengths, weights);
     for (int s = 0; s < NUM_TX_STREAMS; s++) begin
       tb_stream_cfg c = new();
-      int mode = s % 4;
+      int mode = schedule_time_only ? s % 3 : s % 4;
       int length_mode = (s / 4) % 4;
       int slot = (s / 16) % 4;
+      // the VLAN template is 46 bytes: a signature from the end of a 64-byte frame would cover
+      // its UDP ports, so random and weighted lengths take another template
+      if (slot == 1 && length_mode >= 2) slot = 2;
       c.set_fixed_gap((slot == 0) ? 128 : (slot == 1) ? 256 : (slot == 2) ? 64 : 1518, 0);
       c.word[W_GEN_CTRL][1:0] = 2'(mode);
       c.word[W_GEN_CTRL][5:4] = 2'(length_mode);
@@ -799,5 +864,113 @@
     tb_report::check(env.channel.exact_mismatches == 0,
                      "channel did not reproduce the transmit words");
     for (int s = 0; s < NUM_TX_STREAMS; s += 3) env.check_stream_results(s, 0);
+    env.check_port_counters();
+  endtask
+
+  // A timed start while a slew of -1000 ppm runs across the sweep visit and the launch: frame 0
+  // still starts at the first column at or after its start time, never earlier
+  task test_sched_timed_slew();
+    tb_tx_desc plan[$];
+    bit [127:0] start;
+    env.loop_on = 0;
+    setup_traffic();
+    start = tod_now() + ns_units(150_000);
+    for (int s = 0; s < 2; s++) begin
+      tb_stream_cfg c = fixed_gap_cfg(64 + 64 * s, 2000, 10, 32'(s), 2);
+      c.word[W_TIME_CTRL] = 1;
+      c.set_start_time(start + ns_units(1000 * s) + 128'(s * 32'h6000_0000));
+      env.program_stream(s, c);
+    end
+    commit_sched();
+    env.regs.write(REG_TOD_SLEW_FRAC, -32'sd10_995_116);
+    env.regs.write(REG_TOD_SLEW_CYCLES, 150_000);
+    tod_command(tb_tod_model::CMD_SLEW, TOD_CMD_SLEW, -64'sd10_995_116, 150_000);
+    env.wait_cycles(20);
+    pps_pulse();
+    for (int s = 0; s < 2; s++) plan_frames(s, 0, 10, plan);
+    expect_more(plan);
+    for (int s = 0; s < 2; s++) start_timed(s);
+    env.drain(200000);
+    print_sched_summary();
+    tb_report::check(env.tx_sb.gated_launches == 2, "frame 0 of a timed start was not checked");
+    env.check_port_counters();
+  endtask
+
+  // Commits at the edges of a run: REPEAT lowered below the frames (bursts) already released
+  // makes the stream idle at once, a commit of another stream just before a timed frame 0 is
+  // released leaves its first key where it was; then a transmit reset of a parked stream
+  task test_sched_commit_edges();
+    tb_tx_desc plan[$];
+    tb_stream_cfg c;
+    bit [127:0] start;
+    longint unsigned key;
+    env.loop_on = 0;
+    setup_traffic();
+    c = fixed_gap_cfg(64, 3000, 100, 0, 2);
+    env.program_stream(0, c);
+    c = fixed_gap_cfg(64, 200, 0, 32'h1000, 2);
+    c.word[W_GEN_CTRL][1:0] = 2;
+    c.word[W_BURST_LEN] = 10;
+    c.word[W_BURST_GAP] = 6000;
+    c.word[W_REPEAT] = 20;
+    env.program_stream(1, c);
+    commit_sched();
+    key = env.safe_start_key();
+    plan_frames(0, key, 100, plan);
+    plan_frames(1, key + 100, 200, plan);
+    expect_more(plan);
+    env.start_stream(0, key);
+    env.start_stream(1, key + 100);
+    while (env.tx_sb.matched < 50) env.wait_cycles(10);
+    c = env.model.cfg[0].copy();
+    c.word[W_REPEAT] = 10;
+    env.program_stream(0, c);
+    c = env.model.cfg[1].copy();
+    c.word[W_REPEAT] = 2;
+    env.program_stream(1, c);
+    commit_sched();
+    env.tx_sb.stop_stream(0);
+    env.tx_sb.stop_stream(1);
+    env.wait_cycles(2000);
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h3, "STREAM_RUNNING after REPEAT was lowered");
+    env.tx_sb.trim_stream(0);
+    env.tx_sb.trim_stream(1);
+    env.wait_cycles(3000);
+    tb_report::check(env.tx_sb.unexpected == 0, "frames after REPEAT was lowered below the count");
+
+    // a commit of stream 5 alone 2,100 ns before the start time of stream 3
+    plan = {};
+    c = fixed_gap_cfg(128, 1000, 5, 32'h300, 0);
+    c.word[W_TIME_CTRL] = 1;
+    start = tod_now() + ns_units(60_000);
+    c.set_start_time(start);
+    env.program_stream(3, c);
+    env.program_stream(5, fixed_gap_cfg(64, 100, 1, 0, 2));
+    commit_sched();
+    plan_frames(3, 0, 5, plan);
+    expect_more(plan);
+    start_timed(3);
+    while (tod_now() + ns_units(2100) < start) env.wait_cycles(1);
+    env.regs.write(STREAM_TABLE_BASE + 20'(5 * STREAM_STRIDE + 4 * W_GAP), 200);
+    env.model.cfg[5].word[W_GAP] = 200;
+    env.regs.write(REG_CMD, CMD_STREAM_COMMIT);
+    env.drain(50000);
+
+    // a transmit-path reset makes a parked stream idle: nothing leaves at its start time
+    c = fixed_gap_cfg(64, 500, 3, 0, 2);
+    c.word[W_TIME_CTRL] = 1;
+    start = tod_now() + ns_units(40_000);
+    c.set_start_time(start);
+    env.program_stream(6, c);
+    commit_sched();
+    start_timed(6);
+    env.regs.check_read(REG_STREAM_RUNNING, 32'h40, 32'h40, "STREAM_RUNNING of the parked stream");
+    env.regs.write(REG_CTRL, 1);
+    env.regs.write(REG_CTRL, 0);
+    env.tx_sb.reset_port();
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h40, "STREAM_RUNNING after the transmit reset");
+    while (tod_now() < start + ns_units(5000)) env.wait_cycles(100);
+    tb_report::check(env.tx_sb.unexpected == 0, "a parked stream sent frames after a transmit reset");
+    print_sched_summary();
     env.check_port_counters();
   endtask
