@@ -370,7 +370,12 @@ For a time ``X`` that the sweep finds at most 4,096 ns ahead, the column of
 words after the visited one is predicted at ``T + m * INC + k * Q``, the same
 grid as the time of day itself, so the column is exact while the increment is
 not changed and no SET, STEP or SLEW acts between the visit and the launch.
-A time already passed has the column of the visited word.
+A slew that slows the time of day and is running at the visit is taken into
+``INC``. A slew that speeds the time of day up is left out, which can only make
+the column late. The column is found from a first estimate at 0.64 ns per
+column and one column step either way, so it is exact only while the
+increment used stays within 100 ppm of 2.56 ns. A time already passed has the
+column of the visited word.
 
 Timed start. A start command on a stream with ``START_AT`` set makes it running
 at once (``STREAM_RUNNING`` shows it) and parks it. The first sweep visit with

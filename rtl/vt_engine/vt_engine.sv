@@ -193,7 +193,9 @@ module vt_engine
       .o_release_bank(sched_release_bank),
       .i_tod       (tod_stat.now),
       .i_inc_ns    (tod_ctrl.inc_ns),
-      .i_inc_frac  (tod_ctrl.inc_frac)
+      .i_inc_frac  (tod_ctrl.inc_frac),
+      .i_slew_active(tod_stat.slew_active),
+      .i_slew_frac (tod_ctrl.slew_frac)
   );
 
   vt_fbld u_fbld (

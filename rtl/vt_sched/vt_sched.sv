@@ -21,7 +21,9 @@ module vt_sched
     output logic                         o_release_bank,
     input  tod_t                         i_tod,
     input  logic        [  INC_NS_W-1:0] i_inc_ns,
-    input  logic        [    FRAC_W-1:0] i_inc_frac
+    input  logic        [    FRAC_W-1:0] i_inc_frac,
+    input  logic                         i_slew_active,
+    input  logic        [    FRAC_W-1:0] i_slew_frac
 );
 
   localparam int CMD_DEPTH = 8;
@@ -385,6 +387,8 @@ module vt_sched
       .i_tod         (i_tod),
       .i_inc_ns      (i_inc_ns),
       .i_inc_frac    (i_inc_frac),
+      .i_slew_active (i_slew_active),
+      .i_slew_frac   (i_slew_frac),
       .i_rsp_valid   (rsp_valid && (i_tbl_rsp.bank == i_gen_bank)),
       .i_rsp_accept  (rsp_accept),
       .i_rsp_row     (rsp_row),

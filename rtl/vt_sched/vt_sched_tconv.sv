@@ -12,6 +12,8 @@ module vt_sched_tconv
     input  stime_t                 i_stime,
     input  logic    [INC_NS_W-1:0] i_inc_ns,
     input  logic    [  FRAC_W-1:0] i_inc_frac,
+    input  logic                   i_slew_active,
+    input  logic    [  FRAC_W-1:0] i_slew_frac,
     output logic                   o_valid,
     output logic    [TX_SID_W-1:0] o_row,
     output logic                   o_flag,
@@ -143,21 +145,29 @@ module vt_sched_tconv
   logic [    INC_W-1:0] increment_r;
   logic [   TIME_W-1:0] offset_r   [4];  // k quarters, for k = 0 to 3
   logic [   TIME_W-1:0] wrap_r;  // three quarters less the increment
+  logic [    INC_W-1:0] increment;
   logic [   TIME_W-1:0] quarter;
   logic [          1:0] column;
 
+  // A running slew that slows the time of day is taken into the increment, so
+  // that the column is never early while it lasts. A slew that speeds it up
+  // is left out, which can only make the column late.
   always_comb begin
-    quarter = TIME_W'({i_inc_ns, i_inc_frac} >> 2);
+    increment = {i_inc_ns, i_inc_frac};
+    if (i_slew_active && i_slew_frac[FRAC_W-1]) begin
+      increment = increment + {{INC_NS_W{1'b1}}, i_slew_frac};
+    end
+    quarter = TIME_W'(increment >> 2);
     column  = s3_est_r[1:0];
   end
 
   always_ff @(posedge i_clk) begin
-    increment_r <= {i_inc_ns, i_inc_frac};
+    increment_r <= increment;
     offset_r[0] <= '0;
     offset_r[1] <= quarter;
     offset_r[2] <= quarter << 1;
     offset_r[3] <= (quarter << 1) + quarter;
-    wrap_r      <= (quarter << 1) + quarter - TIME_W'({i_inc_ns, i_inc_frac});
+    wrap_r      <= (quarter << 1) + quarter - TIME_W'(increment);
   end
 
   always_ff @(posedge i_clk) begin

@@ -571,7 +571,9 @@ module tb_sched;
       .i_mix       (mix),
       .i_tod       (tod),
       .i_inc_ns    (increment[39:32]),
-      .i_inc_frac  (increment[31:0])
+      .i_inc_frac  (increment[31:0]),
+      .i_slew_active(1'b0),
+      .i_slew_frac (32'd0)
   );
 
   initial clk = 1'b0;
