@@ -17,9 +17,13 @@ module vt_sched
     input  logic                         i_desc_ready,
     output logic        [TX_STREAMS-1:0] o_running,
     input  mix_cfg_t                     i_mix,
+    output logic                         o_release_valid,
+    output logic                         o_release_bank,
     input  tod_t                         i_tod,
     input  logic        [  INC_NS_W-1:0] i_inc_ns,
-    input  logic        [    FRAC_W-1:0] i_inc_frac
+    input  logic        [    FRAC_W-1:0] i_inc_frac,
+    input  logic                         i_slew_active,
+    input  logic        [    FRAC_W-1:0] i_slew_frac
 );
 
   localparam int CMD_DEPTH = 8;
@@ -335,6 +339,7 @@ module vt_sched
       .o_rel_stream(rel_stream),
       .o_rel_key   (rel_key),
       .o_rel_last  (rel_last),
+      .o_rel_bank  (o_release_bank),
       .o_rel_row   (com_row),
       .o_desc_valid(o_desc_valid),
       .o_desc      (o_desc),
@@ -382,6 +387,8 @@ module vt_sched
       .i_tod         (i_tod),
       .i_inc_ns      (i_inc_ns),
       .i_inc_frac    (i_inc_frac),
+      .i_slew_active (i_slew_active),
+      .i_slew_frac   (i_slew_frac),
       .i_rsp_valid   (rsp_valid && (i_tbl_rsp.bank == i_gen_bank)),
       .i_rsp_accept  (rsp_accept),
       .i_rsp_row     (rsp_row),
@@ -714,6 +721,10 @@ module vt_sched
   end
 
   assign o_running = running_r;
+
+  // A frame counts as released to the builder from the descriptor queue on,
+  // so the bank copy after a commit also waits for frames still queued here.
+  assign o_release_valid = rel_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
