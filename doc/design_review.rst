@@ -96,7 +96,7 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
        every row at least once every 768 cycles and places frame 0 at the
        first visit with the start at most 4,096 ns ahead, on the exact column.
      - ``unit_sched`` (test ``timed``: eight streams at every column phase,
-       256 streams with one start time); top-level cases not written yet
+       256 streams with one start time), ``top_sched_timed_start.1``
    * - DR-9
      - After a clear, frame 1 arrived before frame 0. Frame 0 was classed
        reordered and the lost count went to -1. A dropped frame 0 was never
@@ -121,7 +121,9 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
      - High
      - A step first stops the release of absolute-time frames and waits until
        the released ones have launched.
-     - Not built yet (absolute-time mode). The rule is in the specification.
+     - Not built yet (absolute-time mode). The rule is in the specification,
+       and ``top_sched_abs_step.1`` (backward 1 s, forward 1 ms) is a known
+       failure until it lands.
    * - R2-2
      - With the bank copy at row 10 the host writes stream 200, and the copy
        overwrites it later. A second commit during the copy activates a bank
