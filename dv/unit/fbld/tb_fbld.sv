@@ -134,6 +134,9 @@ module tb_fbld;
   int unsigned win_wait;
   int unsigned stream_lo;
   int unsigned stream_hi;
+  int unsigned stall_per_mille;  // chance per cycle of a long output stall
+  int unsigned stall_left;
+  int unsigned desc_waits;  // cycles with a descriptor held off by full queues
   int errors;
 
   // MODELS
@@ -882,8 +885,22 @@ module tb_fbld;
   bit          in_frame;
   bit          nofit_flag;
 
+  // A long stall fills the frame and header queues and the descriptor queue,
+  // as a transmit path waiting for a launch does. Each frame taken after it
+  // lets one descriptor in, in the cycle after the one the frame leaves.
   always @(posedge clk) begin
-    out_ready <= ($urandom % 100) < ready_pct;
+    if (stall_left != 0) begin
+      out_ready  <= 1'b0;
+      stall_left <= stall_left - 1;
+    end else begin
+      out_ready <= ($urandom % 100) < ready_pct;
+      if (($urandom % 1000) < stall_per_mille) begin
+        stall_left <= urange(100, 1500);
+      end
+    end
+    if (rst_n && desc_valid && !desc_ready) begin
+      desc_waits++;
+    end
   end
 
   always @(posedge clk) begin
@@ -1148,6 +1165,9 @@ module tb_fbld;
     load_word = 0;
     stream_lo = 0;
     stream_hi = TX_STREAMS - 1;
+    stall_per_mille = 0;
+    stall_left = 0;
+    desc_waits = 0;
     win_scratch_only = 1'b1;
     probe_on = 1'b0;
     probe_beats = 0;
@@ -1208,6 +1228,25 @@ module tb_fbld;
     desc_pct  = 70;
     gnt_pct   = 60;
     run_traffic("backpressure", 1000);
+
+    // Long output stalls with full queues. A few streams only, so that
+    // frames of one stream follow each other through the modifier state.
+    ready_pct = 90;
+    desc_pct = 100;
+    gnt_pct = 75;
+    stream_lo = 0;
+    stream_hi = 3;
+    stall_per_mille = 4;
+    desc_waits = 0;
+    run_traffic("output stalls, few streams", 600);
+    stream_hi = 47;
+    run_traffic("output stalls", 600);
+    stall_per_mille = 0;
+    stream_hi = TX_STREAMS - 1;
+    $display("descriptor held off by full queues in %0d cycles", desc_waits);
+    if (desc_waits < 1000) begin
+      fail("the output stalls did not fill the queues");
+    end
 
     // Special streams
     ready_pct = 80;
