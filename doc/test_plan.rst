@@ -303,18 +303,56 @@ Unit testbenches
 Cases for parts not built yet
 -----------------------------
 
-These enter the suite with the features they test.
+Absolute-time mode is specified but not built. Its tests (``sched_abs``,
+``sched_abs_step``, ``sched_abs_accuracy`` and the absolute-time streams of
+``sched_mixed.1``) are in the suite and listed as known failures until it
+lands. Among them is the backward step of 1 s with an absolute-time frame
+released and a fixed-gap stream behind it, in which the fixed-gap stream keeps
+its spacing and the step applies once the released frame has launched.
 
-* Absolute-time mode: a backward step of 1 s with an absolute-time frame
-  released and frames of a fixed-gap stream behind it. The fixed-gap stream
-  keeps its spacing, and the step applies once the released absolute-time
-  frame has launched.
-* Timed start in time of day: one stream, and 256 streams with one start time.
-  First launch error and stream order.
-* Per-stream snapshot: snapshot, then RX_STATE_CLEAR and RX_COUNT_CLEAR, then
-  reads of streams with and without traffic since the snapshot. Every read
-  returns the snapshot.
-* Latency histogram: a snapshot during traffic that hits several bins, and two
-  snapshots with an idle stream between them.
-* Capture: pre- and post-trigger depth, triggers on each error class and on a
-  field match, the ring at full line rate.
+Requirements cases
+------------------
+
+Each invariant, corner case and target of the requirements, with the test that
+checks it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+   * - No frame launches before its time
+     - ``launch.1``, ``launch.2`` (every start against its key), and every
+       top-level test through the transmit scoreboard, which counts early
+       starts
+   * - Deficit idle count within its bound, long-run gap equal to the
+       programmed gap
+     - ``line_rate.1`` to ``line_rate.5`` (the DIC bound and the exact count
+       of idle bytes). The bound is 0 to 7, not the 0 to 3 of the
+       requirements (README, known issues)
+   * - Every transmitted frame of a stream counted exactly once
+     - ``loopback.1``, ``loopback.5``, ``loopback.7``, ``loopback.9`` and
+       ``an_loopback_all`` (conservation per stream with drops, duplicates,
+       reorders and corruption)
+   * - A launch time inside the previous frame
+     - ``launch.1``, ``launch.2``, unit ``tx_enc``
+   * - A seconds rollover between the transmit and receive stamps
+     - ``latency.1``
+   * - A signature split across words with one byte in the last word
+     - ``loopback.1`` (such signatures are counted and must occur), units
+       ``rx_dec`` and ``fbld``
+   * - A 32-bit sequence wrap
+     - ``loopback.1`` (first sequence 0xFFFFFFE0), unit ``analyzer``
+   * - A shadow-table commit in the same cycle as a launch
+     - ``sched_commit_launch``
+   * - Line rate, 64-byte frames at a 12-byte gap over 100,000 frames
+     - ``line_rate.1``
+   * - Launch accuracy
+     - ``launch.1``, ``launch.2`` on schedule-time keys; ``sched_timed_start``
+       on start times; ``sched_abs_accuracy`` on absolute-time keys (a known
+       failure until absolute-time mode is built)
+   * - Latency accuracy with all 1,024 receive streams active
+     - ``latency.1``, ``latency.2``, ``an_latency_hist``
+   * - Analyzer rate, one record per cycle
+     - unit ``analyzer`` (one stream back to back and all 1,024 streams),
+       ``an_line_rate``
