@@ -399,6 +399,7 @@ module vt_sched
       .i_start       (start_mask),
       .i_stop        (stop_mask),
       .i_hold        (i_commit || start_apply || stop_apply),
+      .i_commit      (i_commit),
       .i_head_valid  (head_valid),
       .i_head_key    (head.key),
       .i_head_stream (head.stream),

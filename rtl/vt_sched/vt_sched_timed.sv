@@ -23,6 +23,7 @@ module vt_sched_timed
     input  logic        [TX_STREAMS-1:0]   i_start,
     input  logic        [TX_STREAMS-1:0]   i_stop,
     input  logic                           i_hold,
+    input  logic                           i_commit,
     // Launch queue head
     input  logic                           i_head_valid,
     input  stime_t                         i_head_key,
@@ -49,6 +50,8 @@ module vt_sched_timed
   logic   [TX_STREAMS-1:0] parked_nxt;
   logic   [TX_STREAMS-1:0] stop_valid_r;  // stop key known
   logic   [TX_STREAMS-1:0] stop_valid_nxt;
+  logic   [TX_STREAMS-1:0] stop_retake_r;  // a commit came after the stop key was taken
+  logic   [TX_STREAMS-1:0] stop_retake_nxt;
   stime_t                  stop_key_r     [TX_STREAMS];  // first column at or after the stop time
   stime_t                  stop_key_nxt   [TX_STREAMS];
 
@@ -151,14 +154,24 @@ module vt_sched_timed
     parked_nxt     = parked_r;
     stop_valid_nxt = stop_valid_r;
     stop_key_nxt   = stop_key_r;
+    stop_retake_nxt = stop_retake_r;
 
     if (o_place) begin
       parked_nxt[start_row] = 1'b0;
     end
 
-    if (stop_conv_valid && i_running[stop_row]) begin
-      stop_valid_nxt[stop_row] = stop_at && stop_near;
-      stop_key_nxt[stop_row]   = stop_conv_key;
+    // The key is taken once after a start or a commit. A later visit must not
+    // move it, because once STOP has passed the converter returns the visited
+    // column, which would let frames keyed after STOP through.
+    if (stop_conv_valid && i_running[stop_row] &&
+        (!stop_valid_r[stop_row] || stop_retake_r[stop_row])) begin
+      stop_valid_nxt[stop_row]  = stop_at && stop_near;
+      stop_key_nxt[stop_row]    = stop_conv_key;
+      stop_retake_nxt[stop_row] = 1'b0;
+    end
+
+    if (i_commit) begin
+      stop_retake_nxt = '1;
     end
 
     if (i_rsp_accept) begin
@@ -186,10 +199,12 @@ module vt_sched_timed
       timed_r      <= '0;
       parked_r     <= '0;
       stop_valid_r <= '0;
+      stop_retake_r <= '0;
     end else begin
       timed_r      <= timed_nxt;
       parked_r     <= parked_nxt;
       stop_valid_r <= stop_valid_nxt;
+      stop_retake_r <= stop_retake_nxt;
     end
   end
 
