@@ -340,3 +340,121 @@ part of the specification.
      - Medium
      - STOPPED shows only when the header queue is empty.
      - ``unit_cap``, ``top_cap_depth.1``
+
+Review of the second feature set
+--------------------------------
+
+The specification of burst and absolute-time modes, timed start and stop,
+random and weighted lengths, the header modifiers, the latency histogram, the
+per-stream snapshot, the port histograms and capture was reviewed the same
+way, by a reviewer who had no part in it and read only the requirements and
+``doc/interface.rst``. Each row below was shown by a failing case. Rows for
+absolute-time mode stay open until that mode is built, and every open row is
+in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 7 31 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1-1
+     - An absolute-time frame placed in the launch order by a prediction at
+       the nominal 12.5 bytes/ns can sit far from its real launch point under
+       a slew or a non-nominal increment, so a schedule-time frame queued
+       behind it starts up to 104 bytes late on a free port.
+     - High
+     - Open. Absolute-time frames are to be placed only once their key is
+       inside the sweep window, on the column grid with the increment in
+       force. Absolute-time mode is not built.
+     - ``top_sched_abs.1`` (known failure)
+   * - R1-2
+     - An absolute-time period of 4 h puts frame 1 more than 2^47 bytes
+       ahead, so the modular key compare sees it in the past and it blocks
+       the port.
+     - High
+     - Open, as R1-1.
+     - None yet
+   * - R1-3
+     - Frame 0 of a timed start is placed on a column predicted from the
+       increment at the sweep visit. A slew that slows the time of day, or a
+       SET or STEP before START, makes it start before START.
+     - High
+     - Partly fixed: a slowing slew is taken into the prediction, which is
+       exact within 100 ppm of 2.56 ns. Frame 0 is not yet gated on the time
+       of day at the port, so a -1000 ppm slew still starts it 32 bytes early.
+     - ``top_sched_timed_slew.1`` (known failure)
+   * - R1-4
+     - A commit of an unrelated stream shortly before a timed START could
+       re-park a placed frame 0 and make it late.
+     - High
+     - A commit keeps the key of a frame 0 that is already placed.
+     - ``top_sched_commit_edges.1``
+   * - R1-5 to R1-8
+     - Absolute-time keys after a commit that changes the period or START,
+       a start in mode 3 with START_AT, the skip count over 10^12 periods
+       and its latency, and a stop compared in schedule time instead of time
+       of day.
+     - Medium
+     - Open, as R1-1. The rules are to be settled when the mode is built.
+     - None yet
+   * - R1-9
+     - A commit that lowers REPEAT below the frames (or bursts) already
+       released never makes the stream idle.
+     - Medium
+     - The stream becomes idle once its released count reaches or passes
+       REPEAT, also after such a commit.
+     - ``top_sched_commit_edges.1``
+   * - R1-10
+     - A stream of 64-byte frames at line rate reaches frame 2^32 after
+       28.9 s. The builder restarts its modifiers on frame number 0, so the
+       frame number's wrap re-seeds them.
+     - Medium
+     - Open. The fix is a first-frame flag set by the start in the
+       descriptor, so that the builder re-seeds only on it.
+     - None yet
+   * - R1-11
+     - An AN_COMMIT that changes an edge was applied to the histogram three
+       cycles after the other analyzer settings.
+     - Medium
+     - The edges are delayed with the records, so every setting applies from
+       the record accepted after the commit.
+     - ``unit_analyzer``, ``top_an_commit_traffic.1``
+   * - R1-12
+     - The cycle in which RX_FRAMES counts a record was not stated, so a
+       SNAPSHOT written with a clear could count one record twice.
+     - Medium
+     - One counting point per record for the port counters, the histograms
+       and the analyzers, and one cut for SNAPSHOT, PORT_CLEAR and the clears.
+     - ``top_an_snapshot_traffic.1``, ``top_an_port_clear_traffic.1``
+   * - R1-13
+     - A start queued behind other stream commands and a STREAM_COMMIT
+       written after it can act in either order, so ENABLE is read from
+       either bank.
+     - Medium
+     - Open. Stream commands and commits are to act in the order of their
+       writes.
+     - None yet
+   * - R1-14, R1-15
+     - A second SET or STEP written while the first waits for released
+       absolute-time frames, and a transmit reset during that wait.
+     - Medium
+     - Open, as R1-1. No wait exists until absolute-time mode is built.
+     - None yet
+   * - R1-16
+     - A write to the mix table during the bank copy after a commit could be
+       lost.
+     - Medium
+     - Mix table accesses wait while COMMIT_BUSY is set, as stream table
+       accesses do.
+     - ``top_sched_lengths.1``
+   * - R1-17
+     - A STOP written during the post-trigger depth left CAP_FIRST_POS and
+       CAP_WRITE_POS undefined.
+     - Medium
+     - After a trigger, STOP keeps the records from the trigger record minus
+       PRE to the last completed record, and the positions follow them.
+     - ``top_cap_depth.1``
