@@ -448,9 +448,10 @@ in the README's known issues.
      - A write to the mix table during the bank copy after a commit could be
        lost.
      - Medium
-     - Mix table accesses wait while COMMIT_BUSY is set, as stream table
-       accesses do.
-     - ``top_sched_lengths.1``
+     - None needed. The mix table is held in flip-flops and a commit copies
+       its shadow into the active copy without copying back, so a write
+       during the bank copy stays in the shadow.
+     - ``top_sched_lengths.1`` (a write right behind a commit, read back)
    * - R1-17
      - A STOP written during the post-trigger depth left CAP_FIRST_POS and
        CAP_WRITE_POS undefined.
