@@ -310,6 +310,59 @@ lands. Among them is the backward step of 1 s with an absolute-time frame
 released and a fixed-gap stream behind it, in which the fixed-gap stream keeps
 its spacing and the step applies once the released frame has launched.
 
+Mutation runs
+-------------
+
+``dv/mutants/table.tsv`` holds 30 one-line faults, drawn once with ``shuf``
+across the units by ``dv/bin/draw_mutants``, half in control logic, each with
+the test that should catch it. They are deliberate test bugs. ``make mutants``
+applies each to its own copy of the project and runs its test. A fault counts
+as caught only when the test fails at run time, never on a build error or a
+wall-clock time-out. One drawn row (a generate loop bound in ``vt_pstat``)
+did not build and left the table.
+
+The first run caught 18 of the 29 rows. The 11 that survived have neither a
+new test nor an equivalence proof yet, so ``make mutants`` fails and is not
+part of ``make all``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Test
+   * - 12
+     - ``vt_sched_cmd``: reset value of the command input valid
+     - ``unit_sched``
+   * - 13
+     - ``vt_regs_axi``: a read meeting the last half of a write
+     - ``unit_regs``
+   * - 15
+     - ``vt_rx_dec_delin``: record lane count bound
+     - ``unit_rx_dec``
+   * - 16, 17, 18
+     - ``vt_cap_front``: three loop bounds one past the last column or byte
+     - ``unit_cap``
+   * - 24
+     - ``vt_fbld_hdr``: checksum word loop bound
+     - ``unit_fbld``
+   * - 25
+     - ``vt_ram_1r1w``: write bank chosen against the read bank
+     - ``unit_ram``
+   * - 26
+     - ``vt_rx_dec_delin``: start clash flag
+     - ``unit_rx_dec``
+   * - 27
+     - ``vt_crc32_pkg``: matrix row loop bound
+     - ``unit_crc32``
+   * - 30
+     - ``vt_sched_tconv``: word wrap offset of the column prediction
+     - ``unit_sched``
+
+The loop-bound rows (16, 17, 18, 24, 27) run one index past an array and may
+change nothing, but none has been proved equivalent. Row 25 suggests that the
+one-port RAM model accepts a read and a write in one cycle.
+
 Requirements cases
 ------------------
 
