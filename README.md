@@ -18,7 +18,8 @@ variation of received frames for up to 1,024 streams. It runs on one clock of
    +------------+--+  +--+----------+  +---------+--+  |
    |   vt_sched    |->|  vt_fbld    |->| vt_sig_ins |  |
    | launch queue, |  | template,   |  | signature  |  |
-   | generator     |  | payload     |  | fields     |  |
+   | modes, length |  | modifiers,  |  | fields     |  |
+   | timed start   |  | IPv4        |  |            |  |
    +---------------+  +-------------+  +-----+------+  |
                                              |         |
                                       +------+-------+ |
@@ -30,16 +31,20 @@ variation of received frames for up to 1,024 streams. It runs on one clock of
                                    o_tx_mii (256 + 32) |
                                                        |
                                    i_rx_mii (256 + 32) |
-                                             |         |
-                                      +------+-------+ |
-                                      |  vt_rx_dec   |<+
-                                      | delineation, |
-                                      | FCS, stamps  |
-                                      +--+----+----+-+
-                                         |    |    |
-                              +----------+  +-+--+ +---------+
-                              | vt_seq_an|  |vt_lat| vt_pstat |
-                              +----------+  +------+---------+
+                                          |            |
+                              +-----------+--+         |
+                              |              |         |
+                       +------+-------+  +---+----+    |
+                       |  vt_rx_dec   |<-+ vt_cap |<---+
+                       | delineation, |  | ring,  |
+                       | FCS, stamps  |  |triggers|
+                       +--+----+----+-+  +---+----+
+                          |    |    |        ^ records, verdicts
+               +----------+  +-+--+ +--------+-+
+               | vt_seq_an|  |vt_lat| vt_pstat |
+               | snapshot |  |histo-| size and |
+               |          |  |gram  | gap bins |
+               +----------+  +------+----------+
 ```
 
 ## Features
@@ -49,37 +54,52 @@ Built and tested at the top level and in the unit testbenches:
 - AXI4-Lite register port (20-bit address) with backpressure on every channel,
   one specified order for accesses that meet, SLVERR for illegal accesses, and
   a C header, `sw/vt_engine_regs.h`.
-- Stream table of 256 streams in two banks per consumer with an atomic commit
-  on a frame boundary, a bank tag on every released frame and a bounded bank
-  copy. Analyzer configuration with its own commit.
+- Stream table of 256 streams (32 words and 32 extension words each) in two
+  banks per consumer with an atomic commit on a frame boundary, a bank tag on
+  every released frame and a bounded bank copy. Analyzer configuration with
+  its own commit.
 - Time of day (seconds, nanoseconds, 32-bit fraction) with increment, set,
   step and slew, PPS capture and a second tick. Schedule time counts bytes on
   the wire, so steps and a non-nominal increment never move a stream.
 - Scheduler with a sorted launch queue of 512 entries, provisional generation
-  from a committed per-stream state, fixed-gap and rate modes, repeat counts,
-  start and stop, fixed and stepped lengths, 32-bit sequence numbers.
+  from a committed per-stream state, and a stream pick over two cycles.
+  Fixed-gap, rate and burst modes (REPEAT counts bursts, the inter-burst gap
+  is measured from end to start), repeat counts, immediate start and stop,
+  and timed start and stop in time of day through a continuous table sweep.
+  Fixed, stepped, random and weighted lengths, drawn from a per-stream
+  generator in the committed state so that a regenerated frame keeps its
+  length, and a shadowed mix table that resets to the thesis's frame-size set.
+  32-bit sequence numbers.
 - Frame builder with a 128 KiB template memory, incrementing or PRBS31 payload
-  and 512-bit beats, and a signature inserter (stream, sequence, constant,
-  partial CRC) at any offset from the start or the end.
+  and 512-bit beats. Four header modifiers per stream (increment, decrement,
+  random within a mask) on fields of 1 to 32 bits in the first 64 bytes, with
+  values set by the frame number since the start. IPv4 total length, UDP
+  length and an incremental header checksum for untagged, VLAN and
+  stacked-VLAN templates.
+- Signature inserter (stream, sequence, constant, partial CRC) at any offset
+  from the start or the end.
 - Transmit encoder with a 32 KiB store-and-forward FIFO, the port gap with the
-  deficit idle count, a launch gate on the column grid with the
-  pipeline latency compensated, the transmit stamp patched at launch, two
-  pipelined FCS engines and FCS error injection.
+  deficit idle count, a launch gate on the column grid with the pipeline
+  latency compensated, the transmit stamp patched at launch, two pipelined FCS
+  engines and FCS error injection.
 - Receive decoder working on MII words without realignment: start stamps at
   column resolution, FCS check, runt, oversize and code errors, gap in bytes,
   signature extraction from the end across words.
 - Sequence analyzer and latency unit for 1,024 streams with read-modify-write
   pipelines that take one record per cycle with forwarding: in order, lost,
   duplicate, reordered and late; latency minimum, maximum and sum, delay
-  variation.
-- Port counters (64 bits) with a snapshot as of one cycle and last-second
-  counts.
+  variation, and a 16-bin latency histogram (40-bit bins, 15 shared edges).
+- Per-stream snapshot by copy-on-write, cut at the same record as the port
+  counters, so per-stream results and histograms never tear.
+- Port counters (64 bits) with a snapshot, last-second counts, transmit and
+  receive frame-size histograms and a receive gap histogram.
+- Capture into a 64 KiB ring of records (16-byte header and a programmed
+  slice of the frame) with pre- and post-trigger depths in records, triggers
+  on nine error classes, a masked 16-byte field match at any offset and the
+  host, read through the window at 0x80000.
 
 The deficit idle count is bounded to 0 to 7, not the 0 to 3 of the
-requirements. That range belongs to 10G XGMII, where a start may fall on any
-4-byte boundary. Here a start falls only on an 8-byte column, and 64-byte
-frames at a 12-byte gap need a deficit of 4, so a bound of 3 would force
-16-byte gaps and miss line rate.
+requirements (see known issues).
 
 ## Measured results
 
@@ -90,35 +110,71 @@ every test and leaves the logs in `build/logs/`.
 |---|---|---|
 | Line rate, 100,000 frames of 64 bytes at a 12-byte gap | 100,000 frames and 1,199,992 idle bytes, exactly the model's counts; largest DIC 4; 148,809,452.9 frames/s over the run against 148,809,523.8 by the formula (the first gap is 16 bytes because the first frame waits for its key) | `top_line_rate.1` |
 | The same with the port clock 20 ppm fast (increment 2.5599488 ns) | 30,000 frames at the model's starts and gaps | `top_line_rate.5` |
-| Launch accuracy | every frame at the first legal column at or after its key, none early; largest error on a free port 7 bytes (0.56 ns) | `top_launch.1`, `top_launch.2` |
+| Launch accuracy, schedule-time keys | every frame at the first legal column at or after its key, none early; largest error on a free port 7 bytes (0.56 ns) | `top_launch.1`, `top_launch.2` |
+| Launch accuracy, timed starts | frame 0 of a parked stream starts at most 0.461 ns after START on a free port, none early, and 256 streams with one start time go out in stream order | `top_sched_timed_start.1` |
 | Latency accuracy, 640 ns channel, 1,024 receive streams | every latency within 0.64 ns of the channel delay, 68 frames across a seconds boundary | `top_latency.1` |
-| Analyzer rate | 30,000 records in 30,000 cycles, every update matching the model | `unit_analyzer` |
-| Every frame of a stream counted once | per-stream results and port counters equal the model with drops, duplicates, reorders and corruption | `top_loopback.*` |
-| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner | whole engine +2.0 ps setup slack by the synthesis tool's layout estimate; 617,774 cells, 104,718 registers, 226 RAM macros | `make synth` |
-| Logic depth per unit | shortest period of every unit between 435 ps and 1,957 ps (scheduler) | `make synth_units SYNTH_GOAL=speed` |
+| Latency histogram, 1,024 receive streams | every bin of every stream equal to the model, latencies on each edge in the bin the edge rule gives | `top_an_latency_hist.1`, `top_an_loopback_all.1`, `top_an_lat_edges.1` |
+| Analyzer rate with the histogram and snapshot | 3,000 records in 3,000 cycles on one stream back to back and 30,000 in 30,000 over all 1,024 streams, every update matching the model | `unit_analyzer` |
+| Snapshot as of one record | every word and bin read during traffic equals the model at the snapshot's RX_FRAMES, also with clears, AN_COMMIT and PORT_CLEAR in the same write | `top_an_snapshot_traffic.1`, `.2`, `top_an_commit_traffic.1`, `top_an_port_clear_traffic.1` |
+| Every frame of a stream counted once | per-stream results and port counters equal the model with drops, duplicates, reorders and corruption | `top_loopback.*`, `top_an_loopback_all.1` |
+| Header modifiers and IPv4 correction | 256 streams, 1,024 frames per seed, every byte equal to the model, dissected by tshark with IPv4 checksum validation | `top_fbld_streams.1`, `.2`, `pcap_fbld_streams.*` |
+| Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
+| Mutation runs | 18 of the 29 rows of the table caught; 11 survive (listed in the test plan), so the target is not yet part of `make all` | `make mutants` |
+| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner | whole engine +10.5 ps setup slack by the synthesis tool's layout estimate; 881,802 cells, 167,641 registers, 560 RAM macros; worst path in the latency unit's read-modify-write (39 cells) | `make synth` |
+| Scheduler alone | +89.4 ps setup slack at the clock goal; shortest period 1,991.0 ps | `make synth_units SYNTH_UNITS=vt_sched`, with `SYNTH_GOAL=speed` |
 
 The synthesis figures are estimates before placement. The block has not been
 placed and routed, and no equivalence check has been run.
 
 ## Known issues
 
-- Not built yet: burst and absolute-time modes, timed start and stop in time
-  of day, random and weighted lengths, header modifiers with the IPv4
-  correction, the latency histogram, the frame-size and gap histograms, the
-  per-stream snapshot and capture. Their address windows answer SLVERR.
-- Per-stream results are read from the live state, so a read during traffic
-  can tear between the words of one stream (the per-stream snapshot fixes
-  this).
-- The scheduler is still the largest unit (about 466,000 cells and 62,000
-  flops): its launch queue, keys and per-stream flags stay in flip-flops
-  because the hold rule and the commit read or write every stream at once.
-- The engine meets 2.56 ns by only 2.0 ps in the synthesis estimate (`make
-  synth`), far less than the estimate's own error, so the clock is not assured
-  after layout. The worst paths are the scheduler's 256-stream pick (54 cells)
-  and its insert compare into the launch queue. Splitting the pick over two
-  cycles is the planned fix.
-- Coverage, formal proofs and mutation runs are not set up yet. Place and
-  route, the equivalence check and a gate-level run have not been done.
+- Absolute-time mode is not built. A start in mode 3 is ignored,
+  ABS_SKIP_SELECT and ABS_SKIP_COUNT answer SLVERR and STATUS.TOD_WAIT reads
+  0. Its tests fail and are listed in `dv/tests/known_failures.list`
+  (`top_sched_abs.1`, `top_sched_abs_step.1`, `top_sched_abs_accuracy.1`,
+  `top_sched_mixed.1` and its pcap check). Review rows R1-1, R1-2, R1-5 to
+  R1-8, R1-14 and R1-15 wait for it.
+- Frame 0 of a timed start is placed on a column predicted at the sweep visit
+  and is not gated on the time of day at the port. A slew that slows the time
+  of day by more than 100 ppm, or a SET or STEP in the 4 us before START, can
+  start it before START (`top_sched_timed_slew.1` fails, 32 bytes early at
+  -1000 ppm; review row R1-3). This breaks the invariant that no frame
+  launches before its time.
+- The builder re-seeds a stream's modifiers when the descriptor's 32-bit frame
+  number is 0, so a stream that sends more than 2^32 frames (28.9 s of 64-byte
+  frames at line rate) restarts its modifier values (review row R1-10).
+- A stream command queued in the scheduler and a later STREAM_COMMIT may act
+  in either order (review row R1-13).
+- The deficit idle count is bounded to 0 to 7, not the 0 to 3 of the
+  requirements. That range belongs to 10G XGMII, where a start may fall on any
+  4-byte boundary. Here a start falls only on an 8-byte column, and 64-byte
+  frames at a 12-byte gap need a deficit of 4, so a bound of 3 would force
+  16-byte gaps and miss line rate.
+- The engine meets 2.56 ns by only 10.5 ps in the synthesis estimate (`make
+  synth`), far less than the estimate's own error and the project's 256 ps
+  allowance, so the clock is not assured after layout. Before the tool's
+  repair the worst path, from the scheduler's length generator into its
+  generation-state forwarding, missed by 3,011 ps and must be pipelined. The
+  worst path after repair is in the latency unit's read-modify-write.
+- The scheduler alone has +89.4 ps of setup slack at the clock goal, short of
+  the project's 256 ps allowance for placement and wires, although its
+  shortest period is 1,991.0 ps (`make synth_units`). vt_sched.sv is over the
+  600-line guide, and its stop keys sit in flip-flops (about 12,000).
+- The per-stream snapshot doubles the analyzers' RAM.
+- Capture takes only the first frame that ends in a receive word, so a runt
+  of 23 bytes or less that ends second is counted in CAP_SKIP_WORD. Runts
+  back to back can fill the 28-record header queue (75 of 600 counted in
+  CAP_SKIP_BUSY in `top_cap_burst.1`). Frames of 64 bytes or more are never
+  skipped. The pre-trigger depth is kept whole only if PRE + POST + 2 records
+  fit in 61,440 bytes, which the host must ensure.
+- Transport checksums are not corrected, so templates carry a zero UDP
+  checksum. A signature placed over the IPv4 header leaves its checksum
+  invalid.
+- Not tested at the top level: a lone AN_COMMIT or clear at an exact cycle
+  during traffic, transmit frames cut by a transmit reset in the size
+  histogram, and a receive reset in mid-traffic with histogram checks.
+- Coverage and formal proofs are not set up. Place and route, the
+  equivalence check and a gate-level run have not been done.
 
 ## Running the tests
 
@@ -133,7 +189,8 @@ the slow corner and stay outside the per-landing checks.
 - `doc/interface.rst`: ports, registers and behaviour, the specification.
 - `doc/design_review.rst`: the review of the plan and of the RTL, and where
   each case is tested.
-- `doc/test_plan.rst`: the testbench, the tests and the cases that wait for
-  features not built yet.
+- `doc/test_plan.rst`: the testbench, the tests, the requirements' cases
+  with the tests that check them, and the cases that wait for features not
+  built yet.
 - `sw/vt_engine_regs.h`: register header for software.
 - `tools/README.rst`: the tools of the flow and their versions.
