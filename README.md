@@ -167,6 +167,12 @@ placed and routed, and no equivalence check has been run.
   CAP_SKIP_BUSY in `top_cap_burst.1`). Frames of 64 bytes or more are never
   skipped. The pre-trigger depth is kept whole only if PRE + POST + 2 records
   fit in 61,440 bytes, which the host must ensure.
+- The capture unit registers the receive port again and finds frame
+  boundaries with its own copy of the decoder's rules, instead of taking them
+  from the decoder. This costs area (42,224 cells for the unit alone in `make
+  synth_units`) and keeps two implementations of one rule.
+- The IPv4 length correction is tested with fixed and stepped lengths
+  (`top_fbld_streams.*`), not yet with random or weighted lengths.
 - Transport checksums are not corrected, so templates carry a zero UDP
   checksum. A signature placed over the IPv4 header leaves its checksum
   invalid.
