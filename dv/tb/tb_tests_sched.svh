@@ -855,7 +855,7 @@
         env.start_stream(s, key);
       end
     end
-    tb_report::check(env.now_stime() + SCHED_START_LEAD_BYTES < base,
+    tb_report::check(env.now_stime() + START_LEAD_BYTES < base,
                      "[sched] test setup: start commands too late for the first keys");
     expect_more(plan);
     env.drain(600000);

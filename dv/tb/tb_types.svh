@@ -9,7 +9,7 @@ localparam int TEMPLATE_BYTES = 131072;
 localparam int SIGNATURE_BYTES = 20;
 localparam int MIN_LEN = 64;
 localparam int MAX_LEN = 9216;
-localparam longint unsigned START_LEAD_BYTES = 20480;
+localparam longint unsigned START_LEAD_BYTES = 28672;
 localparam longint unsigned STIME_MASK = 64'h0000_FFFF_FFFF_FFFF;
 localparam longint unsigned NS_PER_SEC = 64'd1_000_000_000;
 

@@ -26,7 +26,6 @@ localparam int X_ABS_PERIOD_FRAC = 7;
 localparam int SCHED_EXT_WORDS = 16;
 
 // TIMING
-localparam longint unsigned SCHED_START_LEAD_BYTES = 28672;
 localparam longint unsigned ABS_START_SKIP_NS = 2400;
 localparam int TOD_WAIT_CYCLES = 2616;
 localparam int ORDER_FREE_BYTES = 16;
