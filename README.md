@@ -153,9 +153,10 @@ placed and routed, and no equivalence check has been run.
 - The engine meets 2.56 ns by only 10.5 ps in the synthesis estimate (`make
   synth`), far less than the estimate's own error and the project's 256 ps
   allowance, so the clock is not assured after layout. Before the tool's
-  repair the worst path, from the scheduler's length generator into its
-  generation-state forwarding, missed by 3,011 ps and must be pipelined. The
-  worst path after repair is in the latency unit's read-modify-write.
+  repair the worst path, 11 cells from the scheduler's length generator into
+  its generation-state forwarding, missed by 3,011 ps, so it rests on the
+  repair's buffering and sizing. The worst path after repair is in the
+  latency unit's read-modify-write (39 cells).
 - The scheduler alone has +89.4 ps of setup slack at the clock goal, short of
   the project's 256 ps allowance for placement and wires, although its
   shortest period is 1,991.0 ps (`make synth_units`). vt_sched.sv is over the
