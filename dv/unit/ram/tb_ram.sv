@@ -89,6 +89,23 @@ module tb_ram_lane #(
     if (p_en && p_we) p_model[p_addr] <= p_wdata;
   end
 
+`ifdef VT_ASAP7_MACROS
+  // BANK CONFLICTS
+  // The macro form puts the read and the write on two one-port banks. A read
+  // and a write on one bank in one cycle lose the read, which the data check
+  // only sees when the lost word is read back, so flag the conflict itself.
+  if (WIDTH * DEPTH > 4096) begin : g_banks
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      always @(posedge clk) begin
+        if (u_1r1w.g_lvt.g_bank[bank].read_here && u_1r1w.g_lvt.g_bank[bank].write_here) begin
+          errors++;
+          $error("%m: read and write on bank %0d in one cycle", bank);
+        end
+      end
+    end
+  end
+`endif
+
   // STIMULUS
   initial begin
     done = 1'b0;
