@@ -1091,6 +1091,18 @@ module tb_sched;
     if (running[7:0] != 8'hFF) sb.fail("after a reset every enabled stream should run");
     stop_all();
 
+    // A start in the last cycle of a transmit reset must be dropped. It is
+    // driven straight onto the port, so the model expects no frame from it.
+    apply_reset(0, 7);
+    cmd = '0;
+    cmd.valid = 1'b1;
+    cmd.op = SCMD_START;
+    hold_reset = 0;
+    tick();
+    wait_refresh();
+    wait_cycles(500);
+    if (running != '0) sb.fail("a start in the last reset cycle was taken");
+
     // Transmit reset at every distance from a release, with the released
     // frame and the next one in the generator. No frame may follow the reset.
     for (int offset = 0; offset < 8; offset++) begin
@@ -1382,6 +1394,26 @@ module tb_sched;
     check_first_keys(0, STREAMS - 1, "timed start of 256 streams");
     $display("timed start of 256 streams: least lead at release %0d bytes", sb.min_margin);
     if (sb.min_margin < BUILD_LEAD) sb.fail("timed start of 256 streams: released too late");
+
+    // Start times at many column phases with the port clock 90 ppm slow. The
+    // first estimate is then one column late for some streams, and the step
+    // back from column 0 of a word crosses into the word before.
+    increment = 40'h2_8F6B_426E;
+    clear_cfg();
+    for (int s = 0; s < STREAMS; s++) begin
+      shadow_cfg[s].enable = 1;
+      shadow_cfg[s].len_a = 64;
+      shadow_cfg[s].gap = 20000;
+      shadow_cfg[s].repeat_count = 1;
+      shadow_cfg[s].start_at = 1;
+      shadow_cfg[s].start_time = tod_after(12000, s * 64'h5EB8_51EB);
+    end
+    do_commit();
+    wait_refresh();
+    send_cmd(SCMD_START, 1, 0, 0);
+    wait_idle(60000);
+    check_first_keys(0, STREAMS - 1, "timed start with a slow port clock");
+    increment = {INC_NS_DEFAULT, INC_FRAC_DEFAULT};
 
     // a stop command on a parked stream: it sends nothing and a later
     // immediate start runs as usual
