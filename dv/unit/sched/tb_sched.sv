@@ -1400,7 +1400,7 @@ module tb_sched;
     // back from column 0 of a word crosses into the word before.
     increment = 40'h2_8F6B_426E;
     clear_cfg();
-    for (int s = 0; s < STREAMS; s++) begin
+    for (int s = 0; s < 64; s++) begin
       shadow_cfg[s].enable = 1;
       shadow_cfg[s].len_a = 64;
       shadow_cfg[s].gap = 20000;
@@ -1412,7 +1412,7 @@ module tb_sched;
     wait_refresh();
     send_cmd(SCMD_START, 1, 0, 0);
     wait_idle(60000);
-    check_first_keys(0, STREAMS - 1, "timed start with a slow port clock");
+    check_first_keys(0, 63, "timed start with a slow port clock");
     increment = {INC_NS_DEFAULT, INC_FRAC_DEFAULT};
 
     // a stop command on a parked stream: it sends nothing and a later
