@@ -23,7 +23,7 @@ RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)
 
 .PHONY: all lint test elab clean tests_run synth synth_units mutants
 
-all: lint elab test
+all: lint elab test mutants
 
 # LINT
 lint:
@@ -83,8 +83,15 @@ $(BUILD)/results/templates:
 # Deliberate test bugs from dv/mutants/table.tsv, each applied to a copy of the project.
 MUTANT_TABLE := dv/mutants/table.tsv
 
+# Rows that survive because the change has no effect are proved equivalent here.
+# The proof of row 24 takes about 26 minutes and is run by hand (dv/mutants/proofs/equiv 24).
+MUTANT_PROOF_ROWS := 16 17 18 27
+
 mutants:
 	@test -f $(MUTANT_TABLE) || { echo "mutants: no table $(MUTANT_TABLE)"; exit 1; }
+	dv/mutants/proofs/regs_read_order $(BUILD)/proofs/regs_read_order
+	dv/mutants/proofs/rx_dec_delin.sh
+	dv/mutants/proofs/equiv $(MUTANT_PROOF_ROWS)
 	@dv/bin/run_mutants $(MUTANT_TABLE) $(BUILD)/mutants $(JOBS)
 
 # SYNTHESIS

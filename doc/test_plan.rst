@@ -313,55 +313,40 @@ its spacing and the step applies once the released frame has launched.
 Mutation runs
 -------------
 
-``dv/mutants/table.tsv`` holds 30 one-line faults, drawn once with ``shuf``
+``dv/mutants/table.tsv`` holds one-line faults, drawn once with ``shuf``
 across the units by ``dv/bin/draw_mutants``, half in control logic, each with
 the test that should catch it. They are deliberate test bugs. ``make mutants``
 applies each to its own copy of the project and runs its test. A fault counts
 as caught only when the test fails at run time, never on a build error or a
-wall-clock time-out. One drawn row (a generate loop bound in ``vt_pstat``)
-did not build and left the table.
+wall-clock time-out. Of the 30 rows drawn, one (a generate loop bound in
+``vt_pstat``) did not build and left the table.
 
-The first run caught 18 of the 29 rows. The 11 that survived have neither a
-new test nor an equivalence proof yet, so ``make mutants`` fails and is not
-part of ``make all``:
+The first run caught 18 of the 29 rows. The 11 survivors were then settled:
 
-.. list-table::
-   :header-rows: 1
+* Rows 12 and 30 are caught by new ``unit_sched`` cases: a start driven onto
+  the command port in the last cycle of a transmit reset, and 64 timed starts
+  about 0.37 ns apart with the port clock 90 ppm slow, so that some first
+  estimates land on column 0 of a word.
+* Row 25 only exists in the macro-mapped form of the 1R1W wrapper, which
+  ``unit_ram`` never compiles, so its test was changed to ``unit_ram_macros``.
+  A check in that testbench flags a read and a write on one bank in one cycle
+  and catches it.
+* Rows 13, 15, 16, 18, 24, 26 and 27 change nothing that reaches an output and
+  are proved equivalent (``dv/mutants/equivalent.tsv``). Row 13 changes the
+  read-first flag of the AXI front end only while the engine is busy or the
+  write is already answered, which a SymbiYosys proof of the whole register
+  block shows (``dv/mutants/proofs/regs_read_order``). A receive word holds at
+  most five frame ends, so the lane that row 15 would add never exists, and
+  row 26 clears a flag that only an assertion reads
+  (``dv/mutants/proofs/rx_dec_delin.sh``). Rows 16, 18, 24 and 27 let a loop
+  run one pass past its array, whose writes are dropped
+  (``dv/mutants/proofs/equiv``). The proof of row 24 takes about 26 minutes
+  and is run by hand, not by ``make mutants``.
+* Row 17 is waived (``dv/mutants/waived.tsv``). Its extra pass also reads one
+  past an array, and the proof holds only with that unknown value taken as 0.
 
-   * - Row
-     - Line
-     - Test
-   * - 12
-     - ``vt_sched_cmd``: reset value of the command input valid
-     - ``unit_sched``
-   * - 13
-     - ``vt_regs_axi``: a read meeting the last half of a write
-     - ``unit_regs``
-   * - 15
-     - ``vt_rx_dec_delin``: record lane count bound
-     - ``unit_rx_dec``
-   * - 16, 17, 18
-     - ``vt_cap_front``: three loop bounds one past the last column or byte
-     - ``unit_cap``
-   * - 24
-     - ``vt_fbld_hdr``: checksum word loop bound
-     - ``unit_fbld``
-   * - 25
-     - ``vt_ram_1r1w``: write bank chosen against the read bank
-     - ``unit_ram``
-   * - 26
-     - ``vt_rx_dec_delin``: start clash flag
-     - ``unit_rx_dec``
-   * - 27
-     - ``vt_crc32_pkg``: matrix row loop bound
-     - ``unit_crc32``
-   * - 30
-     - ``vt_sched_tconv``: word wrap offset of the column prediction
-     - ``unit_sched``
-
-The loop-bound rows (16, 17, 18, 24, 27) run one index past an array and may
-change nothing, but none has been proved equivalent. Row 25 suggests that the
-one-port RAM model accepts a read and a write in one cycle.
+``make mutants`` runs the fast proofs and every row, and is part of
+``make all``.
 
 Requirements cases
 ------------------

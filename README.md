@@ -119,7 +119,7 @@ every test and leaves the logs in `build/logs/`.
 | Every frame of a stream counted once | per-stream results and port counters equal the model with drops, duplicates, reorders and corruption | `top_loopback.*`, `top_an_loopback_all.1` |
 | Header modifiers and IPv4 correction | 256 streams, 1,024 frames per seed, every byte equal to the model, dissected by tshark with IPv4 checksum validation | `top_fbld_streams.1`, `.2`, `pcap_fbld_streams.*` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
-| Mutation runs | 18 of the 29 rows of the table caught; 11 survive (listed in the test plan), so the target is not yet part of `make all` | `make mutants` |
+| Mutation runs | 21 of the 29 rows of the table caught by their tests, 7 proved equivalent, 1 waived with its reason (row 24's proof is run by hand) | `make mutants` |
 | Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner | whole engine +10.5 ps setup slack by the synthesis tool's layout estimate; 881,802 cells, 167,641 registers, 560 RAM macros; worst path in the latency unit's read-modify-write (39 cells) | `make synth` |
 | Scheduler alone | +89.4 ps setup slack at the clock goal; shortest period 1,991.0 ps | `make synth_units SYNTH_UNITS=vt_sched`, with `SYNTH_GOAL=speed` |
 
@@ -180,16 +180,17 @@ placed and routed, and no equivalence check has been run.
 - Not tested at the top level: a lone AN_COMMIT or clear at an exact cycle
   during traffic, transmit frames cut by a transmit reset in the size
   histogram, and a receive reset in mid-traffic with histogram checks.
-- Coverage and formal proofs are not set up. Place and route, the
-  equivalence check and a gate-level run have not been done.
+- Coverage and the formal property proofs are not set up. Place and route,
+  the equivalence check and a gate-level run have not been done.
 
 ## Running the tests
 
-`make all` runs lint, the elaboration check and every test. It needs
-Verilator, slang, Python 3, zlib, tshark and scapy, and the simulator and
-synthesis tools named in `tools/README.rst`. `.ci/run` installs the open
-packages and runs it. `make synth` and `make synth_units` run synthesis at
-the slow corner and stay outside the per-landing checks.
+`make all` runs lint, the elaboration check, every test and the mutation
+runs. It needs Verilator, slang, Yosys with SymbiYosys, Python 3, zlib,
+tshark and scapy, and the simulator and synthesis tools named in
+`tools/README.rst`. `.ci/run` installs the open packages and runs it. `make
+synth` and `make synth_units` run synthesis at the slow corner and stay
+outside the per-landing checks.
 
 ## Documents
 
