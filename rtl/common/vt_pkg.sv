@@ -243,11 +243,14 @@ package vt_pkg;
     logic [TX_SID_W-1:0] stream;
     logic                bank;
     logic [SEQ_W-1:0]    seq;
-    logic [31:0]         index;  // frame number since the stream's start
+    logic [31:0]         index;  // frame number since the stream's start, wrapping
+    logic                first;  // frame 0 of a start (the index alone wraps)
     logic [LEN_W-1:0]    len;
     stime_t              key;
-    logic                abs_time;  // gate on tod_key instead of key
-    ts_t                 tod_key;
+    // A gated frame also waits for the first column whose time of day is at
+    // or after tod_key: absolute-time frames and frame 0 of a timed start.
+    logic                tod_gate;
+    tod_t                tod_key;
   } tx_desc_t;
 
   // FRAME-ALIGNED BEAT
@@ -348,6 +351,7 @@ package vt_pkg;
     tod_t   pps;  // time of the last PPS rising edge
     logic   pps_seen;
     logic   slew_active;
+    logic   jump_wait;  // a SET or STEP waits for gated frames (STATUS.TOD_WAIT)
     stime_t stime;
   } tod_stat_t;
 

@@ -75,6 +75,11 @@ module vt_engine
   logic sig_nofit;
   logic [7:0] port_ipg;
   tx_evt_t tx_evt;
+  logic tod_jump_go;
+  logic tod_jump;
+  logic gate_launch;
+  logic [TX_SID_W-1:0] abs_skip_sel;
+  logic [31:0] abs_skip_count;
 
   // RECEIVE
   an_cfg_t an_cfg;
@@ -163,7 +168,9 @@ module vt_engine
       .i_cnt_win_rsp   (cnt_win_rsp),
       .o_cap_win_req   (cap_win_req),
       .i_cap_win_rsp   (cap_win_rsp),
-      .o_mix           (mix)
+      .o_mix           (mix),
+      .o_abs_skip_sel  (abs_skip_sel),
+      .i_abs_skip_count(abs_skip_count)
   );
 
   // TIME OF DAY
@@ -176,7 +183,9 @@ module vt_engine
       .o_stime    (stime),
       .o_tx_col_ts(tx_col_ts),
       .o_rx_col_ts(rx_col_ts),
-      .o_sec_tick (sec_tick)
+      .o_sec_tick (sec_tick),
+      .i_jump_go  (tod_jump_go),
+      .o_jump     (tod_jump)
   );
 
   // TRANSMIT PATH
@@ -201,7 +210,13 @@ module vt_engine
       .i_inc_ns    (tod_ctrl.inc_ns),
       .i_inc_frac  (tod_ctrl.inc_frac),
       .i_slew_active(tod_stat.slew_active),
-      .i_slew_frac (tod_ctrl.slew_frac)
+      .i_slew_frac (tod_ctrl.slew_frac),
+      .i_jump_wait (tod_stat.jump_wait),
+      .o_jump_go   (tod_jump_go),
+      .i_jump      (tod_jump),
+      .i_gate_launch(gate_launch),
+      .i_abs_skip_sel(abs_skip_sel),
+      .o_abs_skip_count(abs_skip_count)
   );
 
   vt_fbld u_fbld (
@@ -248,7 +263,8 @@ module vt_engine
       .i_ipg       (port_ipg),
       .o_mii_data  (o_tx_mii_data),
       .o_mii_ctrl  (o_tx_mii_ctrl),
-      .o_evt       (tx_evt)
+      .o_evt       (tx_evt),
+      .o_gate_launch(gate_launch)
   );
 
   // RECEIVE PATH

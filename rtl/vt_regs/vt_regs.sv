@@ -71,8 +71,14 @@ module vt_regs
     output win_req_t                     o_cap_win_req,
     input  win_rsp_t                     i_cap_win_rsp,
     // SCHEDULER
-    output mix_cfg_t                     o_mix
+    output mix_cfg_t                     o_mix,
+    output logic        [  TX_SID_W-1:0] o_abs_skip_sel,  // ABS_SKIP_SELECT
+    input  logic        [          31:0] i_abs_skip_count  // count of that stream, 4 cycles after a change
 );
+
+  // ABS_SKIP_SELECT and ABS_SKIP_COUNT are not built yet (they answer SLVERR).
+  assign o_abs_skip_sel = '0;
+  wire unused_abs_skip_count = ^i_abs_skip_count;
 
   // CONSTANTS
   localparam int ADDR_W = 20;
@@ -637,7 +643,7 @@ module vt_regs
       REG_ID: csr_rdata = ID_VALUE;
       REG_VERSION: csr_rdata = VERSION_VALUE;
       REG_CTRL: csr_rdata = {30'd0, csr_r.rx_reset, csr_r.tx_reset};
-      REG_STATUS: csr_rdata = {28'd0, active_bank, csr_r.rx_reset, csr_r.tx_reset, commit_busy};
+      REG_STATUS: csr_rdata = {27'd0, i_tod_stat.jump_wait, active_bank, csr_r.rx_reset, csr_r.tx_reset, commit_busy};
       REG_START_KEY_LO: csr_rdata = csr_r.start_key_lo;
       REG_START_KEY_HI: csr_rdata = {16'd0, csr_r.start_key_hi};
       REG_STIME_LO: csr_rdata = i_tod_stat.stime[31:0];

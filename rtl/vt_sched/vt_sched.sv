@@ -23,10 +23,25 @@ module vt_sched
     input  logic        [  INC_NS_W-1:0] i_inc_ns,
     input  logic        [    FRAC_W-1:0] i_inc_frac,
     input  logic                         i_slew_active,
-    input  logic        [    FRAC_W-1:0] i_slew_frac
+    input  logic        [    FRAC_W-1:0] i_slew_frac,
+    // Time-of-day SET and STEP: a command waits (i_jump_wait) until the
+    // scheduler allows it (o_jump_go), and i_jump marks its cycle m, the first
+    // whose i_tod is on the new time base.
+    input  logic                         i_jump_wait,
+    output logic                         o_jump_go,
+    input  logic                         i_jump,
+    input  logic                         i_gate_launch,   // a gated frame started
+    input  logic        [  TX_SID_W-1:0] i_abs_skip_sel,
+    output logic        [          31:0] o_abs_skip_count
 );
 
   localparam int CMD_DEPTH = 8;
+
+  // Absolute-time mode is not built: SET and STEP never wait and no stream
+  // skips a key.
+  assign o_jump_go        = 1'b1;
+  assign o_abs_skip_count = '0;
+  wire unused_abs = i_jump_wait ^ i_jump ^ i_gate_launch ^ (^i_abs_skip_sel);
   localparam logic [TX_SID_W-1:0] LAST_STREAM = TX_SID_W'(TX_STREAMS - 1);
 
   typedef enum logic [1:0] {

@@ -102,9 +102,10 @@ module vt_sched_release
     rel_desc.bank     = rel_bank_r;
     rel_desc.seq      = rel_pend.seq;
     rel_desc.index    = rel_pend.index;
+    rel_desc.first    = (rel_pend.index == '0);
     rel_desc.len      = rel_pend.len;
     rel_desc.key      = rel_key_r;
-    rel_desc.abs_time = 1'b0;
+    rel_desc.tod_gate = 1'b0;
     rel_desc.tod_key  = '0;
   end
 

@@ -10,7 +10,9 @@ module vt_tod
     output stime_t    o_stime,
     output ts_t       o_tx_col_ts[COL_N],
     output rx_ts_t    o_rx_col_ts[COL_N],
-    output logic      o_sec_tick
+    output logic      o_sec_tick,
+    input  logic      i_jump_go,  // a waiting SET or STEP may apply
+    output logic      o_jump  // a SET or STEP applied: first cycle of o_stat.now on the new base
 );
 
   // PIPELINE OFFSETS
@@ -320,6 +322,10 @@ module vt_tod
 
   assign o_sec_tick = sec_tick_r;
 
+  // SET and STEP apply without waiting until gated frames exist.
+  wire unused_jump_go = i_jump_go;
+  assign o_jump = 1'b0;
+
   // PPS CAPTURE
   // Two synchronizer flops and the edge register put the capture PPS_SYNC_LAG
   // cycles after the edge, so the time is taken that much deeper in the line.
@@ -385,6 +391,7 @@ module vt_tod
     o_stat.pps         = pps_time_r;
     o_stat.pps_seen    = pps_seen_r;
     o_stat.slew_active = slew_active_r;
+    o_stat.jump_wait   = 1'b0;
     o_stat.stime       = stime_r;
   end
 

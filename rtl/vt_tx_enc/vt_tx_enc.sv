@@ -15,7 +15,8 @@ module vt_tx_enc
     input  logic        [       7:0] i_ipg,
     output logic        [MII_DW-1:0] o_mii_data,
     output logic        [MII_CW-1:0] o_mii_ctrl,
-    output tx_evt_t                  o_evt
+    output tx_evt_t                  o_evt,
+    output logic                     o_gate_launch  // a frame with tod_gate started
 );
 
   // The patch stage, the FCS engines, the merge and the output register must
@@ -314,6 +315,7 @@ module vt_tx_enc
   assign o_mii_data = out_data_r;
   assign o_mii_ctrl = out_ctrl_r;
   assign o_evt      = out_evt_r;
+  assign o_gate_launch = 1'b0;  // no gated frames yet
 
   // ASSERTIONS
 `ifndef SYNTHESIS

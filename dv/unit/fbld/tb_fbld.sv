@@ -732,8 +732,9 @@ module tb_fbld;
     next_seq[d.stream] = next_seq[d.stream] + 1;
     d.len = LEN_W'(random_len());
     d.key = STIME_W'({$urandom, $urandom});
-    d.abs_time = 1'($urandom % 2);
-    d.tod_key = {$urandom, $urandom};
+    d.tod_gate = 1'($urandom % 2);
+    d.tod_key = {$urandom, $urandom, $urandom};
+    d.first = (d.index == 0);
     return d;
   endfunction
 

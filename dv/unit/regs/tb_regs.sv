@@ -142,7 +142,9 @@ module tb_regs;
       .i_cnt_win_rsp     (win_rsp[WIN_CNT]),
       .o_cap_win_req     (win_req[WIN_CAP]),
       .i_cap_win_rsp     (win_rsp[WIN_CAP]),
-      .o_mix             (mix)
+      .o_mix             (mix),
+      .o_abs_skip_sel    (),
+      .i_abs_skip_count  (32'd0)
   );
 
   // STAND-IN VALUES

@@ -573,7 +573,13 @@ module tb_sched;
       .i_inc_ns    (increment[39:32]),
       .i_inc_frac  (increment[31:0]),
       .i_slew_active(1'b0),
-      .i_slew_frac (32'd0)
+      .i_slew_frac (32'd0),
+      .i_jump_wait (1'b0),
+      .o_jump_go   (),
+      .i_jump      (1'b0),
+      .i_gate_launch(1'b0),
+      .i_abs_skip_sel('0),
+      .o_abs_skip_count()
   );
 
   initial clk = 1'b0;

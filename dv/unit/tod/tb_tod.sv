@@ -59,7 +59,9 @@ module tb_tod;
       .o_stime    (stime),
       .o_tx_col_ts(tx_col_ts),
       .o_rx_col_ts(rx_col_ts),
-      .o_sec_tick (sec_tick)
+      .o_sec_tick (sec_tick),
+      .i_jump_go  (1'b1),
+      .o_jump     ()
   );
 
   initial clk = 1'b0;

@@ -53,7 +53,8 @@ module tb_tx_enc;
       .i_ipg       (ipg),
       .o_mii_data  (mii_data),
       .o_mii_ctrl  (mii_ctrl),
-      .o_evt       (evt)
+      .o_evt       (evt),
+      .o_gate_launch()
   );
 
   // TIME MODEL
