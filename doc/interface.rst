@@ -989,7 +989,7 @@ snapshot reads, whether or not the stream has received traffic since.
   without traffic between the two.
 * ``X`` of a stream without a record since its last state clear before the
   snapshot reads the AN_FIRST_SEQ in force at the read, as in the live rule.
-* Reads wait 6 cycles after a SNAPSHOT reaches the analyzers, until every
+* Reads wait 7 cycles after a SNAPSHOT reaches the analyzers, until every
   record taken into the snapshot has been saved.
 
 Capture

@@ -3,7 +3,8 @@ module vt_an_snap
   import vt_pkg::*;
   import vt_an_pkg::*;
 #(
-    parameter int WIDTH = 32
+    parameter int WIDTH = 32,
+    parameter int WB    = AN_WB  // write-back stage of the unit
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -15,6 +16,7 @@ module vt_an_snap
     input  logic     [ RX_STREAMS-1:0] i_count_valid,
     input  logic     [      WIDTH-1:0] i_ram_rdata,         // live row read for the op in stage 1
     input  an_tag_t                    i_write_tag,         // op in the write-back stage
+    input  logic     [AN_STREAM_W-1:0] i_next_stream,       // op one stage before it
     input  an_snap_t                   i_write_snap,
     input  logic     [      WIDTH-1:0] i_write_data,
     input  logic                       i_read,              // host read in stage 0
@@ -27,7 +29,6 @@ module vt_an_snap
 );
 
   // CONSTANTS
-  localparam int WB = AN_WB;
   localparam int HOLD_W = $clog2(WB);
 
   // STATE
@@ -38,6 +39,9 @@ module vt_an_snap
   logic [RX_STREAMS-1:0] count_valid_r;
   logic [RX_STREAMS-1:0] count_valid_nxt;
   logic [HOLD_W-1:0] hold_r;
+  logic copied_early_r;
+  logic copied_same_r;
+  logic copied;
   logic [WIDTH-1:0] live_r[2:WB];
   an_snap_t snap_now;
   logic save_result;
@@ -71,7 +75,7 @@ module vt_an_snap
       i_count_epoch
     );
     save_result = i_write_tag.track && snap_now.pre && snap_now.state_ok;
-    save_live = i_write_tag.track && !snap_now.pre && !copied_r[i_write_tag.stream];
+    save_live = i_write_tag.track && !snap_now.pre && !copied;
     snap_we = save_result || save_live;
     snap_wdata = save_result ? i_write_data : live_r[WB];
 
@@ -105,6 +109,16 @@ module vt_an_snap
       .i_raddr(i_read_stream),
       .o_rdata(o_read_data)
   );
+
+  // COPIED FLAG OF THE WRITE-BACK OP
+  // The flag is looked up a stage early and corrected for the cycle between,
+  // which keeps the wide lookup off the RAM write enable.
+  always_ff @(posedge i_clk) begin
+    copied_early_r <= copied_r[i_next_stream] && !i_snapshot;
+    copied_same_r  <= snap_we && (i_write_tag.stream == i_next_stream);
+  end
+
+  assign copied = copied_early_r || copied_same_r;
 
   // READ HOLD
   // Ops accepted before a snapshot stay in flight for WB cycles after it, so
@@ -148,6 +162,10 @@ module vt_an_snap
       copied_r
   ) <= 1))
   else $error("%m: copied flags left set by a snapshot");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write_tag.track |-> (copied == copied_r[i_write_tag.stream]))
+  else $error("%m: copied flag of the write-back op looked up wrong");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) save_result |-> i_write_tag.track)
   else $error("%m: snapshot row saved without an update");

@@ -36,10 +36,13 @@ module vt_an_state
   logic [AN_EPOCH_W-1:0] count_epoch_nxt;
   logic ram_re;
   logic ram_we;
+  logic write;
 
   // WRITE BACK AND VALID FLAGS
   // An update accepted before a clear is dropped here, so that it never
-  // brings back state that the clear removed.
+  // brings back state that the clear removed. Only the RAM write is gated by
+  // the reset, because the flags are reset anyway and the reset input has a
+  // large fan-out.
   always_comb begin
     logic state_current;
     logic count_current;
@@ -47,11 +50,12 @@ module vt_an_state
     state_current = (i_write_tag.state_epoch == state_epoch_r) && !i_state_clear;
     count_current = (i_write_tag.count_epoch == count_epoch_r) && !i_count_clear;
     ram_re = i_rst_n && i_read;
-    ram_we = i_rst_n && i_write_tag.track && state_current;
+    write = i_write_tag.track && state_current;
+    ram_we = i_rst_n && write;
 
     state_valid_nxt = state_valid_r;
     count_valid_nxt = count_valid_r;
-    if (ram_we) begin
+    if (write) begin
       state_valid_nxt[i_write_tag.stream] = 1'b1;
       if (count_current) begin
         count_valid_nxt[i_write_tag.stream] = 1'b1;

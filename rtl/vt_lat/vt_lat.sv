@@ -23,20 +23,28 @@ module vt_lat
   localparam int LAT_W = 40;  // 32.8 fixed point nanoseconds
   localparam int RANGE_W = 16;
   localparam int COUNT_HALF_W = 24;
-  localparam int SUM_HALF_W = 32;
+  localparam int SUM_W = 64;
+  localparam int SUM_LOW_W = 22;
+  localparam int SUM_MID_W = 21;
+  localparam int SUM_TOP_W = SUM_W - SUM_LOW_W - SUM_MID_W;
   localparam int PDV_HALF_W = LAT_W / 2;
   localparam int EPOCH_W = AN_EPOCH_W;
   localparam int WORD_W = AN_WORD_W;
   localparam int PRE_N = 3;  // latency stages ahead of the state pipeline
   localparam int SEC_MAX = 4;  // seconds difference of a valid latency
 
-  // Stages of the read-modify-write pipeline, as in the sequence analyzer.
-  localparam int WB = AN_WB;
-  localparam int ST_FIRST = 2;  // last, range errors, min, max, low halves
-  localparam int ST_SECOND = 3;  // high halves, delay variation
-  localparam int ST_PDV = 4;  // delay variation min, max, low half of the sum
-  localparam int ST_PDV_HIGH = 5;
-  localparam int ST_HIST = ST_PDV;  // low halves of the bins
+  // Stages of the read-modify-write pipeline. Each field group is updated in
+  // its own stage, so that every loop from one record of a stream to the
+  // next closes in one cycle. The 64-bit sums are split in three pieces,
+  // because a 32-bit add behind the forwarding select does not leave the
+  // placement allowance of the clock.
+  localparam int WB = 7;
+  localparam int ST_FIRST = 2;  // last, range errors, min, max, low pieces
+  localparam int ST_SECOND = 3;  // counter high half, middle sum piece, delay variation
+  localparam int ST_PDV = 4;  // top sum piece, delay variation min and max, bins low
+  localparam int ST_PDV_MID = 5;  // bins high
+  localparam int ST_PDV_TOP = 6;
+  localparam int GROUPS = ST_PDV_TOP - ST_FIRST + 1;
 
   localparam int BINS = AN_BINS;
   localparam int BIN_HALF_W = AN_BIN_W / 2;
@@ -58,12 +66,14 @@ module vt_lat
     logic [LAT_W-1:0]        lat_max;
     logic [COUNT_HALF_W-1:0] count_high;
     logic [COUNT_HALF_W-1:0] count_low;
-    logic [SUM_HALF_W-1:0]   sum_high;
-    logic [SUM_HALF_W-1:0]   sum_low;
+    logic [SUM_TOP_W-1:0]    sum_top;
+    logic [SUM_MID_W-1:0]    sum_mid;
+    logic [SUM_LOW_W-1:0]    sum_low;
     logic [LAT_W-1:0]        pdv_min;
     logic [LAT_W-1:0]        pdv_max;
-    logic [SUM_HALF_W-1:0]   pdv_sum_high;
-    logic [SUM_HALF_W-1:0]   pdv_sum_low;
+    logic [SUM_TOP_W-1:0]    pdv_sum_top;
+    logic [SUM_MID_W-1:0]    pdv_sum_mid;
+    logic [SUM_LOW_W-1:0]    pdv_sum_low;
   } lat_state_t;
 
   typedef struct packed {
@@ -86,27 +96,31 @@ module vt_lat
     logic [WORD_W-1:0]      word;
     logic                   lat_ok;
     logic [LAT_W-1:0]       lat;
-    logic [AN_EDGES-1:0]    edge_below;   // edges at or below the latency
+    logic [AN_EDGES-1:0]    edge_below;     // edges at or below the latency
     logic [BIN_INDEX_W-1:0] bin;
     logic                   carry_bin;
     logic [EPOCH_W-1:0]     state_epoch;
     logic [EPOCH_W-1:0]     count_epoch;
     logic                   state_valid;
     logic                   count_valid;
-    logic [WB:1]            fwd;          // distance to the youngest older update of the stream
-    logic                   fwd_count;    // that update is in the same counter epoch
+    logic [WB:1]            fwd;            // distance to the youngest older update of the stream
+    logic                   fwd_count;      // that update is in the same counter epoch
+    logic                   next_keep;      // the update just ahead is of the stream and epoch
+    logic                   next_clear;     // the same, with a counter clear in between
     logic                   captured;
     an_snap_t               snap;
     logic                   use_pdv;
     logic [LAT_W-1:0]       last_old;
-    logic                   rise_borrow;  // low half of the latency minus the last one
+    logic                   rise_borrow;    // low half of the latency minus the last one
     logic [PDV_HALF_W-1:0]  rise_low;
-    logic                   fall_borrow;  // low half of the last one minus the latency
+    logic                   fall_borrow;    // low half of the last one minus the latency
     logic [PDV_HALF_W-1:0]  fall_low;
     logic [LAT_W-1:0]       pdv;
     logic                   carry_count;
     logic                   carry_sum;
+    logic                   carry_sum_mid;
     logic                   carry_pdv;
+    logic                   carry_pdv_mid;
   } lat_op_t;
 
   localparam int STATE_W = $bits(lat_state_t);
@@ -125,6 +139,47 @@ module vt_lat
     return result;
   endfunction
 
+  // Fields updated in stage ST_FIRST + group
+  function automatic lat_state_t group_mask(input int group);
+    lat_state_t mask;
+    mask = '0;
+    case (group)
+      0: begin
+        mask.has_last = 1'b1;
+        mask.last = '1;
+        mask.range_err = '1;
+        mask.lat_min = '1;
+        mask.lat_max = '1;
+        mask.count_low = '1;
+        mask.sum_low = '1;
+      end
+      1: begin
+        mask.count_high = '1;
+        mask.sum_mid = '1;
+      end
+      2: begin
+        mask.sum_top = '1;
+        mask.pdv_min = '1;
+        mask.pdv_max = '1;
+        mask.pdv_sum_low = '1;
+        mask.hist_low = '1;
+      end
+      3: begin
+        mask.pdv_sum_mid = '1;
+        mask.hist_high   = '1;
+      end
+      default: begin
+        mask.pdv_sum_top = '1;
+      end
+    endcase
+    return mask;
+  endfunction
+
+  function automatic lat_state_t merge(input lat_state_t base, input lat_state_t source,
+                                       input lat_state_t mask);
+    return (base & ~mask) | (source & mask);
+  endfunction
+
   // verilator lint_off UNUSEDSIGNAL
   // The upper word bit selects the unit and is checked before the read.
   // The has_last flag has no word of its own.
@@ -132,6 +187,10 @@ module vt_lat
                                               input logic [WORD_W-1:0] word);
     // verilator lint_on UNUSEDSIGNAL
     logic [31:0] value;
+    logic [SUM_W-1:0] sum;
+    logic [SUM_W-1:0] pdv_sum;
+    sum = {state.sum_top, state.sum_mid, state.sum_low};
+    pdv_sum = {state.pdv_sum_top, state.pdv_sum_mid, state.pdv_sum_low};
     case (word[3:0])
       4'd0: value = {state.count_high[7:0], state.count_low};
       4'd1: value = {state.range_err, state.count_high[COUNT_HALF_W-1:8]};
@@ -139,16 +198,16 @@ module vt_lat
       4'd3: value = 32'(state.lat_min[LAT_W-1:32]);
       4'd4: value = state.lat_max[31:0];
       4'd5: value = 32'(state.lat_max[LAT_W-1:32]);
-      4'd6: value = state.sum_low;
-      4'd7: value = state.sum_high;
+      4'd6: value = sum[31:0];
+      4'd7: value = sum[SUM_W-1:32];
       4'd8: value = state.last[31:0];
       4'd9: value = 32'(state.last[LAT_W-1:32]);
       4'd10: value = state.pdv_min[31:0];
       4'd11: value = 32'(state.pdv_min[LAT_W-1:32]);
       4'd12: value = state.pdv_max[31:0];
       4'd13: value = 32'(state.pdv_max[LAT_W-1:32]);
-      4'd14: value = state.pdv_sum_low;
-      default: value = state.pdv_sum_high;
+      4'd14: value = pdv_sum[31:0];
+      default: value = pdv_sum[SUM_W-1:32];
     endcase
     return value;
   endfunction
@@ -330,7 +389,9 @@ module vt_lat
   assign entry_count_epoch = count_epoch + EPOCH_W'(cut_count);
 
   // Reads take the snapshot, never an update in flight.
-  vt_an_forward u_forward (
+  vt_an_forward #(
+      .WB(WB)
+  ) u_forward (
       .i_enable     (entry_r.track),
       .i_stream     (entry_r.index),
       .i_state_epoch(entry_state_epoch),
@@ -362,7 +423,8 @@ module vt_lat
 
   // STAGE 1: BASE STATE
   // A host read takes the stream's saved row once it is copied, and the live
-  // row before that, with the valid flags of the snapshot.
+  // row before that, with the valid flags of the snapshot. An older update
+  // of the stream in flight gives every field group that it has finished.
   always_comb begin
     lat_op_t op;
     lat_state_t work;
@@ -383,8 +445,12 @@ module vt_lat
       work = count_mask(row, count_valid_base);
     end
 
-    if (op.fwd[WB-1]) begin
-      work = count_mask(work_r[WB], op.fwd_count);
+    for (int group = 0; group < GROUPS; group++) begin
+      for (int older = ST_FIRST + group + 1; older <= WB; older++) begin
+        if (op.fwd[older-1]) begin
+          work = merge(work, count_mask(work_r[older], op.fwd_count), group_mask(group));
+        end
+      end
     end
 
     op.bin = count_edges(op.edge_below);
@@ -392,90 +458,108 @@ module vt_lat
     work_nxt[1] = work;
   end
 
-  // STAGE 2: LAST, RANGE ERRORS, MIN, MAX, LOW HALVES
+  // FORWARDING IN LATER STAGES
+  // From stage 2 on, a group can only still be missing from the update just
+  // ahead of its own stage, so each group has a single source per stage. The
+  // select of the group that is updated in the stage is decoded a cycle
+  // early, because it drives several hundred loads ahead of the carry chains.
+  lat_state_t base[ST_FIRST:WB-1];
+
+  for (genvar stage = ST_FIRST; stage < WB; stage++) begin : g_forward
+    always_comb begin
+      lat_state_t work;
+
+      work = work_r[stage];
+      if (op_r[stage].next_keep) begin
+        work = merge(work, work_r[stage+1], group_mask(stage - ST_FIRST));
+      end
+      if (op_r[stage].next_clear) begin
+        work = merge(work, count_mask(work_r[stage+1], 1'b0), group_mask(stage - ST_FIRST));
+      end
+      for (int group = stage - ST_FIRST + 1; group < GROUPS; group++) begin
+        if (op_r[stage].fwd[ST_FIRST+group+1-stage]) begin
+          work = merge(work, count_mask(work_r[ST_FIRST+group+1], op_r[stage].fwd_count),
+                       group_mask(group));
+        end
+      end
+      base[stage] = work;
+    end
+  end
+
+  // STAGE 2: LAST, RANGE ERRORS, MIN, MAX, LOW PIECES
   always_comb begin
     lat_op_t op;
     lat_state_t work;
-    // verilator lint_off UNUSEDSIGNAL
-    lat_state_t old;  // only the fields of this stage are taken
-    lat_state_t forwarded;
-    // verilator lint_on UNUSEDSIGNAL
     logic sample;
+    logic below_own;
+    logic above_own;
+    logic below_next;
+    logic above_next;
+    logic [PDV_HALF_W:0] rise_own;
+    logic [PDV_HALF_W:0] rise_next;
+    logic [PDV_HALF_W:0] fall_own;
+    logic [PDV_HALF_W:0] fall_next;
+    logic [SUM_LOW_W-1:0] sum_add;
 
-    op   = op_r[ST_FIRST];
-    work = work_r[ST_FIRST];
-    if (op.fwd[WB-ST_FIRST]) begin
-      work = count_mask(work_r[WB], op.fwd_count);
-    end
-
-    // One-hot select, then a single counter mask
-    forwarded = '0;
-    for (int k = 1; k < WB - ST_FIRST; k++) begin
-      forwarded = forwarded | (work_r[ST_FIRST+k] & {STATE_W{op.fwd[k]}});
-    end
-    old = (|op.fwd[WB-ST_FIRST-1:1]) ? count_mask(forwarded, op.fwd_count) : work;
+    op = op_r[ST_FIRST];
+    work = base[ST_FIRST];
 
     sample = op.track && op.lat_ok;
-    op.last_old = old.last;
-    {op.rise_borrow, op.rise_low} = {1'b0, op.lat[PDV_HALF_W-1:0]} -
-        {1'b0, old.last[PDV_HALF_W-1:0]};
-    {op.fall_borrow, op.fall_low} = {1'b0, old.last[PDV_HALF_W-1:0]} -
-        {1'b0, op.lat[PDV_HALF_W-1:0]};
-    op.use_pdv = sample && old.has_last;
+    op.last_old = work.last;
+    op.use_pdv = sample && work.has_last;
 
-    work.has_last = old.has_last || sample;
-    work.last = sample ? op.lat : old.last;
-    work.lat_min = (sample && (op.lat < old.lat_min)) ? op.lat : old.lat_min;
-    work.lat_max = (sample && (op.lat > old.lat_max)) ? op.lat : old.lat_max;
-    {op.carry_count, work.count_low} = {1'b0, old.count_low} + (COUNT_HALF_W + 1)'(sample);
-    {op.carry_sum, work.sum_low} = {1'b0, old.sum_low} +
-        {1'b0, (sample ? op.lat[SUM_HALF_W-1:0] : '0)};
-    work.range_err = old.range_err;
-    if (op.track && !op.lat_ok && (old.range_err != '1)) begin
-      work.range_err = old.range_err + 1'b1;
+    // The last latency survives counter clears, so it has no initial value.
+    rise_own = {1'b0, op.lat[PDV_HALF_W-1:0]} - {1'b0, work_r[ST_FIRST].last[PDV_HALF_W-1:0]};
+    rise_next = {1'b0, op.lat[PDV_HALF_W-1:0]} - {1'b0, work_r[ST_FIRST+1].last[PDV_HALF_W-1:0]};
+    fall_own = {1'b0, work_r[ST_FIRST].last[PDV_HALF_W-1:0]} - {1'b0, op.lat[PDV_HALF_W-1:0]};
+    fall_next = {1'b0, work_r[ST_FIRST+1].last[PDV_HALF_W-1:0]} - {1'b0, op.lat[PDV_HALF_W-1:0]};
+    {op.rise_borrow, op.rise_low} = op.fwd[1] ? rise_next : rise_own;
+    {op.fall_borrow, op.fall_low} = op.fwd[1] ? fall_next : fall_own;
+
+    // Both candidates are compared, so that the forwarding select only
+    // picks a result and stays off the comparators.
+    below_own = op.lat < work_r[ST_FIRST].lat_min;
+    above_own = op.lat > work_r[ST_FIRST].lat_max;
+    below_next = op.fwd_count ? (op.lat < work_r[ST_FIRST+1].lat_min) : (op.lat != '1);
+    above_next = op.fwd_count ? (op.lat > work_r[ST_FIRST+1].lat_max) : (op.lat != '0);
+    if (sample && (op.fwd[1] ? below_next : below_own)) begin
+      work.lat_min = op.lat;
+    end
+    if (sample && (op.fwd[1] ? above_next : above_own)) begin
+      work.lat_max = op.lat;
+    end
+    if (sample) begin
+      work.has_last = 1'b1;
+      work.last = op.lat;
+    end
+    {op.carry_count, work.count_low} = {1'b0, work.count_low} + (COUNT_HALF_W + 1)'(sample);
+    sum_add = sample ? op.lat[SUM_LOW_W-1:0] : '0;
+    {op.carry_sum, work.sum_low} = {1'b0, work.sum_low} + {1'b0, sum_add};
+    if (op.track && !op.lat_ok && (work.range_err != '1)) begin
+      work.range_err = work.range_err + 1'b1;
     end
 
     op_nxt[ST_FIRST]   = op;
     work_nxt[ST_FIRST] = work;
   end
 
-  // STAGE 3: HIGH HALVES, DELAY VARIATION
+  // STAGE 3: COUNTER HIGH HALF, MIDDLE SUM PIECE, DELAY VARIATION
   always_comb begin
     lat_op_t op;
     lat_state_t work;
-    // verilator lint_off UNUSEDSIGNAL
-    lat_state_t captured;  // only the fields of later stages are taken
-    // verilator lint_on UNUSEDSIGNAL
-    logic [SUM_HALF_W-1:0] sum_add;
+    logic [SUM_MID_W-1:0] sum_add;
     logic [PDV_HALF_W:0] rise_high;
     // verilator lint_off UNUSEDSIGNAL
     logic [PDV_HALF_W:0] fall_high;  // used only when it is not negative
     // verilator lint_on UNUSEDSIGNAL
 
     op = op_r[ST_SECOND];
-    work = work_r[ST_SECOND];
-    captured = count_mask(work_r[WB], op.fwd_count);
-    if (op.fwd[WB-ST_SECOND]) begin
-      work.count_high = captured.count_high;
-      work.sum_high = captured.sum_high;
-      work.pdv_min = captured.pdv_min;
-      work.pdv_max = captured.pdv_max;
-      work.pdv_sum_high = captured.pdv_sum_high;
-      work.pdv_sum_low = captured.pdv_sum_low;
-      work.hist_high = captured.hist_high;
-      work.hist_low = captured.hist_low;
-    end
+    work = base[ST_SECOND];
 
-    for (int k = 1; k < WB - ST_SECOND; k++) begin
-      if (op.fwd[k]) begin
-        work.count_high = op.fwd_count ? work_r[ST_SECOND+k].count_high : '0;
-        work.sum_high   = op.fwd_count ? work_r[ST_SECOND+k].sum_high : '0;
-      end
-    end
-
-    sum_add = (op.track && op.lat_ok) ? SUM_HALF_W'(op.lat[LAT_W-1:SUM_HALF_W]) : '0;
+    sum_add = (op.track && op.lat_ok) ? SUM_MID_W'(op.lat[LAT_W-1:SUM_LOW_W]) : '0;
     work.count_high = work.count_high + COUNT_HALF_W'(op.carry_count);
-    work.sum_high = work.sum_high + sum_add + SUM_HALF_W'(op.carry_sum);
+    {op.carry_sum_mid, work.sum_mid} = {1'b0, work.sum_mid} + {1'b0, sum_add} +
+        (SUM_MID_W + 1)'(op.carry_sum);
 
     // Delay variation, high halves of both differences
     rise_high = {1'b0, op.lat[LAT_W-1:PDV_HALF_W]} - {1'b0, op.last_old[LAT_W-1:PDV_HALF_W]} -
@@ -489,36 +573,22 @@ module vt_lat
     work_nxt[ST_SECOND] = work;
   end
 
-  // STAGE 4: DELAY VARIATION MIN, MAX, LOW HALF OF THE SUM
+  // STAGE 4: TOP SUM PIECE, DELAY VARIATION MIN AND MAX, LOW HALVES OF THE BINS
   always_comb begin
     lat_op_t op;
     lat_state_t work;
-    // verilator lint_off UNUSEDSIGNAL
-    lat_state_t captured;  // only the fields of later stages are taken
-    // verilator lint_on UNUSEDSIGNAL
+    logic below_own;
+    logic above_own;
+    logic below_next;
+    logic above_next;
+    logic [SUM_LOW_W-1:0] sum_add;
 
     op = op_r[ST_PDV];
-    work = work_r[ST_PDV];
-    captured = count_mask(work_r[WB], op.fwd_count);
-    if (op.fwd[WB-ST_PDV]) begin
-      work.pdv_min = captured.pdv_min;
-      work.pdv_max = captured.pdv_max;
-      work.pdv_sum_high = captured.pdv_sum_high;
-      work.pdv_sum_low = captured.pdv_sum_low;
-      work.hist_high = captured.hist_high;
-      work.hist_low = captured.hist_low;
-    end
+    work = base[ST_PDV];
 
-    for (int k = 1; k < WB - ST_PDV; k++) begin
-      if (op.fwd[k]) begin
-        work.pdv_min = op.fwd_count ? work_r[ST_PDV+k].pdv_min : '1;
-        work.pdv_max = op.fwd_count ? work_r[ST_PDV+k].pdv_max : '0;
-        work.pdv_sum_low = op.fwd_count ? work_r[ST_PDV+k].pdv_sum_low : '0;
-        work.hist_low = op.fwd_count ? work_r[ST_HIST+k].hist_low : '0;
-      end
-    end
+    work.sum_top = work.sum_top + SUM_TOP_W'(op.carry_sum_mid);
 
-    // Low halves of the bins, one incrementer per bin
+    // One incrementer per bin
     op.carry_bin = 1'b0;
     for (int b = 0; b < BINS; b++) begin
       logic hit;
@@ -528,37 +598,34 @@ module vt_lat
       op.carry_bin = op.carry_bin | carry;
     end
 
-    op.carry_pdv = 1'b0;
+    below_own  = op.pdv < work_r[ST_PDV].pdv_min;
+    above_own  = op.pdv > work_r[ST_PDV].pdv_max;
+    below_next = op.fwd_count ? (op.pdv < work_r[ST_PDV+1].pdv_min) : (op.pdv != '1);
+    above_next = op.fwd_count ? (op.pdv > work_r[ST_PDV+1].pdv_max) : (op.pdv != '0);
+
     if (op.use_pdv) begin
-      if (op.pdv < work.pdv_min) begin
+      if (op.fwd[1] ? below_next : below_own) begin
         work.pdv_min = op.pdv;
       end
-      if (op.pdv > work.pdv_max) begin
+      if (op.fwd[1] ? above_next : above_own) begin
         work.pdv_max = op.pdv;
       end
-      {op.carry_pdv, work.pdv_sum_low} = {1'b0, work.pdv_sum_low} + {1'b0, op.pdv[SUM_HALF_W-1:0]};
     end
+    sum_add = op.use_pdv ? op.pdv[SUM_LOW_W-1:0] : '0;
+    {op.carry_pdv, work.pdv_sum_low} = {1'b0, work.pdv_sum_low} + {1'b0, sum_add};
 
-    op_nxt[ST_PDV]   = op;
+    op_nxt[ST_PDV] = op;
     work_nxt[ST_PDV] = work;
   end
 
-  // STAGE 5: HIGH HALF OF THE DELAY VARIATION SUM
+  // STAGE 5: HIGH HALVES OF THE BINS, MIDDLE DELAY VARIATION SUM PIECE
   always_comb begin
     lat_op_t op;
     lat_state_t work;
-    // verilator lint_off UNUSEDSIGNAL
-    lat_state_t captured;  // only the fields of later stages are taken
-    // verilator lint_on UNUSEDSIGNAL
-    logic [SUM_HALF_W-1:0] sum_add;
+    logic [SUM_MID_W-1:0] sum_add;
 
-    op = op_r[ST_PDV_HIGH];
-    work = work_r[ST_PDV_HIGH];
-    captured = count_mask(work_r[WB], op.fwd_count);
-    if (op.fwd[WB-ST_PDV_HIGH]) begin
-      work.pdv_sum_high = captured.pdv_sum_high;
-      work.hist_high = captured.hist_high;
-    end
+    op   = op_r[ST_PDV_MID];
+    work = base[ST_PDV_MID];
 
     for (int b = 0; b < BINS; b++) begin
       if (op.carry_bin && (op.bin == BIN_INDEX_W'(b))) begin
@@ -566,14 +633,28 @@ module vt_lat
       end
     end
 
-    sum_add = op.use_pdv ? SUM_HALF_W'(op.pdv[LAT_W-1:SUM_HALF_W]) : '0;
-    work.pdv_sum_high = work.pdv_sum_high + sum_add + SUM_HALF_W'(op.carry_pdv);
+    sum_add = op.use_pdv ? SUM_MID_W'(op.pdv[LAT_W-1:SUM_LOW_W]) : '0;
+    {op.carry_pdv_mid, work.pdv_sum_mid} = {1'b0, work.pdv_sum_mid} + {1'b0, sum_add} +
+        (SUM_MID_W + 1)'(op.carry_pdv);
 
-    op_nxt[ST_PDV_HIGH] = op;
-    work_nxt[ST_PDV_HIGH] = work;
+    op_nxt[ST_PDV_MID] = op;
+    work_nxt[ST_PDV_MID] = work;
   end
 
-  // STAGE 6: WRITE BACK
+  // STAGE 6: TOP DELAY VARIATION SUM PIECE
+  always_comb begin
+    lat_op_t op;
+    lat_state_t work;
+
+    op = op_r[ST_PDV_TOP];
+    work = base[ST_PDV_TOP];
+    work.pdv_sum_top = work.pdv_sum_top + SUM_TOP_W'(op.carry_pdv_mid);
+
+    op_nxt[ST_PDV_TOP] = op;
+    work_nxt[ST_PDV_TOP] = work;
+  end
+
+  // STAGE 7: WRITE BACK
   vt_an_state #(
       .WIDTH(STATE_W)
   ) u_state (
@@ -595,7 +676,8 @@ module vt_lat
 
   // SNAPSHOT
   vt_an_snap #(
-      .WIDTH(STATE_W)
+      .WIDTH(STATE_W),
+      .WB   (WB)
   ) u_snap (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -607,6 +689,7 @@ module vt_lat
       .i_count_valid     (count_valid),
       .i_ram_rdata       (ram_rdata),
       .i_write_tag       (stage_tag[WB]),
+      .i_next_stream     (stage_tag[WB-1].stream),
       .i_write_snap      (op_r[WB].snap),
       .i_write_data      (work_r[WB]),
       .i_read            (entry_r.read),
@@ -632,6 +715,10 @@ module vt_lat
     for (int j = 1; j <= WB; j++) begin
       op_r[j]   <= op_nxt[j-1];
       work_r[j] <= work_nxt[j-1];
+    end
+    for (int j = 2; j <= WB; j++) begin
+      op_r[j].next_keep  <= op_nxt[j-1].fwd[1] && op_nxt[j-1].fwd_count;
+      op_r[j].next_clear <= op_nxt[j-1].fwd[1] && !op_nxt[j-1].fwd_count;
     end
     for (int j = 2; j <= WB; j++) begin
       op_r[j].snap <= snap_mark(

@@ -23,7 +23,8 @@ module vt_seq_an
   localparam int WINDOW_W = 64;
   localparam int FILL_W = 7;
   localparam int COUNT_W = 48;
-  localparam int HALF_W = COUNT_W / 2;
+  localparam int PIECE_W = COUNT_W / 3;
+  localparam int SEQ_HALF_W = SEQ_W / 2;
   localparam int COUNT_N = 5;
   localparam int EPOCH_W = AN_EPOCH_W;
   localparam int WORD_W = AN_WORD_W;
@@ -31,13 +32,16 @@ module vt_seq_an
 
   // Stages. The op in stage 0 reads the state RAM, the op in stage WB writes
   // it. Each field group is updated in its own stage, so that every loop from
-  // one record of a stream to the next is a single stage.
-  localparam int WB = AN_WB;
+  // one record of a stream to the next is a single stage. The counters are
+  // split in three pieces to keep each carry chain short.
+  localparam int WB = 7;
   localparam int ST_EXPECTED = 2;
   localparam int ST_WINDOW = 3;
   localparam int ST_LOW = 4;
-  localparam int ST_HIGH = 5;
+  localparam int ST_MID = 5;
+  localparam int ST_TOP = 6;
   localparam int ST_VERDICT = 4;
+  localparam int GROUPS = ST_TOP - ST_EXPECTED + 1;
 
   // Counter index
   localparam int C_IN_ORDER = 0;
@@ -52,14 +56,16 @@ module vt_seq_an
   localparam logic [2:0] COUNT_LIMIT = 3'(COUNT_N);
 
   // TYPES
-  typedef logic [COUNT_N-1:0][HALF_W-1:0] half_set_t;
+  typedef logic [COUNT_N-1:0][PIECE_W-1:0] piece_set_t;
+  typedef logic [COUNT_N-1:0][COUNT_W-1:0] count_set_t;
 
   typedef struct packed {
     logic [SEQ_W-1:0]    expected;
     logic [WINDOW_W-1:0] window;
     logic [FILL_W-1:0]   fill;
-    half_set_t           count_high;
-    half_set_t           count_low;
+    piece_set_t          count_top;
+    piece_set_t          count_mid;
+    piece_set_t          count_low;
   } seq_state_t;
 
   typedef struct packed {
@@ -77,14 +83,16 @@ module vt_seq_an
     logic [SEQ_W-1:0]     first_seq;
     logic [WB:1]          fwd;          // distance to the youngest older update of the stream
     logic                 fwd_count;    // that update is in the same counter epoch
+    logic                 next_keep;    // the update just ahead is of the stream and epoch
+    logic                 next_clear;   // the same, with a counter clear in between
     logic                 captured;
     an_snap_t             snap;
     logic [SEQ_W-1:0]     diff;
     seq_class_e           cls;
     logic [SEQ_W-1:0]     lost_added;
-    half_set_t            delta_low;
-    half_set_t            delta_high;
-    logic [COUNT_N-1:0]   carry;
+    count_set_t           delta;
+    logic [COUNT_N-1:0]   carry_low;
+    logic [COUNT_N-1:0]   carry_mid;
   } seq_op_t;
 
   localparam int STATE_W = $bits(seq_state_t);
@@ -95,10 +103,46 @@ module vt_seq_an
     result = state;
     if (!keep) begin
       result.fill = '0;
-      result.count_high = '0;
+      result.count_top = '0;
+      result.count_mid = '0;
       result.count_low = '0;
     end
     return result;
+  endfunction
+
+  // Fields updated in stage ST_EXPECTED + group
+  function automatic seq_state_t group_mask(input int group);
+    seq_state_t mask;
+    mask = '0;
+    case (group)
+      0: mask.expected = '1;
+      1: begin
+        mask.window = '1;
+        mask.fill   = '1;
+      end
+      2: mask.count_low = '1;
+      3: mask.count_mid = '1;
+      default: mask.count_top = '1;
+    endcase
+    return mask;
+  endfunction
+
+  function automatic seq_state_t merge(input seq_state_t base, input seq_state_t source,
+                                       input seq_state_t mask);
+    return (base & ~mask) | (source & mask);
+  endfunction
+
+  // The upper half is formed for both borrows and picked by the lower half,
+  // which halves the carry chain of the loop on the expected sequence.
+  function automatic logic [SEQ_W-1:0] seq_diff(input logic [SEQ_W-1:0] seq,
+                                                input logic [SEQ_W-1:0] expected);
+    logic [  SEQ_HALF_W:0] low;
+    logic [SEQ_HALF_W-1:0] high;
+    logic [SEQ_HALF_W-1:0] high_borrow;
+    low = {1'b0, seq[SEQ_HALF_W-1:0]} - {1'b0, expected[SEQ_HALF_W-1:0]};
+    high = seq[SEQ_W-1:SEQ_HALF_W] + ~expected[SEQ_W-1:SEQ_HALF_W] + 1'b1;
+    high_borrow = seq[SEQ_W-1:SEQ_HALF_W] + ~expected[SEQ_W-1:SEQ_HALF_W];
+    return {(low[SEQ_HALF_W] ? high_borrow : high), low[SEQ_HALF_W-1:0]};
   endfunction
 
   // verilator lint_off UNUSEDSIGNAL
@@ -113,7 +157,7 @@ module vt_seq_an
     if (index >= COUNT_LIMIT) begin
       index = '0;
     end
-    count = {state.count_high[index], state.count_low[index]};
+    count = {state.count_top[index], state.count_mid[index], state.count_low[index]};
     case (word[3:0])
       4'd0: value = state.expected;
       4'd1: value = state.window[31:0];
@@ -201,10 +245,14 @@ module vt_seq_an
   logic fwd_count;
 
   assign track_in = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
-  assign index_in = read_in ? read_stream : i_rec.stream[STREAM_W-1:0];
+  // The RAM address is picked by the record valid alone, so that the snapshot
+  // hold of host reads stays off the live-value table of the RAM.
+  assign index_in = i_rec_valid ? i_rec.stream[STREAM_W-1:0] : read_stream;
 
   // Reads take the snapshot, never an update in flight.
-  vt_an_forward u_forward (
+  vt_an_forward #(
+      .WB(WB)
+  ) u_forward (
       .i_enable     (track_in),
       .i_stream     (index_in),
       .i_state_epoch(entry_state_epoch),
@@ -278,8 +326,12 @@ module vt_seq_an
       work = count_mask(ram_state, count_valid_base);
     end
 
-    if (op.fwd[WB-1]) begin
-      work = count_mask(work_r[WB], op.fwd_count);
+    for (int group = 0; group < GROUPS; group++) begin
+      for (int older = ST_EXPECTED + group + 1; older <= WB; older++) begin
+        if (op.fwd[older-1]) begin
+          work = merge(work, count_mask(work_r[older], op.fwd_count), group_mask(group));
+        end
+      end
     end
 
     op.seq_next = op.seq + 1'b1;
@@ -287,29 +339,54 @@ module vt_seq_an
     work_nxt[1] = work;
   end
 
+  // FORWARDING IN LATER STAGES
+  // From stage 2 on, a group can only still be missing from the update just
+  // ahead of its own stage, so each group has a single source per stage. The
+  // select of the group that is updated in the stage is decoded a cycle
+  // early, because it drives many loads ahead of the carry chains.
+  seq_state_t base[ST_EXPECTED:WB-1];
+
+  for (genvar stage = ST_EXPECTED; stage < WB; stage++) begin : g_forward
+    always_comb begin
+      seq_state_t work;
+
+      work = work_r[stage];
+      if (op_r[stage].next_keep) begin
+        work = merge(work, work_r[stage+1], group_mask(stage - ST_EXPECTED));
+      end
+      if (op_r[stage].next_clear) begin
+        work = merge(work, count_mask(work_r[stage+1], 1'b0), group_mask(stage - ST_EXPECTED));
+      end
+      for (int group = stage - ST_EXPECTED + 1; group < GROUPS; group++) begin
+        if (op_r[stage].fwd[ST_EXPECTED+group+1-stage]) begin
+          work = merge(work, count_mask(work_r[ST_EXPECTED+group+1], op_r[stage].fwd_count),
+                       group_mask(group));
+        end
+      end
+      base[stage] = work;
+    end
+  end
+
   // STAGE 2: EXPECTED SEQUENCE
+  // The difference is formed against both candidates, so that the forwarding
+  // select only picks a result.
   always_comb begin
     seq_op_t op;
     seq_state_t work;
-    logic [SEQ_W-1:0] expected_old;
+    logic [SEQ_W-1:0] diff_own;
+    logic [SEQ_W-1:0] diff_next;
 
-    op   = op_r[ST_EXPECTED];
-    work = work_r[ST_EXPECTED];
-    if (op.fwd[WB-ST_EXPECTED]) begin
-      work = count_mask(work_r[WB], op.fwd_count);
+    op = op_r[ST_EXPECTED];
+    work = base[ST_EXPECTED];
+
+    diff_own = seq_diff(op.seq, work_r[ST_EXPECTED].expected);
+    diff_next = seq_diff(op.seq, work_r[ST_EXPECTED+1].expected);
+    op.diff = op.fwd[1] ? diff_next : diff_own;
+    if (op.track && !op.diff[SEQ_W-1]) begin
+      work.expected = op.seq_next;
     end
 
-    expected_old = work.expected;
-    for (int k = 1; k < WB - ST_EXPECTED; k++) begin
-      if (op.fwd[k]) begin
-        expected_old = work_r[ST_EXPECTED+k].expected;
-      end
-    end
-
-    op.diff = op.seq - expected_old;
-    work.expected = (op.track && !op.diff[SEQ_W-1]) ? op.seq_next : expected_old;
-
-    op_nxt[ST_EXPECTED] = op;
+    op_nxt[ST_EXPECTED]   = op;
     work_nxt[ST_EXPECTED] = work;
   end
 
@@ -317,9 +394,6 @@ module vt_seq_an
   always_comb begin
     seq_op_t op;
     seq_state_t work;
-    // verilator lint_off UNUSEDSIGNAL
-    seq_state_t captured;  // only the fields of later stages are taken
-    // verilator lint_on UNUSEDSIGNAL
     logic [WINDOW_W-1:0] window_old;
     logic [FILL_W-1:0] fill_old;
     // verilator lint_off UNUSEDSIGNAL
@@ -333,23 +407,9 @@ module vt_seq_an
     logic seen;
 
     op = op_r[ST_WINDOW];
-    work = work_r[ST_WINDOW];
-    captured = count_mask(work_r[WB], op.fwd_count);
-    if (op.fwd[WB-ST_WINDOW]) begin
-      work.window = captured.window;
-      work.fill = captured.fill;
-      work.count_high = captured.count_high;
-      work.count_low = captured.count_low;
-    end
-
+    work = base[ST_WINDOW];
     window_old = work.window;
-    fill_old   = work.fill;
-    for (int k = 1; k < WB - ST_WINDOW; k++) begin
-      if (op.fwd[k]) begin
-        window_old = work_r[ST_WINDOW+k].window;
-        fill_old   = op.fwd_count ? work_r[ST_WINDOW+k].fill : '0;
-      end
-    end
+    fill_old = work.fill;
 
     // Shift by d, then by one more, so that d + 1 never needs an adder.
     ahead = !op.diff[SEQ_W-1];
@@ -361,8 +421,7 @@ module vt_seq_an
     fill_sum = {1'b0, fill_old} + (FILL_W + 1)'(op.diff[SHIFT_W-1:0]) + 1'b1;
 
     op.lost_added = '0;
-    op.delta_low = '0;
-    op.delta_high = '0;
+    op.delta = '0;
     work.window = window_old;
     work.fill = fill_old;
 
@@ -370,23 +429,21 @@ module vt_seq_an
       if (ahead) begin
         op.cls = SEQ_IN_ORDER;
         op.lost_added = op.diff;
-        op.delta_low[C_IN_ORDER] = HALF_W'(1);
-        op.delta_low[C_LOST] = op.diff[HALF_W-1:0];
-        op.delta_high[C_LOST] = HALF_W'(op.diff[SEQ_W-1:HALF_W]);
+        op.delta[C_IN_ORDER] = COUNT_W'(1);
+        op.delta[C_LOST] = COUNT_W'(op.diff);
         work.window = far_ahead ? WINDOW_W'(1) : {shifted[WINDOW_W-2:0], 1'b1};
         work.fill = (far_ahead || fill_sum >= FILL_LIMIT) ? FILL_FULL : fill_sum[FILL_W-1:0];
       end else if (in_window && seen) begin
         op.cls = SEQ_DUPLICATE;
-        op.delta_low[C_DUPLICATE] = HALF_W'(1);
+        op.delta[C_DUPLICATE] = COUNT_W'(1);
       end else if (in_window && (FILL_W'(offset) < fill_old)) begin
         op.cls = SEQ_REORDERED;
-        op.delta_low[C_REORDERED] = HALF_W'(1);
-        op.delta_low[C_LOST] = '1;
-        op.delta_high[C_LOST] = '1;
+        op.delta[C_REORDERED] = COUNT_W'(1);
+        op.delta[C_LOST] = '1;
         work.window[offset] = 1'b1;
       end else begin
         op.cls = SEQ_LATE;
-        op.delta_low[C_LATE] = HALF_W'(1);
+        op.delta[C_LATE] = COUNT_W'(1);
         if (in_window) begin
           work.window[offset] = 1'b1;
         end
@@ -397,62 +454,55 @@ module vt_seq_an
     work_nxt[ST_WINDOW] = work;
   end
 
-  // STAGE 4: COUNTERS, LOW HALF
+  // STAGE 4: COUNTERS, LOW PIECE
   always_comb begin
     seq_op_t op;
     seq_state_t work;
-    // verilator lint_off UNUSEDSIGNAL
-    seq_state_t captured;  // only the fields of later stages are taken
-    // verilator lint_on UNUSEDSIGNAL
-    half_set_t low_old;
 
-    op = op_r[ST_LOW];
-    work = work_r[ST_LOW];
-    captured = count_mask(work_r[WB], op.fwd_count);
-    if (op.fwd[WB-ST_LOW]) begin
-      work.count_high = captured.count_high;
-      work.count_low  = captured.count_low;
-    end
-
-    low_old = work.count_low;
-    for (int k = 1; k < WB - ST_LOW; k++) begin
-      if (op.fwd[k]) begin
-        low_old = op.fwd_count ? work_r[ST_LOW+k].count_low : '0;
-      end
-    end
-
+    op   = op_r[ST_LOW];
+    work = base[ST_LOW];
     for (int c = 0; c < COUNT_N; c++) begin
-      {op.carry[c], work.count_low[c]} = {1'b0, low_old[c]} + {1'b0, op.delta_low[c]};
+      {op.carry_low[c], work.count_low[c]} = {1'b0, work.count_low[c]} +
+          {1'b0, op.delta[c][PIECE_W-1:0]};
     end
 
     op_nxt[ST_LOW]   = op;
     work_nxt[ST_LOW] = work;
   end
 
-  // STAGE 5: COUNTERS, HIGH HALF
+  // STAGE 5: COUNTERS, MIDDLE PIECE
   always_comb begin
     seq_op_t op;
     seq_state_t work;
-    // verilator lint_off UNUSEDSIGNAL
-    seq_state_t captured;  // only the fields of later stages are taken
-    // verilator lint_on UNUSEDSIGNAL
 
-    op = op_r[ST_HIGH];
-    work = work_r[ST_HIGH];
-    captured = count_mask(work_r[WB], op.fwd_count);
-    if (op.fwd[WB-ST_HIGH]) begin
-      work.count_high = captured.count_high;
-    end
-
+    op   = op_r[ST_MID];
+    work = base[ST_MID];
     for (int c = 0; c < COUNT_N; c++) begin
-      work.count_high[c] = work.count_high[c] + op.delta_high[c] + HALF_W'(op.carry[c]);
+      {op.carry_mid[c], work.count_mid[c]} = {1'b0, work.count_mid[c]} +
+          {1'b0, op.delta[c][2*PIECE_W-1:PIECE_W]} + (PIECE_W + 1)'(op.carry_low[c]);
     end
 
-    op_nxt[ST_HIGH]   = op;
-    work_nxt[ST_HIGH] = work;
+    op_nxt[ST_MID]   = op;
+    work_nxt[ST_MID] = work;
   end
 
-  // STAGE 6: WRITE BACK
+  // STAGE 6: COUNTERS, TOP PIECE
+  always_comb begin
+    seq_op_t op;
+    seq_state_t work;
+
+    op   = op_r[ST_TOP];
+    work = base[ST_TOP];
+    for (int c = 0; c < COUNT_N; c++) begin
+      work.count_top[c] = work.count_top[c] + op.delta[c][COUNT_W-1:2*PIECE_W] +
+          PIECE_W'(op.carry_mid[c]);
+    end
+
+    op_nxt[ST_TOP]   = op;
+    work_nxt[ST_TOP] = work;
+  end
+
+  // STAGE 7: WRITE BACK
   assign ram_re = track_in || read_in;
 
   vt_an_state #(
@@ -476,7 +526,8 @@ module vt_seq_an
 
   // SNAPSHOT
   vt_an_snap #(
-      .WIDTH(STATE_W)
+      .WIDTH(STATE_W),
+      .WB   (WB)
   ) u_snap (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -488,6 +539,7 @@ module vt_seq_an
       .i_count_valid     (count_valid),
       .i_ram_rdata       (ram_rdata),
       .i_write_tag       (stage_tag[WB]),
+      .i_next_stream     (stage_tag[WB-1].stream),
       .i_write_snap      (op_r[WB].snap),
       .i_write_data      (work_r[WB]),
       .i_read            (read_in),
@@ -505,6 +557,10 @@ module vt_seq_an
     for (int j = 1; j <= WB; j++) begin
       op_r[j]   <= op_nxt[j-1];
       work_r[j] <= work_nxt[j-1];
+    end
+    for (int j = 2; j <= WB; j++) begin
+      op_r[j].next_keep  <= op_nxt[j-1].fwd[1] && op_nxt[j-1].fwd_count;
+      op_r[j].next_clear <= op_nxt[j-1].fwd[1] && !op_nxt[j-1].fwd_count;
     end
     for (int j = 2; j <= WB; j++) begin
       op_r[j].snap <= snap_mark(
