@@ -28,33 +28,57 @@ module vt_ram_1r1w #(
       // Two full-depth one-port banks and a live-value table. The read goes to
       // the bank that holds the live value and the write to the other one, so
       // the two never meet on one bank.
-      logic             live        [DEPTH];
-      logic             read_bank;
-      logic             write_bank;
-      logic             read_bank_r;
-      logic [WIDTH-1:0] bank_rdata  [    2];
+      logic              live         [DEPTH];
+      logic              read_bank;
+      logic              write_bank;
+      logic              read_bank_r;
+      logic              last_we_r;
+      logic [ADDR_W-1:0] last_waddr_r;
+      logic              last_bank_r;
+      logic              live_rst_n_r;
+      logic [ WIDTH-1:0] bank_rdata   [    2];
 
       // The live-value table is reset, so the bank choice is always known. An
       // address never written reads bank 0, whose data is undefined like any
-      // unwritten word.
-      assign read_bank  = live[i_raddr];
+      // unwritten word. The table takes each write a cycle late, so that the
+      // bank choice, which waits for the read address, does not also drive
+      // every entry. A read of the address written in the cycle before takes
+      // the bank of that write. The table takes the reset a cycle late, through
+      // a register of its own, to keep the reset input off its thousand
+      // entries. Its first write comes later still.
+      assign read_bank  = (last_we_r && (last_waddr_r == i_raddr)) ? last_bank_r : live[i_raddr];
 
       assign write_bank = i_re ? !read_bank : 1'b0;
 
       always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
+        live_rst_n_r <= i_rst_n;
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (!live_rst_n_r) begin
           for (int address = 0; address < DEPTH; address++) begin
             live[address] <= 1'b0;
           end
+        end else if (last_we_r) begin
+          live[last_waddr_r] <= last_bank_r;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
           read_bank_r <= 1'b0;
+          last_we_r   <= 1'b0;
         end else begin
-          if (i_we) begin
-            live[i_waddr] <= write_bank;
-          end
+          last_we_r <= i_we;
           if (i_re) begin
             read_bank_r <= read_bank;
           end
         end
+      end
+
+      always_ff @(posedge i_clk) begin
+        last_waddr_r <= i_waddr;
+        last_bank_r  <= write_bank;
       end
 
       for (genvar bank = 0; bank < 2; bank++) begin : g_bank

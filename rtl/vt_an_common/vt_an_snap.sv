@@ -39,6 +39,7 @@ module vt_an_snap
   logic [RX_STREAMS-1:0] count_valid_r;
   logic [RX_STREAMS-1:0] count_valid_nxt;
   logic [HOLD_W-1:0] hold_r;
+  logic flag_rst_n_r;
   logic copied_early_r;
   logic copied_same_r;
   logic copied;
@@ -137,9 +138,14 @@ module vt_an_snap
   assign o_hold = i_request || (hold_r != '0);
 
   // REGISTERS
-  // Before the first snapshot every stream reads as after a state clear.
+  // Before the first snapshot every stream reads as after a state clear. The
+  // flags take the reset a cycle late, as in the state RAM.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    flag_rst_n_r <= i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!flag_rst_n_r) begin
       copied_r <= '0;
       state_valid_r <= '0;
       count_valid_r <= '1;

@@ -37,6 +37,7 @@ module vt_an_state
   logic ram_re;
   logic ram_we;
   logic write;
+  logic flag_rst_n_r;
 
   // WRITE BACK AND VALID FLAGS
   // An update accepted before a clear is dropped here, so that it never
@@ -90,15 +91,28 @@ module vt_an_state
   );
 
   // REGISTERS
+  // The flag arrays take the reset through a register of their own, a cycle
+  // late, so that the reset input does not drive two thousand flags in the
+  // cycle it arrives. No record or read reaches them in that cycle.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    flag_rst_n_r <= i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!flag_rst_n_r) begin
       state_valid_r <= '0;
       count_valid_r <= '1;
-      state_epoch_r <= '0;
-      count_epoch_r <= '0;
     end else begin
       state_valid_r <= state_valid_nxt;
       count_valid_r <= count_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_epoch_r <= '0;
+      count_epoch_r <= '0;
+    end else begin
       state_epoch_r <= state_epoch_nxt;
       count_epoch_r <= count_epoch_nxt;
     end

@@ -24,7 +24,7 @@ module vt_seq_an
   localparam int FILL_W = 7;
   localparam int COUNT_W = 48;
   localparam int PIECE_W = COUNT_W / 3;
-  localparam int SEQ_HALF_W = SEQ_W / 2;
+  localparam int SEQ_LOW_W = 8;  // bits of s - X formed a stage early
   localparam int COUNT_N = 5;
   localparam int EPOCH_W = AN_EPOCH_W;
   localparam int WORD_W = AN_WORD_W;
@@ -69,9 +69,9 @@ module vt_seq_an
   } seq_state_t;
 
   typedef struct packed {
-    logic                 rec;          // record of any kind, gives a verdict
-    logic                 track;        // tracked record, updates the state
-    logic                 read;         // host read
+    logic                 rec;           // record of any kind, gives a verdict
+    logic                 track;         // tracked record, updates the state
+    logic                 read;          // host read
     logic [SIG_SID_W-1:0] stream;
     logic [SEQ_W-1:0]     seq;
     logic [SEQ_W-1:0]     seq_next;
@@ -81,13 +81,22 @@ module vt_seq_an
     logic                 state_valid;
     logic                 count_valid;
     logic [SEQ_W-1:0]     first_seq;
-    logic [WB:1]          fwd;          // distance to the youngest older update of the stream
-    logic                 fwd_count;    // that update is in the same counter epoch
-    logic                 next_keep;    // the update just ahead is of the stream and epoch
-    logic                 next_clear;   // the same, with a counter clear in between
+    logic [WB:1]          fwd;           // distance to the youngest older update of the stream
+    logic                 fwd_count;     // that update is in the same counter epoch
+    logic                 next_keep;     // the update just ahead is of the stream and epoch
+    logic                 next_clear;    // the same, with a counter clear in between
     logic                 captured;
     an_snap_t             snap;
     logic [SEQ_W-1:0]     diff;
+    logic [SEQ_W-1:0]     expected_old;
+    // Low bits of s - X, formed a stage early against the own row, and
+    // against the update one stage ahead for both of its outcomes
+    logic                 own_borrow;
+    logic [SEQ_LOW_W-1:0] own_low;
+    logic                 adv_borrow;
+    logic [SEQ_LOW_W-1:0] adv_low;
+    logic                 keep_borrow;
+    logic [SEQ_LOW_W-1:0] keep_low;
     seq_class_e           cls;
     logic [SEQ_W-1:0]     lost_added;
     count_set_t           delta;
@@ -130,19 +139,6 @@ module vt_seq_an
   function automatic seq_state_t merge(input seq_state_t base, input seq_state_t source,
                                        input seq_state_t mask);
     return (base & ~mask) | (source & mask);
-  endfunction
-
-  // The upper half is formed for both borrows and picked by the lower half,
-  // which halves the carry chain of the loop on the expected sequence.
-  function automatic logic [SEQ_W-1:0] seq_diff(input logic [SEQ_W-1:0] seq,
-                                                input logic [SEQ_W-1:0] expected);
-    logic [  SEQ_HALF_W:0] low;
-    logic [SEQ_HALF_W-1:0] high;
-    logic [SEQ_HALF_W-1:0] high_borrow;
-    low = {1'b0, seq[SEQ_HALF_W-1:0]} - {1'b0, expected[SEQ_HALF_W-1:0]};
-    high = seq[SEQ_W-1:SEQ_HALF_W] + ~expected[SEQ_W-1:SEQ_HALF_W] + 1'b1;
-    high_borrow = seq[SEQ_W-1:SEQ_HALF_W] + ~expected[SEQ_W-1:SEQ_HALF_W];
-    return {(low[SEQ_HALF_W] ? high_borrow : high), low[SEQ_HALF_W-1:0]};
   endfunction
 
   // verilator lint_off UNUSEDSIGNAL
@@ -299,6 +295,8 @@ module vt_seq_an
     work_nxt[0] = count_mask(work_r[WB], op.fwd_count);
   end
 
+  seq_state_t base[ST_EXPECTED:WB-1];  // state of each stage after forwarding
+
   // STAGE 1: BASE STATE
   // A host read takes the stream's saved row once it is copied, and the live
   // row before that, with the valid flags of the snapshot.
@@ -335,7 +333,18 @@ module vt_seq_an
     end
 
     op.seq_next = op.seq + 1'b1;
-    op_nxt[1]   = op;
+
+    // The 32-bit difference of stage 2 is split over two stages, because the
+    // loop on X must close in one cycle. The low bits are few, because they
+    // wait for the whole base state of this stage. The update one stage ahead either
+    // advanced X to its s + 1 or left it at its own old X.
+    {op.own_borrow, op.own_low} = {1'b0, op.seq[SEQ_LOW_W-1:0]} -
+        {1'b0, work.expected[SEQ_LOW_W-1:0]};
+    {op.adv_borrow, op.adv_low} = {1'b0, op.seq[SEQ_LOW_W-1:0]} -
+        {1'b0, op_r[ST_EXPECTED].seq_next[SEQ_LOW_W-1:0]};
+    {op.keep_borrow, op.keep_low} = {1'b0, op.seq[SEQ_LOW_W-1:0]} -
+        {1'b0, base[ST_EXPECTED].expected[SEQ_LOW_W-1:0]};
+    op_nxt[1] = op;
     work_nxt[1] = work;
   end
 
@@ -344,8 +353,6 @@ module vt_seq_an
   // ahead of its own stage, so each group has a single source per stage. The
   // select of the group that is updated in the stage is decoded a cycle
   // early, because it drives many loads ahead of the carry chains.
-  seq_state_t base[ST_EXPECTED:WB-1];
-
   for (genvar stage = ST_EXPECTED; stage < WB; stage++) begin : g_forward
     always_comb begin
       seq_state_t work;
@@ -368,20 +375,35 @@ module vt_seq_an
   end
 
   // STAGE 2: EXPECTED SEQUENCE
-  // The difference is formed against both candidates, so that the forwarding
-  // select only picks a result.
   always_comb begin
     seq_op_t op;
+    // verilator lint_off UNUSEDSIGNAL
+    seq_op_t ahead;  // only its sequence fields are read
+    // verilator lint_on UNUSEDSIGNAL
     seq_state_t work;
-    logic [SEQ_W-1:0] diff_own;
-    logic [SEQ_W-1:0] diff_next;
+    logic [SEQ_W-1:SEQ_LOW_W] own_high;
+    logic [SEQ_W-1:SEQ_LOW_W] adv_high;
+    logic [SEQ_W-1:SEQ_LOW_W] keep_high;
 
     op = op_r[ST_EXPECTED];
+    ahead = op_r[ST_EXPECTED+1];
     work = base[ST_EXPECTED];
 
-    diff_own = seq_diff(op.seq, work_r[ST_EXPECTED].expected);
-    diff_next = seq_diff(op.seq, work_r[ST_EXPECTED+1].expected);
-    op.diff = op.fwd[1] ? diff_next : diff_own;
+    own_high = op.seq[SEQ_W-1:SEQ_LOW_W] - work_r[ST_EXPECTED].expected[SEQ_W-1:SEQ_LOW_W] -
+        (SEQ_W - SEQ_LOW_W)'(op.own_borrow);
+    adv_high = op.seq[SEQ_W-1:SEQ_LOW_W] - ahead.seq_next[SEQ_W-1:SEQ_LOW_W] -
+        (SEQ_W - SEQ_LOW_W)'(op.adv_borrow);
+    keep_high = op.seq[SEQ_W-1:SEQ_LOW_W] - ahead.expected_old[SEQ_W-1:SEQ_LOW_W] -
+        (SEQ_W - SEQ_LOW_W)'(op.keep_borrow);
+
+    if (!op.fwd[1]) begin
+      op.diff = {own_high, op.own_low};
+    end else if (!ahead.diff[SEQ_W-1]) begin
+      op.diff = {adv_high, op.adv_low};
+    end else begin
+      op.diff = {keep_high, op.keep_low};
+    end
+    op.expected_old = work.expected;
     if (op.track && !op.diff[SEQ_W-1]) begin
       work.expected = op.seq_next;
     end
