@@ -46,6 +46,7 @@ rtl/vt_an_common/vt_an_forward.sv
 rtl/vt_an_common/vt_an_state.sv
 rtl/vt_an_common/vt_an_snap.sv
 rtl/vt_seq_an/vt_seq_an.sv
+rtl/vt_lat/vt_lat_diff.sv
 rtl/vt_lat/vt_lat.sv
 rtl/vt_cap/vt_cap_pkg.sv
 rtl/vt_cap/vt_cap_front.sv

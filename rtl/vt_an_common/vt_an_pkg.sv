@@ -6,6 +6,7 @@ package vt_an_pkg;
   localparam int AN_EPOCH_W = 3;
   localparam int AN_WORD_W = 5;
   localparam int AN_WB = 6;  // stage that writes the state RAM back
+  localparam int AN_LAT_W = 40;  // latency, 32.8 fixed point nanoseconds
 
   // Latency histogram
   localparam int AN_EDGES = AN_LAT_EDGES;

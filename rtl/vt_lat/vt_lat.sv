@@ -20,7 +20,7 @@ module vt_lat
 
   // CONSTANTS
   localparam int STREAM_W = AN_STREAM_W;
-  localparam int LAT_W = 40;  // 32.8 fixed point nanoseconds
+  localparam int LAT_W = AN_LAT_W;
   localparam int RANGE_W = 16;
   localparam int COUNT_HALF_W = 24;
   localparam int SUM_W = 64;
@@ -31,7 +31,6 @@ module vt_lat
   localparam int EPOCH_W = AN_EPOCH_W;
   localparam int WORD_W = AN_WORD_W;
   localparam int PRE_N = 3;  // latency stages ahead of the state pipeline
-  localparam int SEC_MAX = 4;  // seconds difference of a valid latency
 
   // Stages of the read-modify-write pipeline. Each field group is updated in
   // its own stage, so that every loop from one record of a stream to the
@@ -50,8 +49,6 @@ module vt_lat
   localparam int BIN_HALF_W = AN_BIN_W / 2;
   localparam int BIN_INDEX_W = AN_BIN_INDEX_W;
 
-  localparam logic [SIG_SID_W-1:0] STREAM_LIMIT = SIG_SID_W'(RX_STREAMS);
-  localparam logic [SEC_W-1:0] SEC_LIMIT = SEC_MAX;
 
   // TYPES
   typedef logic [BINS-1:0][BIN_HALF_W-1:0] bin_half_t;
@@ -75,18 +72,6 @@ module vt_lat
     logic [SUM_MID_W-1:0]    pdv_sum_mid;
     logic [SUM_LOW_W-1:0]    pdv_sum_low;
   } lat_state_t;
-
-  typedef struct packed {
-    logic                 track;
-    logic                 read;
-    logic                 hist;
-    logic [STREAM_W-1:0]  index;
-    logic [WORD_W-1:0]    word;
-    logic [SEC_W-1:0]     sec_diff;
-    logic [NS_W:0]        ns_diff;
-    logic                 ns_ok;
-    logic [RX_FRAC_W-1:0] frac;
-  } pre_op_t;
 
   typedef struct packed {
     logic                   track;
@@ -231,19 +216,6 @@ module vt_lat
     return count;
   endfunction
 
-  // Seconds difference times 10^9 for the valid range
-  function automatic logic [NS_W-1:0] sec_to_ns(input logic [2:0] seconds);
-    logic [NS_W-1:0] value;
-    case (seconds)
-      3'd0: value = 32'd0;
-      3'd1: value = 32'd1_000_000_000;
-      3'd2: value = 32'd2_000_000_000;
-      3'd3: value = 32'd3_000_000_000;
-      default: value = 32'd4_000_000_000;
-    endcase
-    return value;
-  endfunction
-
   // STATE
   logic [RX_STREAMS-1:0] state_valid;
   logic [RX_STREAMS-1:0] count_valid;
@@ -254,8 +226,6 @@ module vt_lat
   logic [PRE_N-1:0] snapshot_r;
   an_edges_t edges_r[1:PRE_N];  // edges of the records in each stage ahead of stage 0
 
-  pre_op_t pre_r[1:PRE_N-1];
-  pre_op_t pre_nxt[0:PRE_N-2];
   lat_op_t entry_r;
   lat_op_t entry_nxt;
   lat_op_t op_r[1:WB];
@@ -320,55 +290,42 @@ module vt_lat
       .o_win_rsp     (o_win_rsp)
   );
 
-  // LATENCY: DIFFERENCES
+  // LATENCY
+  logic diff_track;
+  logic diff_read;
+  logic diff_hist;
+  logic [STREAM_W-1:0] diff_index;
+  logic [WORD_W-1:0] diff_word;
+  logic diff_lat_ok;
+  logic [LAT_W-1:0] diff_lat;
+
+  vt_lat_diff u_diff (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rec_valid  (i_rec_valid),
+      .i_rec        (i_rec),
+      .i_read       (read_in),
+      .i_read_stream(read_stream),
+      .i_read_word  (read_word),
+      .i_read_hist  (read_hist),
+      .o_track      (diff_track),
+      .o_read       (diff_read),
+      .o_hist       (diff_hist),
+      .o_index      (diff_index),
+      .o_word       (diff_word),
+      .o_lat_ok     (diff_lat_ok),
+      .o_lat        (diff_lat)
+  );
+
   always_comb begin
-    pre_op_t pre;
-
-    pre = '0;
-    pre.track = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
-    pre.read = read_in;
-    pre.hist = read_hist;
-    pre.index = read_in ? read_stream : i_rec.stream[STREAM_W-1:0];
-    pre.word = read_word;
-    pre.sec_diff = i_rec.rx_ts.sec - i_rec.tx_ts.sec;
-    pre.ns_diff = {1'b0, i_rec.rx_ts.ns} - {1'b0, i_rec.tx_ts.ns};
-    pre.ns_ok = i_rec.tx_ts.ns < NS_PER_SEC;
-    pre.frac = i_rec.rx_ts.frac;
-    pre_nxt[0] = pre;
-  end
-
-  // LATENCY: NANOSECOND BORROW
-  always_comb begin
-    pre_op_t pre;
-
-    pre = pre_r[1];
-    if (pre.ns_diff[NS_W]) begin
-      pre.ns_diff  = pre.ns_diff + {1'b0, NS_PER_SEC};
-      pre.sec_diff = pre.sec_diff - 1'b1;
-    end
-    pre_nxt[1] = pre;
-  end
-
-  // LATENCY: SECONDS TO NANOSECONDS AND RANGE
-  // Receive nanoseconds are below 10^9, so after the borrow a valid latency
-  // has a seconds difference of 0 to SEC_MAX and the table covers it.
-  always_comb begin
-    pre_op_t pre;
-    logic [NS_W:0] lat_ns;
-    logic sec_ok;
-
-    pre = pre_r[PRE_N-1];
-    sec_ok = (pre.sec_diff <= SEC_LIMIT);
-    lat_ns = {1'b0, sec_to_ns(pre.sec_diff[2:0])} + {1'b0, pre.ns_diff[NS_W-1:0]};
-
     entry_nxt = '0;
-    entry_nxt.track = pre.track;
-    entry_nxt.read = pre.read;
-    entry_nxt.hist = pre.hist;
-    entry_nxt.index = pre.index;
-    entry_nxt.word = pre.word;
-    entry_nxt.lat_ok = pre.ns_ok && sec_ok && !lat_ns[NS_W];
-    entry_nxt.lat = {lat_ns[NS_W-1:0], pre.frac};
+    entry_nxt.track = diff_track;
+    entry_nxt.read = diff_read;
+    entry_nxt.hist = diff_hist;
+    entry_nxt.index = diff_index;
+    entry_nxt.word = diff_word;
+    entry_nxt.lat_ok = diff_lat_ok;
+    entry_nxt.lat = diff_lat;
   end
 
   // STAGE 0: MATCH AND RAM READ
@@ -704,9 +661,6 @@ module vt_lat
   // REGISTERS
   // Ops past stage 0 in the cycle of a snapshot were accepted before it.
   always_ff @(posedge i_clk) begin
-    for (int j = 1; j < PRE_N; j++) begin
-      pre_r[j] <= pre_nxt[j-1];
-    end
     entry_r <= entry_nxt;
     edges_r[1] <= i_edges;
     for (int j = 2; j <= PRE_N; j++) begin
@@ -735,12 +689,8 @@ module vt_lat
       state_clear_r <= '0;
       count_clear_r <= '0;
       snapshot_r <= '0;
-      for (int j = 1; j < PRE_N; j++) begin
-        pre_r[j].track <= 1'b0;
-        pre_r[j].read  <= 1'b0;
-      end
       entry_r.track <= 1'b0;
-      entry_r.read  <= 1'b0;
+      entry_r.read <= 1'b0;
       for (int j = 1; j <= WB; j++) begin
         op_r[j].track <= 1'b0;
         op_r[j].read  <= 1'b0;

@@ -7,6 +7,7 @@ rtl/vt_an_common/vt_an_forward.sv
 rtl/vt_an_common/vt_an_state.sv
 rtl/vt_an_common/vt_an_snap.sv
 rtl/vt_seq_an/vt_seq_an.sv
+rtl/vt_lat/vt_lat_diff.sv
 rtl/vt_lat/vt_lat.sv
 dv/unit/analyzer/analyzer_model_pkg.sv
 dv/unit/analyzer/tb_analyzer.sv
