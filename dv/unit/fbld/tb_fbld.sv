@@ -885,6 +885,7 @@ module tb_fbld;
   int unsigned beat_idx;
   bit          in_frame;
   bit          nofit_flag;
+  bit          nofit_head;  // the model gave the frame of the last pulse a misfit
 
   // A long stall fills the frame and header queues and the descriptor queue,
   // as a transmit path waiting for a launch does. Each frame taken after it
@@ -904,8 +905,14 @@ module tb_fbld;
     end
   end
 
+  // A frame is counted as a misfit when it is built, so a pulse whose frame
+  // start was not taken before a reset stands for a frame that the reset
+  // removed, and it is expected if the model gave that frame a misfit.
   always @(posedge clk) begin
     if (!rst_n) begin
+      if (nofit_flag && nofit_head) begin
+        nofit_exp++;
+      end
       in_frame   <= 1'b0;
       nofit_flag <= 1'b0;
     end else begin
@@ -917,6 +924,7 @@ module tb_fbld;
           fail("second misfit pulse for one frame");
         end
         nofit_flag <= 1'b1;
+        nofit_head <= (exp_q.size() > 0) && exp_q[0].nofit;
         nofit_seen++;
       end
       if (out_valid && out_ready) begin
