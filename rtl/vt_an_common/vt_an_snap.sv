@@ -21,6 +21,7 @@ module vt_an_snap
     input  logic     [      WIDTH-1:0] i_write_data,
     input  logic                       i_read,              // host read in stage 0
     input  logic     [AN_STREAM_W-1:0] i_read_stream,
+    input  logic     [AN_STREAM_W-1:0] i_ram_stream,        // the same, for the RAM alone
     output logic                       o_hold,
     output logic                       o_read_copied,
     output logic                       o_read_state_valid,
@@ -107,7 +108,7 @@ module vt_an_snap
       .i_waddr(i_write_tag.stream),
       .i_wdata(snap_wdata),
       .i_re   (i_rst_n && i_read),
-      .i_raddr(i_read_stream),
+      .i_raddr(i_ram_stream),
       .o_rdata(o_read_data)
   );
 

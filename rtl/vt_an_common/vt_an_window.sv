@@ -17,6 +17,7 @@ module vt_an_window
     input  logic     [           31:0] i_answer_data,
     output logic                       o_read,
     output logic     [AN_STREAM_W-1:0] o_read_stream,
+    output logic     [AN_STREAM_W-1:0] o_ram_stream,    // o_read_stream while a read waits, else 0
     output logic     [  AN_WORD_W-1:0] o_read_word,
     output logic                       o_read_hist,
     output win_rsp_t                   o_win_rsp
@@ -43,6 +44,7 @@ module vt_an_window
   logic [AN_WORD_W-1:0] word_nxt;
   logic hist_r;
   logic hist_nxt;
+  logic [AN_STREAM_W-1:0] ram_stream_r;
   win_rsp_t rsp_r;
   win_rsp_t rsp_nxt;
 
@@ -50,6 +52,7 @@ module vt_an_window
   // The read takes the state pipeline in a cycle without a record.
   assign o_read = pending_r && !i_rec_valid && !i_hold;
   assign o_read_stream = stream_r;
+  assign o_ram_stream = ram_stream_r;
   assign o_read_word = word_r;
   assign o_read_hist = hist_r;
 
@@ -99,10 +102,12 @@ module vt_an_window
       busy_r <= 1'b0;
       pending_r <= 1'b0;
       rsp_r <= '0;
+      ram_stream_r <= '0;
     end else begin
       busy_r <= busy_nxt;
       pending_r <= pending_nxt;
       rsp_r <= rsp_nxt;
+      ram_stream_r <= pending_nxt ? stream_nxt : '0;
     end
   end
 

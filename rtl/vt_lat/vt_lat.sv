@@ -263,6 +263,9 @@ module vt_lat
   logic read_in;
   logic read_hist;
   logic [STREAM_W-1:0] read_stream;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [STREAM_W-1:0] ram_stream;  // the RAMs are read from the pipeline here
+  // verilator lint_on UNUSEDSIGNAL
   logic [WORD_W-1:0] read_word;
   logic [31:0] answer;
 
@@ -285,6 +288,7 @@ module vt_lat
       .i_answer_data (answer),
       .o_read        (read_in),
       .o_read_stream (read_stream),
+      .o_ram_stream  (ram_stream),
       .o_read_word   (read_word),
       .o_read_hist   (read_hist),
       .o_win_rsp     (o_win_rsp)
@@ -651,6 +655,7 @@ module vt_lat
       .i_write_data      (work_r[WB]),
       .i_read            (entry_r.read),
       .i_read_stream     (entry_r.index),
+      .i_ram_stream      (entry_r.index),
       .o_hold            (snap_hold),
       .o_read_copied     (read_copied),
       .o_read_state_valid(read_state_valid),

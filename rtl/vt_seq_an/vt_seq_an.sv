@@ -24,7 +24,7 @@ module vt_seq_an
   localparam int FILL_W = 7;
   localparam int COUNT_W = 48;
   localparam int PIECE_W = COUNT_W / 3;
-  localparam int SEQ_LOW_W = 8;  // bits of s - X formed a stage early
+  localparam int SEQ_LOW_W = 6;  // bits of s - X formed a stage early
   localparam int COUNT_N = 5;
   localparam int EPOCH_W = AN_EPOCH_W;
   localparam int WORD_W = AN_WORD_W;
@@ -33,15 +33,17 @@ module vt_seq_an
   // Stages. The op in stage 0 reads the state RAM, the op in stage WB writes
   // it. Each field group is updated in its own stage, so that every loop from
   // one record of a stream to the next is a single stage. The counters are
-  // split in three pieces to keep each carry chain short.
+  // split in three pieces to keep each carry chain short. Stage 2 forms
+  // d = s - X and stage 3 sets the new X, so that the loop on X runs through
+  // the difference alone.
   localparam int WB = 7;
-  localparam int ST_EXPECTED = 2;
-  localparam int ST_WINDOW = 3;
+  localparam int ST_DIFF = 2;
+  localparam int ST_WINDOW = 3;  // also the new expected sequence
   localparam int ST_LOW = 4;
   localparam int ST_MID = 5;
   localparam int ST_TOP = 6;
   localparam int ST_VERDICT = 4;
-  localparam int GROUPS = ST_TOP - ST_EXPECTED + 1;
+  localparam int GROUPS = ST_TOP - ST_WINDOW + 1;
 
   // Counter index
   localparam int C_IN_ORDER = 0;
@@ -119,21 +121,27 @@ module vt_seq_an
     return result;
   endfunction
 
-  // Fields updated in stage ST_EXPECTED + group
+  // Fields updated in stage ST_WINDOW + group, besides X
   function automatic seq_state_t group_mask(input int group);
     seq_state_t mask;
     mask = '0;
     case (group)
-      0: mask.expected = '1;
-      1: begin
+      0: begin
         mask.window = '1;
         mask.fill   = '1;
       end
-      2: mask.count_low = '1;
-      3: mask.count_mid = '1;
+      1: mask.count_low = '1;
+      2: mask.count_mid = '1;
       default: mask.count_top = '1;
     endcase
     return mask;
+  endfunction
+
+  // X after an op in stage 3
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [SEQ_W-1:0] expected_after(input seq_op_t op);
+    // verilator lint_on UNUSEDSIGNAL
+    return (op.track && !op.diff[SEQ_W-1]) ? op.seq_next : op.expected_old;
   endfunction
 
   function automatic seq_state_t merge(input seq_state_t base, input seq_state_t source,
@@ -199,6 +207,7 @@ module vt_seq_an
   // HOST WINDOW
   logic read_in;
   logic [STREAM_W-1:0] read_stream;
+  logic [STREAM_W-1:0] ram_stream;
   logic [WORD_W-1:0] read_word;
   // verilator lint_off UNUSEDSIGNAL
   logic read_hist;  // the histogram window belongs to the latency unit
@@ -216,6 +225,7 @@ module vt_seq_an
       .i_answer_data (word_select(work_r[WB], op_r[WB].word)),
       .o_read        (read_in),
       .o_read_stream (read_stream),
+      .o_ram_stream  (ram_stream),
       .o_read_word   (read_word),
       .o_read_hist   (read_hist),
       .o_win_rsp     (o_win_rsp)
@@ -242,8 +252,10 @@ module vt_seq_an
 
   assign track_in = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
   // The RAM address is picked by the record valid alone, so that the snapshot
-  // hold of host reads stays off the live-value table of the RAM.
-  assign index_in = i_rec_valid ? i_rec.stream[STREAM_W-1:0] : read_stream;
+  // hold of host reads stays off the live-value table of the RAM. The read
+  // stream comes from a register of the RAMs' own, because the stream
+  // register of the window also drives the flag lookups.
+  assign index_in = i_rec_valid ? i_rec.stream[STREAM_W-1:0] : ram_stream;
 
   // Reads take the snapshot, never an update in flight.
   vt_an_forward #(
@@ -270,10 +282,10 @@ module vt_seq_an
     op.word = read_word;
     op.state_epoch = entry_state_epoch;
     op.count_epoch = entry_count_epoch;
-    // Both valid bits are looked up before the record and read are told apart,
-    // because the record valid arrives late in the cycle.
-    op.state_valid = read_in ? state_valid[read_stream] : state_valid[i_rec.stream[STREAM_W-1:0]];
-    op.count_valid = read_in ? count_valid[read_stream] : count_valid[i_rec.stream[STREAM_W-1:0]];
+    // A host read takes the valid flags of the snapshot in stage 1, so only
+    // the record's stream is looked up here.
+    op.state_valid = state_valid[i_rec.stream[STREAM_W-1:0]];
+    op.count_valid = count_valid[i_rec.stream[STREAM_W-1:0]];
     op.state_valid = op.state_valid && !cut_state;
     op.count_valid = (op.count_valid || cut_state) && !cut_count;
     op.first_seq = i_cfg.first_seq;
@@ -295,7 +307,8 @@ module vt_seq_an
     work_nxt[0] = count_mask(work_r[WB], op.fwd_count);
   end
 
-  seq_state_t base[ST_EXPECTED:WB-1];  // state of each stage after forwarding
+  seq_state_t base[ST_DIFF:WB-1];  // state of each stage after forwarding
+  logic [SEQ_LOW_W-1:0] diff_expected_low;  // low bits of X before the op in stage 2
 
   // STAGE 1: BASE STATE
   // A host read takes the stream's saved row once it is copied, and the live
@@ -325,10 +338,21 @@ module vt_seq_an
     end
 
     for (int group = 0; group < GROUPS; group++) begin
-      for (int older = ST_EXPECTED + group + 1; older <= WB; older++) begin
+      for (int older = ST_WINDOW + group + 1; older <= WB; older++) begin
         if (op.fwd[older-1]) begin
           work = merge(work, count_mask(work_r[older], op.fwd_count), group_mask(group));
         end
+      end
+    end
+
+    // X of an older update is final once it has passed stage 3, and the one
+    // in stage 3 is formed here from its own fields.
+    if (op.fwd[ST_WINDOW-1]) begin
+      work.expected = expected_after(op_r[ST_WINDOW]);
+    end
+    for (int older = ST_WINDOW + 1; older <= WB; older++) begin
+      if (op.fwd[older-1]) begin
+        work.expected = work_r[older].expected;
       end
     end
 
@@ -341,9 +365,8 @@ module vt_seq_an
     {op.own_borrow, op.own_low} = {1'b0, op.seq[SEQ_LOW_W-1:0]} -
         {1'b0, work.expected[SEQ_LOW_W-1:0]};
     {op.adv_borrow, op.adv_low} = {1'b0, op.seq[SEQ_LOW_W-1:0]} -
-        {1'b0, op_r[ST_EXPECTED].seq_next[SEQ_LOW_W-1:0]};
-    {op.keep_borrow, op.keep_low} = {1'b0, op.seq[SEQ_LOW_W-1:0]} -
-        {1'b0, base[ST_EXPECTED].expected[SEQ_LOW_W-1:0]};
+        {1'b0, op_r[ST_DIFF].seq_next[SEQ_LOW_W-1:0]};
+    {op.keep_borrow, op.keep_low} = {1'b0, op.seq[SEQ_LOW_W-1:0]} - {1'b0, diff_expected_low};
     op_nxt[1] = op;
     work_nxt[1] = work;
   end
@@ -353,28 +376,31 @@ module vt_seq_an
   // ahead of its own stage, so each group has a single source per stage. The
   // select of the group that is updated in the stage is decoded a cycle
   // early, because it drives many loads ahead of the carry chains.
-  for (genvar stage = ST_EXPECTED; stage < WB; stage++) begin : g_forward
+  for (genvar stage = ST_DIFF; stage < WB; stage++) begin : g_forward
     always_comb begin
       seq_state_t work;
 
       work = work_r[stage];
-      if (op_r[stage].next_keep) begin
-        work = merge(work, work_r[stage+1], group_mask(stage - ST_EXPECTED));
-      end
-      if (op_r[stage].next_clear) begin
-        work = merge(work, count_mask(work_r[stage+1], 1'b0), group_mask(stage - ST_EXPECTED));
-      end
-      for (int group = stage - ST_EXPECTED + 1; group < GROUPS; group++) begin
-        if (op_r[stage].fwd[ST_EXPECTED+group+1-stage]) begin
-          work = merge(work, count_mask(work_r[ST_EXPECTED+group+1], op_r[stage].fwd_count),
-                       group_mask(group));
+      for (int group = 0; group < GROUPS; group++) begin
+        if (ST_WINDOW + group == stage) begin
+          if (op_r[stage].next_keep) begin
+            work = merge(work, work_r[stage+1], group_mask(group));
+          end
+          if (op_r[stage].next_clear) begin
+            work = merge(work, count_mask(work_r[stage+1], 1'b0), group_mask(group));
+          end
+        end else if (ST_WINDOW + group > stage) begin
+          if (op_r[stage].fwd[ST_WINDOW+group+1-stage]) begin
+            work = merge(work, count_mask(work_r[ST_WINDOW+group+1], op_r[stage].fwd_count),
+                         group_mask(group));
+          end
         end
       end
       base[stage] = work;
     end
   end
 
-  // STAGE 2: EXPECTED SEQUENCE
+  // STAGE 2: DIFFERENCE TO THE EXPECTED SEQUENCE
   always_comb begin
     seq_op_t op;
     // verilator lint_off UNUSEDSIGNAL
@@ -385,11 +411,11 @@ module vt_seq_an
     logic [SEQ_W-1:SEQ_LOW_W] adv_high;
     logic [SEQ_W-1:SEQ_LOW_W] keep_high;
 
-    op = op_r[ST_EXPECTED];
-    ahead = op_r[ST_EXPECTED+1];
-    work = base[ST_EXPECTED];
+    op = op_r[ST_DIFF];
+    ahead = op_r[ST_DIFF+1];
+    work = base[ST_DIFF];
 
-    own_high = op.seq[SEQ_W-1:SEQ_LOW_W] - work_r[ST_EXPECTED].expected[SEQ_W-1:SEQ_LOW_W] -
+    own_high = op.seq[SEQ_W-1:SEQ_LOW_W] - work_r[ST_DIFF].expected[SEQ_W-1:SEQ_LOW_W] -
         (SEQ_W - SEQ_LOW_W)'(op.own_borrow);
     adv_high = op.seq[SEQ_W-1:SEQ_LOW_W] - ahead.seq_next[SEQ_W-1:SEQ_LOW_W] -
         (SEQ_W - SEQ_LOW_W)'(op.adv_borrow);
@@ -403,16 +429,14 @@ module vt_seq_an
     end else begin
       op.diff = {keep_high, op.keep_low};
     end
-    op.expected_old = work.expected;
-    if (op.track && !op.diff[SEQ_W-1]) begin
-      work.expected = op.seq_next;
-    end
+    op.expected_old   = op.fwd[1] ? expected_after(ahead) : work_r[ST_DIFF].expected;
+    diff_expected_low = op.expected_old[SEQ_LOW_W-1:0];
 
-    op_nxt[ST_EXPECTED]   = op;
-    work_nxt[ST_EXPECTED] = work;
+    op_nxt[ST_DIFF]   = op;
+    work_nxt[ST_DIFF] = work;
   end
 
-  // STAGE 3: WINDOW, FILL AND CLASS
+  // STAGE 3: EXPECTED SEQUENCE, WINDOW, FILL AND CLASS
   always_comb begin
     seq_op_t op;
     seq_state_t work;
@@ -430,6 +454,7 @@ module vt_seq_an
 
     op = op_r[ST_WINDOW];
     work = base[ST_WINDOW];
+    work.expected = expected_after(op);
     window_old = work.window;
     fill_old = work.fill;
 
@@ -566,6 +591,7 @@ module vt_seq_an
       .i_write_data      (work_r[WB]),
       .i_read            (read_in),
       .i_read_stream     (read_stream),
+      .i_ram_stream      (ram_stream),
       .o_hold            (snap_hold),
       .o_read_copied     (read_copied),
       .o_read_state_valid(read_state_valid),
