@@ -1854,6 +1854,9 @@ word in the first cycle of the reset carries the error character in every byte
 (``ctrl`` all ones, every data byte 0xFE), and idle words follow.
 ``STATUS.TX_IN_RESET`` and ``RX_IN_RESET`` show the path resets.
 
+``i_rst_n`` must be sampled low at two or more rising edges. The path resets
+always are, because each is set and cleared by its own register write.
+
 Features not in this release
 ----------------------------
 
