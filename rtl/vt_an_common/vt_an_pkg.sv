@@ -5,7 +5,7 @@ package vt_an_pkg;
   localparam int AN_STREAM_W = RX_SID_W;
   localparam int AN_EPOCH_W = 3;
   localparam int AN_WORD_W = 5;
-  localparam int AN_WB = 6;  // stage that writes the state RAM back
+  localparam int AN_WB = 7;  // stage that writes the state RAM back
   localparam int AN_LAT_W = 40;  // latency, 32.8 fixed point nanoseconds
 
   // Latency histogram

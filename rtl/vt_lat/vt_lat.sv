@@ -37,7 +37,7 @@ module vt_lat
   // next closes in one cycle. The 64-bit sums are split in three pieces,
   // because a 32-bit add behind the forwarding select does not leave the
   // placement allowance of the clock.
-  localparam int WB = 7;
+  localparam int WB = AN_WB;
   localparam int ST_FIRST = 2;  // last, range errors, min, max, low pieces
   localparam int ST_SECOND = 3;  // counter high half, middle sum piece, delay variation
   localparam int ST_PDV = 4;  // top sum piece, delay variation min and max, bins low

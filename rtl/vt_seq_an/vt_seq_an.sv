@@ -36,7 +36,7 @@ module vt_seq_an
   // split in three pieces to keep each carry chain short. Stage 2 forms
   // d = s - X and stage 3 sets the new X, so that the loop on X runs through
   // the difference alone.
-  localparam int WB = 7;
+  localparam int WB = AN_WB;
   localparam int ST_DIFF = 2;
   localparam int ST_WINDOW = 3;  // also the new expected sequence
   localparam int ST_LOW = 4;
