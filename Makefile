@@ -85,7 +85,7 @@ MUTANT_TABLE := dv/mutants/table.tsv
 
 # Rows that survive because the change has no effect are proved equivalent here.
 # The proof of row 24 takes about 26 minutes and is run by hand (dv/mutants/proofs/equiv 24).
-MUTANT_PROOF_ROWS := 16 17 18 27
+MUTANT_PROOF_ROWS := 16 18 27
 
 mutants:
 	@test -f $(MUTANT_TABLE) || { echo "mutants: no table $(MUTANT_TABLE)"; exit 1; }

@@ -288,7 +288,8 @@ Unit testbenches
    * - ``rx_dec``
      - Delineation at every start column, runts inside a word, five frame ends
        in one word, error characters, missing terminates, the length limit,
-       signatures split across words, settings timing, reset mid-frame
+       signatures split across words, settings timing, reset mid-frame, and
+       the word view for capture of every word four cycles after the port
    * - ``analyzer``
      - Sequence and latency pipelines at one record per cycle, forwarding,
        clears in the pipeline, sequence wrap, window reads during traffic
@@ -342,8 +343,9 @@ The first run caught 18 of the 29 rows. The 11 survivors were then settled:
   run one pass past its array, whose writes are dropped
   (``dv/mutants/proofs/equiv``). The proof of row 24 takes about 26 minutes
   and is run by hand, not by ``make mutants``.
-* Row 17 is waived (``dv/mutants/waived.tsv``). Its extra pass also reads one
-  past an array, and the proof holds only with that unknown value taken as 0.
+* Row 17 was waived, as its extra pass also read one past an array. Its line
+  left the table when the capture front end stopped delineating frames itself
+  and took the decoder's frame ends instead.
 
 ``make mutants`` runs the fast proofs and every row, and is part of
 ``make all``.

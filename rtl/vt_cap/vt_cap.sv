@@ -3,17 +3,16 @@ module vt_cap
   import vt_pkg::*;
   import vt_cap_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,       // whole block, configuration registers
-    input  logic                      i_path_rst_n,  // receive path
-    input  logic         [MII_DW-1:0] i_mii_data,
-    input  logic         [MII_CW-1:0] i_mii_ctrl,
-    input  logic                      i_rec_valid,
-    input  rx_rec_t                   i_rec,
-    input  seq_verdict_t              i_verdict,
-    input  logic                      i_range_err,
-    input  win_req_t                  i_win_req,
-    output win_rsp_t                  o_win_rsp
+    input  logic         i_clk,
+    input  logic         i_rst_n,       // whole block, configuration registers
+    input  logic         i_path_rst_n,  // receive path
+    input  rx_word_t     i_word,
+    input  logic         i_rec_valid,
+    input  rx_rec_t      i_rec,
+    input  seq_verdict_t i_verdict,
+    input  logic         i_range_err,
+    input  win_req_t     i_win_req,
+    output win_rsp_t     o_win_rsp
 );
 
   // CONTROL
@@ -75,8 +74,7 @@ module vt_cap
   vt_cap_front u_front (
       .i_clk        (i_clk),
       .i_rst_n      (i_path_rst_n),
-      .i_mii_data   (i_mii_data),
-      .i_mii_ctrl   (i_mii_ctrl),
+      .i_word       (i_word),
       .i_run        (run),
       .i_tag        (tag),
       .i_restart    (restart),

@@ -90,6 +90,7 @@ module vt_engine
   rx_rec_t stat_rec[STAT_LANES];
   logic rec_valid;
   rx_rec_t rec;
+  rx_word_t rx_word;
   seq_verdict_t seq_verdict;
   logic lat_range_err;
   win_req_t seq_win_req;
@@ -278,7 +279,8 @@ module vt_engine
       .o_stat_valid(stat_valid),
       .o_stat_rec  (stat_rec),
       .o_rec_valid (rec_valid),
-      .o_rec       (rec)
+      .o_rec       (rec),
+      .o_word      (rx_word)
   );
 
   vt_seq_an u_seq_an (
@@ -313,8 +315,7 @@ module vt_engine
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_path_rst_n(rx_rst_n),
-      .i_mii_data  (i_rx_mii_data),
-      .i_mii_ctrl  (i_rx_mii_ctrl),
+      .i_word      (rx_word),
       .i_rec_valid (stat_valid[0]),
       .i_rec       (stat_rec[0]),
       .i_verdict   (seq_verdict),

@@ -3,19 +3,20 @@ module vt_rx_dec
   import vt_pkg::*;
   import vt_crc32_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic    [MII_DW-1:0] i_mii_data,
-    input  logic    [MII_CW-1:0] i_mii_ctrl,
-    input  rx_ts_t               i_col_ts    [     COL_N],
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic     [MII_DW-1:0] i_mii_data,
+    input  logic     [MII_CW-1:0] i_mii_ctrl,
+    input  rx_ts_t                i_col_ts    [     COL_N],
     // verilator lint_off UNUSEDSIGNAL
     // The first sequence belongs to the sequence analyzer.
-    input  an_cfg_t              i_cfg,
+    input  an_cfg_t               i_cfg,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                 o_stat_valid[STAT_LANES],
-    output rx_rec_t              o_stat_rec  [STAT_LANES],
-    output logic                 o_rec_valid,
-    output rx_rec_t              o_rec
+    output logic                  o_stat_valid[STAT_LANES],
+    output rx_rec_t               o_stat_rec  [STAT_LANES],
+    output logic                  o_rec_valid,
+    output rx_rec_t               o_rec,
+    output rx_word_t              o_word
 );
 
   localparam int POS_W = 6;
@@ -61,6 +62,8 @@ module vt_rx_dec
   logic                end_engine     [LANE_N];
   logic                end_eof_prev   [LANE_N];
   logic                end_dropped;
+  logic                open;
+  logic   [ LEN_W-1:0] open_len;
   logic                eng_valid      [ ENG_N];
   logic                eng_sof        [ ENG_N];
   logic                eng_eof        [ ENG_N];
@@ -88,12 +91,31 @@ module vt_rx_dec
       .o_end_engine    (end_engine),
       .o_end_eof_prev  (end_eof_prev),
       .o_end_dropped   (end_dropped),
+      .o_open          (open),
+      .o_open_len      (open_len),
       .o_eng_valid     (eng_valid),
       .o_eng_sof       (eng_sof),
       .o_eng_eof       (eng_eof),
       .o_eng_first     (eng_first),
       .o_eng_last      (eng_last)
   );
+
+  // WORD FOR CAPTURE
+  // Lanes are filled in order, so every lane after the first is a later end.
+  always_comb begin
+    o_word.valid     = end_word_valid;
+    o_word.data      = end_word_data;
+    o_word.end_valid = end_valid[0];
+    o_word.end_start = end_data_start[0];
+    o_word.end_pos   = end_pos[0];
+    o_word.end_base  = end_len_base[0];
+    o_word.end_later = '0;
+    for (int lane = 1; lane < LANE_N; lane++) begin
+      o_word.end_later = o_word.end_later + 3'(end_valid[lane]);
+    end
+    o_word.open     = open;
+    o_word.open_len = open_len;
+  end
 
   // FCS ENGINES
   logic fcs_valid[ENG_N];

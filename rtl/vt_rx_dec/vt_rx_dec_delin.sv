@@ -26,6 +26,8 @@ module vt_rx_dec_delin
     output logic                o_end_engine    [LANE_N],
     output logic                o_end_eof_prev  [LANE_N],
     output logic                o_end_dropped,
+    output logic                o_open,                    // a frame runs into the next word
+    output logic   [ LEN_W-1:0] o_open_len,
     // FCS engine feed
     output logic                o_eng_valid     [ ENG_N],
     output logic                o_eng_sof       [ ENG_N],
@@ -434,6 +436,10 @@ module vt_rx_dec_delin
   assign o_end_engine = end_engine_r;
   assign o_end_eof_prev = end_eof_prev_r;
   assign o_end_dropped = end_dropped_r;
+  // The frame state is written with the output registers, so it already
+  // describes the word at the outputs.
+  assign o_open = open_r;
+  assign o_open_len = len_word_r;
   assign o_eng_valid = eng_valid_r;
   assign o_eng_sof = eng_sof_r;
   assign o_eng_eof = eng_eof_r;

@@ -35,6 +35,7 @@ module tb_cap;
   rx_rec_t                   stat_rec   [STAT_LANES];
   logic                      rec_valid;
   rx_rec_t                   rec;
+  rx_word_t                  word;
   seq_verdict_t              verdict;
   logic                      range_err;
   win_req_t                  win_req;
@@ -50,15 +51,15 @@ module tb_cap;
       .o_stat_valid(stat_valid),
       .o_stat_rec  (stat_rec),
       .o_rec_valid (rec_valid),
-      .o_rec       (rec)
+      .o_rec       (rec),
+      .o_word      (word)
   );
 
   vt_cap u_dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_path_rst_n(path_rst_n),
-      .i_mii_data  (mii_data),
-      .i_mii_ctrl  (mii_ctrl),
+      .i_word      (word),
       .i_rec_valid (stat_valid[0]),
       .i_rec       (stat_rec[0]),
       .i_verdict   (verdict),

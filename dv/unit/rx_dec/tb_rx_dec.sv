@@ -10,16 +10,18 @@ module tb_rx_dec;
   localparam int OFFSET_SET[12] = '{0, 1, 7, 8, 15, 16, 24, 31, 32, 40, 55, 63};
 
   // DUT
-  logic                 clk;
-  logic                 rst_n;
-  logic    [MII_DW-1:0] mii_data;
-  logic    [MII_CW-1:0] mii_ctrl;
-  rx_ts_t               col_ts    [     COL_N];
-  an_cfg_t              cfg;
-  logic                 stat_valid[STAT_LANES];
-  rx_rec_t              stat_rec  [STAT_LANES];
-  logic                 rec_valid;
-  rx_rec_t              rec;
+  logic                  clk;
+  logic                  rst_n;
+  logic     [MII_DW-1:0] mii_data;
+  logic     [MII_CW-1:0] mii_ctrl;
+  rx_ts_t                col_ts     [     COL_N];
+  an_cfg_t               cfg;
+  logic                  stat_valid [STAT_LANES];
+  rx_rec_t               stat_rec   [STAT_LANES];
+  logic                  rec_valid;
+  rx_rec_t               rec;
+  rx_word_t              word_view;
+  int                    seen_words;
 
   vt_rx_dec u_dut (
       .i_clk       (clk),
@@ -31,7 +33,8 @@ module tb_rx_dec;
       .o_stat_valid(stat_valid),
       .o_stat_rec  (stat_rec),
       .o_rec_valid (rec_valid),
-      .o_rec       (rec)
+      .o_rec       (rec),
+      .o_word      (word_view)
   );
 
   initial clk = 1'b0;
@@ -428,9 +431,63 @@ module tb_rx_dec;
     end
   endtask
 
+  // The word view carries no frame fields while no frame ends or runs on, so
+  // only the ones in use are compared.
+  function automatic bit same_view(input rx_word_t expect_view, input rx_word_t seen);
+    if (seen.data !== expect_view.data || seen.end_valid !== expect_view.end_valid ||
+        seen.open !== expect_view.open || seen.end_later !== expect_view.end_later) begin
+      return 1'b0;
+    end
+    if (expect_view.end_valid && (seen.end_start !== expect_view.end_start ||
+        seen.end_pos !== expect_view.end_pos || seen.end_base !== expect_view.end_base)) begin
+      return 1'b0;
+    end
+    return !expect_view.open || (seen.open_len === expect_view.open_len);
+  endfunction
+
+  function automatic string view_text(input rx_word_t view);
+    return $sformatf(
+        "end %0b start %0d pos %0d base %0d later %0d open %0b len %0d",
+        view.end_valid,
+        view.end_start,
+        view.end_pos,
+        view.end_base,
+        view.end_later,
+        view.open,
+        view.open_len
+    );
+  endfunction
+
+  task automatic check_word_view();
+    word_expect_t expect_item;
+    while (model.word_q.size() != 0 && model.word_q[0].cycle + WORD_LAG < cycle) begin
+      expect_item = model.word_q.pop_front();
+      $error("word of cycle %0d: no word view %0d cycles later", expect_item.cycle, WORD_LAG);
+      errors++;
+    end
+    if (word_view.valid === 1'b1) begin
+      if (model.word_q.size() == 0 || model.word_q[0].cycle + WORD_LAG != cycle) begin
+        $error("cycle %0d: word view with no port word %0d cycles earlier", cycle, WORD_LAG);
+        errors++;
+      end else begin
+        expect_item = model.word_q.pop_front();
+        seen_words++;
+        if (!same_view(expect_item.word, word_view)) begin
+          $error("word of cycle %0d: word view\n  expected %s\n  seen     %s", expect_item.cycle,
+                 view_text(expect_item.word), view_text(word_view));
+          errors++;
+        end
+      end
+    end else if (word_view.valid !== 1'b0) begin
+      $error("cycle %0d: word view valid unknown", cycle);
+      errors++;
+    end
+  endtask
+
   task automatic drive_word(input word_t word, input an_cfg_t judge_cfg);
     @(negedge clk);
     check_outputs();
+    check_word_view();
     if (word.rst && (model.stat_q.size() != 0 || model.rec_q.size() != 0)) begin
       $error("stimulus: receive reset with records still due");
       errors++;
@@ -460,6 +517,7 @@ module tb_rx_dec;
     errors = 0;
     seen_stat = 0;
     seen_rec = 0;
+    seen_words = 0;
     delay_min = WATCHDOG_CYCLES;
     delay_max = 0;
     cycle = 0;
@@ -535,6 +593,11 @@ module tb_rx_dec;
     $display(
         "tb_rx_dec: %0d port and %0d analyzer records checked, %0d to %0d cycles after the end word",
         seen_stat, seen_rec, delay_min, delay_max);
+    $display("tb_rx_dec: %0d word views checked, %0d cycles after the port", seen_words, WORD_LAG);
+    if (model.word_q.size() > WORD_LAG) begin
+      $error("%0d word views never seen", model.word_q.size());
+      errors++;
+    end
     if (seen_stat != model.n_frames) begin
       $error("records seen %0d, frames %0d", seen_stat, model.n_frames);
       errors++;

@@ -11,6 +11,7 @@ package tb_rx_dec_pkg;
   localparam int GAP_SAT = 65535;
   localparam int PRE_BYTES = 7;  // preamble and SFD after the start
   localparam int JUDGE_LAG = 4;  // end word to the settings that judge the frame
+  localparam int WORD_LAG = 4;  // port word to the capture word view
 
   typedef struct {
     logic [MII_DW-1:0] data;
@@ -24,6 +25,12 @@ package tb_rx_dec_pkg;
     int start_pos;
     int end_word;
   } expect_t;
+
+  // Capture word view of one port word
+  typedef struct {
+    rx_word_t word;
+    int       cycle;
+  } word_expect_t;
 
   // Receive stamp the testbench drives for column col of word cycle.
   function automatic rx_ts_t col_stamp(input int cycle, input int col);
@@ -227,6 +234,9 @@ package tb_rx_dec_pkg;
     int           max_ends_in_word;
     expect_t      stat_q                               [    $];
     expect_t      rec_q                                [    $];
+    word_expect_t word_q                               [    $];
+    rx_word_t     view;
+    int           word_base;
     // tallies
     int           n_frames;
     int           n_code;
@@ -340,6 +350,22 @@ package tb_rx_dec_pkg;
       if (rec.runt) n_runt++;
       if (rec.oversize) n_oversize++;
       if (len == LEN_LIMIT) n_limit++;
+      if (ends_in_word == 0) begin
+        view.end_valid = 1'b1;
+        view.end_pos   = WORD_POS_W'(position - word_base);
+        if (state == PREAMBLE) begin
+          view.end_start = view.end_pos;
+          view.end_base  = '0;
+        end else if (start_pos + COL_BYTES > word_base) begin
+          view.end_start = WORD_POS_W'(start_pos + COL_BYTES - word_base);
+          view.end_base  = '0;
+        end else begin
+          view.end_start = '0;
+          view.end_base  = LEN_W'(word_base - start_pos - COL_BYTES);
+        end
+      end else begin
+        view.end_later++;
+      end
       last_end = position;
       state = HUNT;
       frame.delete();
@@ -385,13 +411,27 @@ package tb_rx_dec_pkg;
       cycle = word_cycle;
       cfg   = judge_cfg;
       if (word.rst) begin
+        // Words still in the decoder when the reset starts give no view.
+        while (word_q.size() != 0 && word_q[$].cycle + WORD_LAG > word_cycle) begin
+          void'(word_q.pop_back());
+        end
         reset();
         return;
       end
       ends_in_word = 0;
+      word_base = word_cycle * WORD_BYTES;
+      view = '0;
+      view.valid = 1'b1;
+      view.data = word.data;
       for (int index = 0; index < WORD_BYTES; index++) begin
         put_byte(word.ctrl[index], word.data[8*index+:8], word_cycle * WORD_BYTES + index);
       end
+      // A preamble never crosses a word, so a frame still open is in its data.
+      if (state == DATA) begin
+        view.open = 1'b1;
+        view.open_len = LEN_W'(frame.size());
+      end
+      word_q.push_back('{word: view, cycle: word_cycle});
       if (ends_in_word > max_ends_in_word) max_ends_in_word = ends_in_word;
       if (ends_in_word == 2) n_two_ends++;
     endfunction
