@@ -137,6 +137,7 @@ module vt_rx_dec_delin
   logic               engine_r;
   logic               next_engine_r;
   logic   [LEN_W-1:0] len_word_r;  // data bytes of the open frame before this word
+  logic   [COL_N-1:0] limit_r;  // and it reaches 16,383 bytes in this column
   logic   [GAP_W-1:0] gap_word_r;  // bytes from the last frame end to this word
   rx_ts_t             open_ts_r;
   logic   [GAP_W-1:0] open_gap_r;
@@ -227,7 +228,7 @@ module vt_rx_dec_delin
       // open frame
       end_here               = 1'b0;
       end_pos                = POS_W'(COL_BYTES * col) + POS_W'(col_first_ctrl_r[col]);
-      walk_limit             = walk_old && (len_word_r == LIMIT_COL_LEN - LEN_W'(COL_BYTES * col));
+      walk_limit             = walk_old && limit_r[col];
       if (walk_open) begin
         if (walk_fresh && (col_first_ctrl_r[col] != '0)) begin
           if (eng_sof[walk_next_engine] || eng_busy[walk_next_engine]) begin
@@ -328,6 +329,7 @@ module vt_rx_dec_delin
       engine_r      <= 1'b0;
       next_engine_r <= 1'b0;
       len_word_r    <= '0;
+      limit_r       <= '0;
       gap_word_r    <= GAP_MAX;
     end else if (col_valid_r) begin
       open_r        <= walk_open;
@@ -339,6 +341,12 @@ module vt_rx_dec_delin
       if (walk_open) begin
         len_word_r <= walk_old ? len_word_r + LEN_W'(WORD_BYTES) :
             LEN_W'(WORD_BYTES - COL_BYTES * (int'(walk_col) + 1));
+      end
+      // The limit is found a word ahead, off the column walk. A frame started
+      // in this word is too short to reach it in the next one.
+      for (int col = 0; col < COL_N; col++) begin
+        limit_r[col] <= walk_open && walk_old &&
+            (len_word_r == LIMIT_COL_LEN - LEN_W'(WORD_BYTES + COL_BYTES * col));
       end
       if (walk_end_seen) begin
         gap_word_r <= GAP_W'(WORD_BYTES) - GAP_W'(walk_end_pos);
