@@ -156,6 +156,9 @@ module vt_cap
       ENTRY_DEPTH + 1
   ))'(ENTRY_DEPTH))
   else $error("vt_cap: front-end frame queue full");
+  // An ARM drops the headers of the run before it, granted or not.
+  assert property (@(posedge i_clk) disable iff (!i_path_rst_n) hdr_valid && !hdr_grant && !arm |=> hdr_valid)
+  else $error("vt_cap: header request dropped before its grant");
 `endif
 
 endmodule

@@ -44,6 +44,12 @@ module vt_cap_front
   logic                 in_open                                      [COL_N];
   logic [    POS_W-1:0] col_nbytes                                   [COL_N];
   logic [   FCOL_W-1:0] col_fcol                                     [COL_N];
+  logic [    POS_W-1:0] col_keep                                     [COL_N];
+  logic [   FCOL_W-1:0] slice_col;
+  logic [          2:0] slice_rem;
+
+  assign slice_col = i_cfg.slice[LEN_W-1:3];
+  assign slice_rem = i_cfg.slice[2:0];
 
   always_comb begin
     first_valid = i_word.valid && i_word.end_valid;
@@ -68,19 +74,8 @@ module vt_cap_front
         col_nbytes[col] = '0;
         col_fcol[col]   = '0;
       end
-    end
-  end
 
-  // SLICE
-  logic [FCOL_W-1:0] slice_col;
-  logic [       2:0] slice_rem;
-  logic [ POS_W-1:0] col_keep  [COL_N];
-
-  assign slice_col = i_cfg.slice[LEN_W-1:3];
-  assign slice_rem = i_cfg.slice[2:0];
-
-  always_comb begin
-    for (int col = 0; col < COL_N; col++) begin
+      // frame bytes, cut at the slice
       if (col_fcol[col] < slice_col) begin
         col_keep[col] = col_nbytes[col];
       end else if ((col_fcol[col] == slice_col) && (col_nbytes[col] > POS_W'(slice_rem))) begin
@@ -91,6 +86,62 @@ module vt_cap_front
         col_keep[col] = '0;
       end
     end
+  end
+
+  // WORD STAGE
+  // Run, run number and restart are sampled with the word, so a frame belongs
+  // to the run in force when its start was four cycles past the receive port.
+  // The configuration taken at ARM changes a cycle before the run does.
+  logic                 wd_valid_r;
+  logic [   MII_DW-1:0] wd_data_r;
+  logic                 wd_first_valid_r;
+  logic                 wd_first_new_r;
+  logic [COL_IDX_W-1:0] wd_first_col_r;
+  logic                 wd_open_valid_r;
+  logic                 wd_open_new_r;
+  logic [COL_IDX_W-1:0] wd_open_col_r;
+  logic [          2:0] wd_later_r;
+  logic                 wd_in_first_r    [COL_N];
+  logic                 wd_in_open_r     [COL_N];
+  logic [    POS_W-1:0] wd_nbytes_r      [COL_N];
+  logic [   FCOL_W-1:0] wd_fcol_r        [COL_N];
+  logic [    POS_W-1:0] wd_keep_r        [COL_N];
+  logic                 wd_run_r;
+  logic [    TAG_W-1:0] wd_tag_r;
+  logic                 wd_restart_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wd_valid_r       <= 1'b0;
+      wd_first_valid_r <= 1'b0;
+      wd_open_valid_r  <= 1'b0;
+      wd_in_first_r    <= '{default: 1'b0};
+      wd_in_open_r     <= '{default: 1'b0};
+      wd_run_r         <= 1'b0;
+      wd_tag_r         <= '0;
+      wd_restart_r     <= 1'b0;
+    end else begin
+      wd_valid_r       <= i_word.valid;
+      wd_first_valid_r <= first_valid;
+      wd_open_valid_r  <= open_valid;
+      wd_in_first_r    <= in_first;
+      wd_in_open_r     <= in_open;
+      wd_run_r         <= i_run;
+      wd_tag_r         <= i_tag;
+      wd_restart_r     <= i_restart;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wd_data_r      <= i_word.data;
+    wd_first_new_r <= first_new;
+    wd_first_col_r <= first_col;
+    wd_open_new_r  <= open_new;
+    wd_open_col_r  <= open_col;
+    wd_later_r     <= i_word.end_later;
+    wd_nbytes_r    <= col_nbytes;
+    wd_fcol_r      <= col_fcol;
+    wd_keep_r      <= col_keep;
   end
 
   // RING SPACE
@@ -121,40 +172,41 @@ module vt_cap_front
   logic                  col_we       [COL_N];
   logic [RING_COL_W-1:0] col_addr     [COL_N];
 
-  assign cur_write = cur_credit_r && (cur_tag_r == i_tag);
+  assign cur_write = cur_credit_r && (cur_tag_r == wd_tag_r);
 
   always_comb begin
-    first_pos    = i_restart ? '0 : wcol_r;
-    first_credit = first_valid && first_new && i_run && (i_credits != '0);
-    first_busy   = first_valid && first_new && i_run && (i_credits == '0);
-    first_write  = first_new ? first_credit : cur_write;
-    first_base   = first_pos + (first_credit ? RING_COL_W'(HDR_COLS) : '0);
+    first_pos = wd_restart_r ? '0 : wcol_r;
+    first_credit = wd_first_valid_r && wd_first_new_r && wd_run_r && (i_credits != '0);
+    first_busy = wd_first_valid_r && wd_first_new_r && wd_run_r && (i_credits == '0);
+    first_write = wd_run_r && (wd_first_new_r ? first_credit : cur_write);
+    first_base = first_pos + (first_credit ? RING_COL_W'(HDR_COLS) : '0);
 
-    first_cols   = '0;
+    first_cols = '0;
     for (int col = 0; col < COL_N; col++) begin
-      if (in_first[col] && first_write && i_run && (col_keep[col] != '0)) begin
+      if (wd_in_first_r[col] && first_write && (wd_keep_r[col] != '0)) begin
         first_cols = first_cols + 1'b1;
       end
     end
 
     open_pos = first_base + RING_COL_W'(first_cols);
-    open_credit = open_valid && open_new && i_run && (i_credits > CREDIT_W'(first_credit));
-    open_busy = open_valid && open_new && i_run && !open_credit;
-    open_write = open_new ? open_credit : cur_write;
+    open_credit = wd_open_valid_r && wd_open_new_r && wd_run_r &&
+        (i_credits > CREDIT_W'(first_credit));
+    open_busy = wd_open_valid_r && wd_open_new_r && wd_run_r && !open_credit;
+    open_write = wd_run_r && (wd_open_new_r ? open_credit : cur_write);
     open_base = open_pos + (open_credit ? RING_COL_W'(HDR_COLS) : '0);
 
     open_cols = '0;
     for (int col = 0; col < COL_N; col++) begin
       col_we[col]   = 1'b0;
       col_addr[col] = '0;
-      if (in_first[col]) begin
-        col_we[col]   = first_write && i_run && (col_keep[col] != '0);
-        col_addr[col] = first_base + RING_COL_W'(col) - RING_COL_W'(first_col);
-      end else if (in_open[col]) begin
-        col_we[col]   = open_write && i_run && (col_keep[col] != '0);
-        col_addr[col] = open_base + RING_COL_W'(col) - RING_COL_W'(open_col);
+      if (wd_in_first_r[col]) begin
+        col_we[col]   = first_write && (wd_keep_r[col] != '0);
+        col_addr[col] = first_base + RING_COL_W'(col) - RING_COL_W'(wd_first_col_r);
+      end else if (wd_in_open_r[col]) begin
+        col_we[col]   = open_write && (wd_keep_r[col] != '0);
+        col_addr[col] = open_base + RING_COL_W'(col) - RING_COL_W'(wd_open_col_r);
       end
-      if (in_open[col] && col_we[col]) begin
+      if (wd_in_open_r[col] && col_we[col]) begin
         open_cols = open_cols + 1'b1;
       end
     end
@@ -171,17 +223,17 @@ module vt_cap_front
       wcol_r       <= '0;
     end else begin
       wcol_r <= wcol;
-      if (open_valid && open_new) begin
+      if (wd_open_valid_r && wd_open_new_r) begin
         cur_credit_r <= open_credit;
         cur_busy_r   <= open_busy;
-        cur_tag_r    <= i_tag;
+        cur_tag_r    <= wd_tag_r;
         cur_pos_r    <= open_pos;
       end
     end
   end
 
   assign o_alloc = 2'(first_credit) + 2'(open_credit);
-  assign o_skip_word = (i_word.valid && i_run) ? i_word.end_later : '0;
+  assign o_skip_word = (wd_valid_r && wd_run_r) ? wd_later_r : '0;
 
   // WRITE STAGE
   cap_entry_t                  first_entry;
@@ -202,7 +254,7 @@ module vt_cap_front
 
   always_comb begin
     first_entry = '0;
-    if (!first_new) begin
+    if (!wd_first_new_r) begin
       first_entry.credit = cur_credit_r;
       first_entry.busy   = cur_busy_r;
       first_entry.tag    = cur_tag_r;
@@ -210,7 +262,7 @@ module vt_cap_front
     end else begin
       first_entry.credit = first_credit;
       first_entry.busy   = first_busy;
-      first_entry.tag    = i_tag;
+      first_entry.tag    = wd_tag_r;
       first_entry.pos    = first_pos;
     end
   end
@@ -221,25 +273,25 @@ module vt_cap_front
       wr_we_r          <= '{default: 1'b0};
       wr_entry_valid_r <= 1'b0;
     end else begin
-      wr_valid_r       <= i_word.valid;
+      wr_valid_r       <= wd_valid_r;
       wr_we_r          <= col_we;
-      wr_entry_valid_r <= first_valid;
+      wr_entry_valid_r <= wd_first_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     wr_addr_r       <= col_addr;
-    wr_keep_r       <= col_keep;
-    wr_nbytes_r     <= col_nbytes;
-    wr_fcol_r       <= col_fcol;
-    wr_data_r       <= i_word.data;
+    wr_keep_r       <= wd_keep_r;
+    wr_nbytes_r     <= wd_nbytes_r;
+    wr_fcol_r       <= wd_fcol_r;
+    wr_data_r       <= wd_data_r;
     wr_entry_r      <= first_entry;
-    wr_first_old_r  <= !first_new;
-    wr_open_valid_r <= open_valid;
-    wr_open_old_r   <= !open_new;
+    wr_first_old_r  <= !wd_first_new_r;
+    wr_open_valid_r <= wd_open_valid_r;
+    wr_open_old_r   <= !wd_open_new_r;
     for (int col = 0; col < COL_N; col++) begin
-      wr_first_r[col] <= in_first[col];
-      wr_open_r[col]  <= in_open[col];
+      wr_first_r[col] <= wd_in_first_r[col];
+      wr_open_r[col]  <= wd_in_open_r[col];
     end
   end
 

@@ -214,13 +214,18 @@ module vt_cap_rec
   // Record r started at hist[r mod 2048]. The first record kept is looked up
   // once, at the trigger or at a STOP without one. The lookup is registered
   // and read in the next cycle, after the RAM holds the record of this cycle.
-  // With PRE = 2047 that read meets the write of the next record on the same
-  // address and gets the old start, which is the one wanted.
+  // The RAM has one port and the lookup takes it, so a record kept in that
+  // cycle is not written. Nothing of the run reads the history after its
+  // lookup, and with PRE = 2047 the dropped write is the one that would have
+  // overwritten the start wanted.
   logic                  hist_we;
   logic                  hist_re;
   logic [RING_COL_W-1:0] hist_rdata;
   logic [    HIST_W-1:0] first_index;
-  logic [   COUNT_W-1:0] keep_count;
+  logic                  past_pre;  // at least PRE records before this one
+  logic [    HIST_W-1:0] back_pre;  // PRE records before this one
+  logic [    HIST_W-1:0] stop_first;
+  logic [    HIST_W-1:0] stop_first_kept;
   logic                  look_r;
   logic [    HIST_W-1:0] look_index_r;
   logic                  look_bypass_r;
@@ -231,8 +236,19 @@ module vt_cap_rec
   logic [RING_COL_W-1:0] first_pos_r;
 
   always_comb begin
-    keep_count = (records_next < COUNT_W'(i_cfg.pre)) ? records_next : COUNT_W'(i_cfg.pre);
-    first_index = HIST_W'(trig_hit ? (records_r - COUNT_W'(i_cfg.pre)) : (records_next - keep_count));
+    // Both stop cases are worked out from the count before this cycle's
+    // record, so that only the final choice waits for it.
+    past_pre = (records_r[COUNT_W-1:HIST_W] != '0) || (records_r[HIST_W-1:0] >= HIST_W'(i_cfg.pre));
+    back_pre = records_r[HIST_W-1:0] - HIST_W'(i_cfg.pre);
+    stop_first = past_pre ? back_pre : '0;
+    stop_first_kept = past_pre ? back_pre + 1'b1 : '0;
+    if (trig_hit) begin
+      first_index = back_pre;
+    end else if (kept) begin
+      first_index = stop_first_kept;
+    end else begin
+      first_index = stop_first;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -261,20 +277,18 @@ module vt_cap_rec
   end
 
   // Both enables are held low in reset, so the RAM never sees them unknown.
-  assign hist_we = i_rst_n && kept;
   assign hist_re = i_rst_n && look_r && !look_bypass_r;
+  assign hist_we = i_rst_n && kept && !hist_re;
 
-  vt_ram_1r1w #(
+  vt_ram_1p #(
       .WIDTH(RING_COL_W),
       .DEPTH(HIST_DEPTH)
   ) u_hist (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_en   (hist_we || hist_re),
       .i_we   (hist_we),
-      .i_waddr(records_r[HIST_W-1:0]),
+      .i_addr (hist_re ? look_index_r : records_r[HIST_W-1:0]),
       .i_wdata(i_entry.pos),
-      .i_re   (hist_re),
-      .i_raddr(look_index_r),
       .o_rdata(hist_rdata)
   );
 
@@ -313,7 +327,6 @@ module vt_cap_rec
   cap_hdr_t                     queue_head;
   logic                         queue_valid;
   logic                         queue_pop;
-  logic                         queue_stale;
   logic     [QUEUE_COUNT_W-1:0] queue_count;
   logic                         queue_ready;
 
@@ -334,12 +347,35 @@ module vt_cap_rec
       .o_count(queue_count)
   );
 
-  // Headers of an earlier run are dropped without a write.
-  assign queue_stale = (queue_head.tag != tag_r) || !(run_r || stop_r);
-  assign o_hdr_valid = queue_valid && !queue_stale;
-  assign o_hdr_pos   = queue_head.pos;
-  assign o_hdr_data  = queue_head.data;
-  assign queue_pop   = queue_valid && (queue_stale || i_hdr_grant);
+  // The head waits in a register, so the ring's bank choice starts from a
+  // flip-flop. Headers of an earlier run are dropped without a write.
+  logic     out_valid_r;
+  cap_hdr_t out_r;
+  logic     out_stale;
+  logic     out_pop;
+
+  assign out_stale   = (out_r.tag != tag_r) || !(run_r || stop_r);
+  assign out_pop     = out_valid_r && (out_stale || i_hdr_grant);
+  assign queue_pop   = queue_valid && (!out_valid_r || out_pop);
+  assign o_hdr_valid = out_valid_r && !out_stale;
+  assign o_hdr_pos   = out_r.pos;
+  assign o_hdr_data  = out_r.data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (queue_pop) begin
+      out_valid_r <= 1'b1;
+    end else if (out_pop) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      out_r <= queue_head;
+    end
+  end
 
   // CREDITS
   logic [CREDIT_W-1:0] outstanding_r;
@@ -351,7 +387,7 @@ module vt_cap_rec
     if (!i_rst_n) begin
       outstanding_r <= '0;
     end else begin
-      outstanding_r <= outstanding_r + CREDIT_W'(i_alloc) - CREDIT_W'(drop) - CREDIT_W'(queue_pop);
+      outstanding_r <= outstanding_r + CREDIT_W'(i_alloc) - CREDIT_W'(drop) - CREDIT_W'(out_pop);
     end
   end
 
@@ -379,7 +415,7 @@ module vt_cap_rec
     end
   end
 
-  assign stopped_shown = stop_r && settle_r[SETTLE-1] && (queue_count == '0);
+  assign stopped_shown = stop_r && settle_r[SETTLE-1] && (queue_count == '0) && !out_valid_r;
 
   always_comb begin
     o_stat                 = '0;

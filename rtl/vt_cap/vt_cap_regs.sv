@@ -255,10 +255,12 @@ module vt_cap_regs
     end
   end
 
+  // Taken a cycle after the ARM write, off the window decode, and in the same
+  // cycle as the run starts. No configuration write can come in between.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cfg_r <= '0;
-    end else if (arm) begin
+    end else if (arm_r) begin
       cfg_r <= cfg_next;
     end
   end

@@ -154,8 +154,6 @@ module vt_cap_ring
   else $error("vt_cap_ring: read request dropped before its grant");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> ##[0:2] o_rd_grant)
   else $error("vt_cap_ring: host read waited more than two cycles");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hdr_valid && !o_hdr_grant |=> i_hdr_valid)
-  else $error("vt_cap_ring: header request dropped before its grant");
 `endif
 
 endmodule

@@ -735,6 +735,28 @@ module tb_cap;
   endtask
 
   // STOP without a trigger keeps the last PRE records.
+  // One header-only record per receive word with the largest PRE. The lookup of
+  // the first record kept meets the record after the trigger, whose start
+  // would overwrite the one wanted.
+  task automatic test_deep_pre();
+    test_name = "deep_pre";
+    defaults();
+    cfg_slice = 0;
+    cfg_pre   = 2047;
+    cfg_post  = 5;
+    cfg_mask  = 1 << 0;
+    arm();
+    for (int index = 0; index < 2120; index++) begin
+      byte unsigned body[$];
+      random_body(16, body);
+      if (index == 2100) body[3] = ~body[3];  // FCS no longer holds
+      put_frame(16, CC_TERM, body);
+      put_idle(WORD_BYTES - COL_BYTES - 16 - 1);
+    end
+    idle_cycles(200);
+    check_capture(1'b0);
+  endtask
+
   task automatic test_stop();
     test_name = "stop";
     defaults();
@@ -858,6 +880,7 @@ module tb_cap;
     test_wrap_trigger(40);
     test_wrap();
     test_short();
+    test_deep_pre();
     test_stop();
     test_rearm();
     test_reset();
