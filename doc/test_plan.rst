@@ -290,6 +290,11 @@ Unit testbenches
        in one word, error characters, missing terminates, the length limit,
        signatures split across words, settings timing, reset mid-frame, and
        the word view for capture of every word four cycles after the port
+   * - ``cap``
+     - Capture behind the decoder against a model of the ring: 64-byte frames
+       at line rate, the field match at five offsets, wrap under a trigger,
+       runts ending second in a word, one header-only record per word with
+       PRE = 2047, STOP, ARM while running, receive-path reset, window reads
    * - ``analyzer``
      - Sequence and latency pipelines at one record per cycle, forwarding,
        clears in the pipeline, sequence wrap, window reads during traffic
