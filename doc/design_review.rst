@@ -344,13 +344,13 @@ part of the specification.
        delineated frames with its own copy of the decoder's rules. A change
        to the rules in one of the two would split the capture's frames from
        the decoder's records, and the copy cost area (42,224 cells for the
-       capture unit alone).
+       capture unit alone in ``make synth_units``).
      - Medium
      - The decoder gives capture a view of each word four cycles after the
        receive port: the word, the first frame end with its first data byte
        and earlier length, the number of later ends, and the frame that runs
        into the next word. Capture keeps only the slice, ring space, the field
-       match and the records.
+       match and the records, 28,399 cells in ``make synth_units``.
      - ``unit_rx_dec`` (word view), ``unit_cap``, ``top_cap_*``
 
 Review of the second feature set
