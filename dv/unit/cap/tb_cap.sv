@@ -35,6 +35,7 @@ module tb_cap;
   rx_rec_t                   stat_rec   [STAT_LANES];
   logic                      rec_valid;
   rx_rec_t                   rec;
+  rx_word_t                  word;
   seq_verdict_t              verdict;
   logic                      range_err;
   win_req_t                  win_req;
@@ -50,15 +51,15 @@ module tb_cap;
       .o_stat_valid(stat_valid),
       .o_stat_rec  (stat_rec),
       .o_rec_valid (rec_valid),
-      .o_rec       (rec)
+      .o_rec       (rec),
+      .o_word      (word)
   );
 
   vt_cap u_dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_path_rst_n(path_rst_n),
-      .i_mii_data  (mii_data),
-      .i_mii_ctrl  (mii_ctrl),
+      .i_word      (word),
       .i_rec_valid (stat_valid[0]),
       .i_rec       (stat_rec[0]),
       .i_verdict   (verdict),
@@ -734,6 +735,28 @@ module tb_cap;
   endtask
 
   // STOP without a trigger keeps the last PRE records.
+  // One header-only record per receive word with the largest PRE. The lookup of
+  // the first record kept meets the record after the trigger, whose start
+  // would overwrite the one wanted.
+  task automatic test_deep_pre();
+    test_name = "deep_pre";
+    defaults();
+    cfg_slice = 0;
+    cfg_pre   = 2047;
+    cfg_post  = 5;
+    cfg_mask  = 1 << 0;
+    arm();
+    for (int index = 0; index < 2120; index++) begin
+      byte unsigned body[$];
+      random_body(16, body);
+      if (index == 2100) body[3] = ~body[3];  // FCS no longer holds
+      put_frame(16, CC_TERM, body);
+      put_idle(WORD_BYTES - COL_BYTES - 16 - 1);
+    end
+    idle_cycles(200);
+    check_capture(1'b0);
+  endtask
+
   task automatic test_stop();
     test_name = "stop";
     defaults();
@@ -857,6 +880,7 @@ module tb_cap;
     test_wrap_trigger(40);
     test_wrap();
     test_short();
+    test_deep_pre();
     test_stop();
     test_rearm();
     test_reset();
