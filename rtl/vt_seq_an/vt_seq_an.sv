@@ -24,7 +24,7 @@ module vt_seq_an
   localparam int FILL_W = 7;
   localparam int COUNT_W = 48;
   localparam int PIECE_W = COUNT_W / 3;
-  localparam int SEQ_LOW_W = 6;  // bits of s - X formed a stage early
+  localparam int SEQ_LOW_W = 8;  // bits of s - X formed a stage early
   localparam int COUNT_N = 5;
   localparam int EPOCH_W = AN_EPOCH_W;
   localparam int WORD_W = AN_WORD_W;
