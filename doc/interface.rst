@@ -989,7 +989,7 @@ snapshot reads, whether or not the stream has received traffic since.
   without traffic between the two.
 * ``X`` of a stream without a record since its last state clear before the
   snapshot reads the AN_FIRST_SEQ in force at the read, as in the live rule.
-* Reads wait 6 cycles after a SNAPSHOT reaches the analyzers, until every
+* Reads wait 7 cycles after a SNAPSHOT reaches the analyzers, until every
   record taken into the snapshot has been saved.
 
 Capture
@@ -1853,6 +1853,9 @@ If a frame is being sent when any reset of the transmit path is asserted, the
 word in the first cycle of the reset carries the error character in every byte
 (``ctrl`` all ones, every data byte 0xFE), and idle words follow.
 ``STATUS.TX_IN_RESET`` and ``RX_IN_RESET`` show the path resets.
+
+``i_rst_n`` must be sampled low at two or more rising edges. The path resets
+always are, because each is set and cleared by its own register write.
 
 Features not in this release
 ----------------------------

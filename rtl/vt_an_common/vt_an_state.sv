@@ -36,10 +36,14 @@ module vt_an_state
   logic [AN_EPOCH_W-1:0] count_epoch_nxt;
   logic ram_re;
   logic ram_we;
+  logic write;
+  logic flag_rst_n_r;
 
   // WRITE BACK AND VALID FLAGS
   // An update accepted before a clear is dropped here, so that it never
-  // brings back state that the clear removed.
+  // brings back state that the clear removed. Only the RAM write is gated by
+  // the reset, because the flags are reset anyway and the reset input has a
+  // large fan-out.
   always_comb begin
     logic state_current;
     logic count_current;
@@ -47,11 +51,12 @@ module vt_an_state
     state_current = (i_write_tag.state_epoch == state_epoch_r) && !i_state_clear;
     count_current = (i_write_tag.count_epoch == count_epoch_r) && !i_count_clear;
     ram_re = i_rst_n && i_read;
-    ram_we = i_rst_n && i_write_tag.track && state_current;
+    write = i_write_tag.track && state_current;
+    ram_we = i_rst_n && write;
 
     state_valid_nxt = state_valid_r;
     count_valid_nxt = count_valid_r;
-    if (ram_we) begin
+    if (write) begin
       state_valid_nxt[i_write_tag.stream] = 1'b1;
       if (count_current) begin
         count_valid_nxt[i_write_tag.stream] = 1'b1;
@@ -86,15 +91,28 @@ module vt_an_state
   );
 
   // REGISTERS
+  // The flag arrays take the reset through a register of their own, a cycle
+  // late, so that the reset input does not drive two thousand flags in the
+  // cycle it arrives. No record or read reaches them in that cycle.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    flag_rst_n_r <= i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!flag_rst_n_r) begin
       state_valid_r <= '0;
       count_valid_r <= '1;
-      state_epoch_r <= '0;
-      count_epoch_r <= '0;
     end else begin
       state_valid_r <= state_valid_nxt;
       count_valid_r <= count_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_epoch_r <= '0;
+      count_epoch_r <= '0;
+    end else begin
       state_epoch_r <= state_epoch_nxt;
       count_epoch_r <= count_epoch_nxt;
     end
