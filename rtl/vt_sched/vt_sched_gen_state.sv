@@ -1,4 +1,4 @@
-// Generation state of every stream, kept in two RAMs with a live-row flag.
+// Generation state of every stream, kept in three one-port banks with a live-bank table.
 module vt_sched_gen_state
   import vt_pkg::*;
   import vt_sched_pkg::*;
@@ -17,62 +17,78 @@ module vt_sched_gen_state
     input  gen_row_t                i_regen_row
 );
 
-  // The generator and the refresh can write in one cycle, so each has its own
-  // RAM and a flag per stream marks the one that holds the live row. A stream
-  // can be picked again in the cycle its row is written back, and that row is
-  // forwarded because the RAM returns the old one then.
-  logic     [$bits(gen_row_t)-1:0] gen_rdata;
-  logic     [$bits(gen_row_t)-1:0] regen_rdata;
-  logic     [      TX_STREAMS-1:0] gen_src_r;  // the live row is in the refresh RAM
-  logic     [      TX_STREAMS-1:0] gen_src_nxt;
-  logic                            gen_fwd_r;
-  gen_row_t                        gen_fwd_row_r;
+  // The generator and the refresh can write in one cycle while the pick
+  // reads, so each of the three goes to its own bank and a table per stream
+  // names the bank that holds the live row. A stream can be picked again in
+  // the cycle its row is written back, and that row is forwarded because the
+  // bank read returns the old one then.
+  localparam int BANKS = 3;
+  localparam int BANK_W = 2;
+  localparam int ROW_W = $bits(gen_row_t);
 
-  // RAMS
-  vt_ram_1r1w #(
-      .WIDTH($bits(gen_row_t)),
-      .DEPTH(TX_STREAMS)
-  ) u_gen_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (i_rst_n && i_gen_write),
-      .i_waddr(i_gen_stream),
-      .i_wdata(i_gen_row),
-      .i_re   (i_pick_valid),
-      .i_raddr(i_pick_stream),
-      .o_rdata(gen_rdata)
-  );
+  logic     [BANK_W-1:0] live_r        [TX_STREAMS];
+  logic     [BANK_W-1:0] read_bank;
+  logic     [BANK_W-1:0] read_bank_r;
+  logic     [BANK_W-1:0] gen_bank;
+  logic     [BANK_W-1:0] regen_bank;
+  logic                  gen_write;
+  logic                  regen_write;
+  logic     [ ROW_W-1:0] bank_rdata    [     BANKS];
+  logic                  gen_fwd_r;
+  gen_row_t              gen_fwd_row_r;
 
-  vt_ram_1r1w #(
-      .WIDTH($bits(gen_row_t)),
-      .DEPTH(TX_STREAMS)
-  ) u_regen_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (i_regen_write),
-      .i_waddr(i_regen_stream),
-      .i_wdata(i_regen_row),
-      .i_re   (i_pick_valid),
-      .i_raddr(i_pick_stream),
-      .o_rdata(regen_rdata)
-  );
-
-  // LIVE ROW FLAGS
+  // BANK CHOICE
+  // The writes take the two banks that the read leaves free.
   always_comb begin
-    gen_src_nxt = gen_src_r;
-    if (i_gen_write) begin
-      gen_src_nxt[i_gen_stream] = 1'b0;
-    end
-    if (i_regen_write) begin
-      gen_src_nxt[i_regen_stream] = 1'b1;
-    end
+    read_bank   = live_r[i_pick_stream];
+    gen_write   = i_rst_n && i_gen_write;
+    regen_write = i_rst_n && i_regen_write;
+    gen_bank    = (i_pick_valid && (read_bank == 2'd0)) ? 2'd1 : 2'd0;
+    regen_bank  = (i_pick_valid && (read_bank != 2'd2)) ? 2'd2 : 2'd1;
   end
 
+  // BANKS
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic read_here;
+    logic gen_here;
+    logic regen_here;
+
+    assign read_here  = i_pick_valid && (read_bank == BANK_W'(bank));
+    assign gen_here   = gen_write && (gen_bank == BANK_W'(bank));
+    assign regen_here = regen_write && (regen_bank == BANK_W'(bank));
+
+    vt_ram_1p #(
+        .WIDTH(ROW_W),
+        .DEPTH(TX_STREAMS)
+    ) u_bank (
+        .i_clk  (i_clk),
+        .i_en   (read_here || gen_here || regen_here),
+        .i_we   (gen_here || regen_here),
+        .i_addr (gen_here ? i_gen_stream : (regen_here ? i_regen_stream : i_pick_stream)),
+        .i_wdata(gen_here ? i_gen_row : i_regen_row),
+        .o_rdata(bank_rdata[bank])
+    );
+  end
+
+  // LIVE-BANK TABLE
+  // Reset to bank 0, so that the bank choice is always known. A row never
+  // written reads undefined data like any unwritten word.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gen_src_r <= '0;
+      for (int s = 0; s < TX_STREAMS; s++) begin
+        live_r[s] <= '0;
+      end
+      read_bank_r <= '0;
     end else begin
-      gen_src_r <= gen_src_nxt;
+      if (gen_write) begin
+        live_r[i_gen_stream] <= gen_bank;
+      end
+      if (regen_write) begin
+        live_r[i_regen_stream] <= regen_bank;
+      end
+      if (i_pick_valid) begin
+        read_bank_r <= read_bank;
+      end
     end
   end
 
@@ -92,18 +108,32 @@ module vt_sched_gen_state
   always_comb begin
     if (gen_fwd_r) begin
       o_read_row = gen_fwd_row_r;
-    end else if (gen_src_r[i_read_stream]) begin
-      o_read_row = gen_row_t'(regen_rdata);
     end else begin
-      o_read_row = gen_row_t'(gen_rdata);
+      o_read_row = gen_row_t'(bank_rdata[read_bank_r]);
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The bank was chosen at the pick, so the read stream only serves this check.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_pick_valid
+  ) |-> (i_read_stream == $past(
+      i_pick_stream
+  )))
+  else $error("vt_sched: read stream is not the one picked");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_regen_write |-> !(i_pick_valid && (i_pick_stream == i_regen_stream)))
   else $error("vt_sched: pick of a stream in refresh");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_gen_write && i_regen_write |-> (i_gen_stream != i_regen_stream))
+  else $error("vt_sched: generator and refresh write one stream");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_valid |-> (read_bank < 2'(BANKS)))
+  else $error("vt_sched: live bank out of range");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (gen_bank != regen_bank) && !(i_pick_valid && ((read_bank == gen_bank) ||
+      (read_bank == regen_bank))))
+  else $error("vt_sched: two requests on one bank");
 `endif
 
 endmodule
