@@ -4,18 +4,11 @@
 
 # CLOCK
 set clock_period 2560
-
-# Before layout, synthesis holds back 256 ps of every period for placement and
-# wires, so that the slack it reports is what remains beyond them. The layout
-# flow times the real clock and reads this file without VT_PRE_LAYOUT.
-set setup_allowance 0
-if {[info exists ::env(VT_PRE_LAYOUT)] && $::env(VT_PRE_LAYOUT) == 1} {
-  set setup_allowance 256
-}
+set setup_uncertainty 40
 set clock_port [get_ports i_clk]
 
 create_clock -name core_clk -period $clock_period $clock_port
-set_clock_uncertainty -setup [expr {40 + $setup_allowance}] [get_clocks core_clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clk]
 set_clock_uncertainty -hold 10 [get_clocks core_clk]
 set_clock_transition 20 [get_clocks core_clk]
 
