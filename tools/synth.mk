@@ -3,12 +3,12 @@
 # every folder of rtl/ as its own top. Both fail when a top misses the clock.
 # SYNTH_GOAL=speed finds the shortest period of each top instead of building
 # for the clock, which shows the paths that limit it, and reports below
-# $(SYNTH_DIR)/speed. At the clock goal VT_PRE_LAYOUT makes the constraints
+# $(SYNTH_DIR)/speed. The clock goal reads the synthesis constraints, which
 # hold back the allowance for placement and wires, so the reported slack is
-# what remains beyond it.
+# what remains beyond it; the speed goal reads the block's own.
 
 SYNTH_DIR = $(BUILD)/syn
-SYNTH_SDC = syn/vt_engine.sdc
+SYNTH_SDC = $(if $(filter speed,$(SYNTH_GOAL)),syn/vt_engine.sdc,syn/vt_engine_synth.sdc)
 SYNTH_SCRIPT = tools/synth/synth.tcl
 SYNTH_REPORT = python3 tools/synth/report.py
 SYNTH_THREADS = $(JOBS)
@@ -36,7 +36,7 @@ synth_unit_files = rtl/common/vt_pkg.sv \
 # reports, so that every unit runs and the target still fails at the end.
 synth_one = mkdir -p $(2) && rm -f $(2)/status $(2)/summary.txt && \
   { test -n "$$FLOW_HOME" || { echo "synthesis: FLOW_HOME is not set" > $(2)/synth.log; false; }; } && \
-  $(if $(filter clock,$(SYNTH_GOAL)),VT_PRE_LAYOUT=1) gatesyn $(SYNTH_SCRIPT) $(1) $(2) $(SYNTH_THREADS) $(SYNTH_SDC) $(SYNTH_GOAL) $(3) $(4) > $(2)/synth.log 2>&1; \
+  gatesyn $(SYNTH_SCRIPT) $(1) $(2) $(SYNTH_THREADS) $(SYNTH_SDC) $(SYNTH_GOAL) $(3) $(4) > $(2)/synth.log 2>&1; \
   echo $$? > $(2)/status
 
 define SYNTH_RUN
