@@ -14,7 +14,8 @@ TOP_TESTS := $(shell test -f $(TOP_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print 
 KNOWN_FAIL := $(shell test -f dv/tests/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/tests/known_failures.list)
 TOP_C := $(wildcard dv/tb/*.c)
 
-PCAP_TEST := all_streams.1 fbld_streams.1 fbld_streams.2 sched_mixed.1 sched_mixed.2
+PCAP_TEST := all_streams.1 fbld_streams.1 fbld_streams.2 sched_mixed.1 sched_mixed.2 \
+  mix_traffic.1 mix_traffic.2 mix_traffic.3 mix_traffic.4 mix_traffic.5 mix_traffic.6
 # The RAM wrappers mapped to the PDK's macros, with behavioural macro models.
 MACRO_MODELS := dv/unit/ram_macros/asap7_ram_models.sv
 MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)

@@ -16,7 +16,9 @@ package tb_pkg;
   `include "tb_seq_checker.svh"
   `include "tb_env.svh"
   typedef class tb_tests_an;
+  typedef class tb_tests_mix;
   `include "tb_tests_cap.svh"
   `include "tb_tests.svh"
   `include "tb_tests_an.svh"
+  `include "tb_tests_mix.svh"
 endpackage

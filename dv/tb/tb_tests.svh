@@ -83,6 +83,10 @@ class tb_tests;
       "sched_commit_launch": test_sched_commit_launch();
       "sched_abs_accuracy": test_sched_abs_accuracy();
       "sched_mixed": test_sched_mixed();
+      "mix_traffic", "mix_commit_launch": begin
+        tb_tests_mix mix_tests = new(this);
+        mix_tests.run(name);
+      end
       default: begin
         tb_tests_an analyzer_tests = new(this);
         bit known;
