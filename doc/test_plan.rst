@@ -265,6 +265,48 @@ Top-level tests
        weighted lengths, timed starts and stops, looped back through the
        analyzers, pcap dissected by tshark. Seed 2 leaves out absolute-time
        mode
+   * - ``mix_traffic``
+     - All 256 streams on the IPv4 templates with no, one and two VLAN tags
+       and with an IPv4 option, four header modifiers each and the IPv4
+       length and checksum correction, mostly random and weighted lengths up
+       to 9,216 bytes, timed starts and stops, absolute-time keys at random
+       column phases, looped back through the analyzers, every frame's bytes
+       against the model and the pcap dissected by tshark with IPv4 checksum
+       validation. A STREAM_COMMIT during traffic changes the lengths,
+       spacing and payload of up to 24 streams and restarts the rate
+       remainders. It is placed where no changed stream has a frame keyed
+       within the release lead, so the model knows which frames kept the old
+       configuration. Seed 1 mixes the four modes, seed 2 modes 0 to 2, and
+       seeds 3 to 6 run each mode alone
+   * - ``mix_commit_launch``
+     - STREAM_COMMIT written to act within five cycles of a launch, six times
+       each for a burst stream (burst length, gaps, length modes, payload,
+       signature place) and an absolute-time stream (period, start time,
+       length modes): the launching frame keeps the old configuration, the
+       next follows it at the new spacing, an absolute-time stream at the
+       launching frame's key plus the new period. Seed 2 leaves out the
+       absolute-time stream
+   * - ``an_lone_commands``
+     - AN_COMMIT, RX_COUNT_CLEAR and RX_STATE_CLEAR each written alone during
+       traffic near line rate, each followed by a SNAPSHOT. The command's cut
+       is the one record boundary whose replay gives the snapshot's counts
+       and bins (edges that move every latency from bin 15 to bin 0 show the
+       side of each record), and it must lie after every record that ended
+       64 cycles before the write and before every record that ended after
+       its response
+   * - ``an_tx_reset_hist``
+     - TX_RESET in the middle of a 1,500-byte, a 9,216-byte and a 64-byte
+       frame at line rate: each frame cut by the error word counts in
+       TX_FRAMES, its length in TX_BYTES and one transmit size bin, and every
+       port counter and size bin equals the model afterwards
+   * - ``an_rx_reset_hist``
+     - RX_RESET three times while frames of 64 to 9,216 bytes arrive: RX_FRAMES
+       read while it is held names the last record counted, which must come
+       after every record that ended 16 cycles before the reset and before
+       every record that ended after it; the analyzers restart from their
+       initial state, the first record after the reset takes the saturated
+       gap, and every result, latency bin, port counter and histogram bin
+       equals the model at the end
 
 Unit testbenches
 ----------------
@@ -305,8 +347,9 @@ Cases for parts not built yet
 
 Absolute-time mode is specified but not built. Its tests (``sched_abs``,
 ``sched_abs_step``, ``sched_abs_accuracy`` and the absolute-time streams of
-``sched_mixed.1``) are in the suite and listed as known failures until it
-lands. Among them is the backward step of 1 s with an absolute-time frame
+``sched_mixed.1``, ``mix_traffic.1``, ``mix_traffic.6`` and
+``mix_commit_launch.1``) are in the suite and listed as known failures until
+it lands. Among them is the backward step of 1 s with an absolute-time frame
 released and a fixed-gap stream behind it, in which the fixed-gap stream keeps
 its spacing and the step applies once the released frame has launched.
 
@@ -382,7 +425,8 @@ checks it.
    * - A 32-bit sequence wrap
      - ``loopback.1`` (first sequence 0xFFFFFFE0), unit ``analyzer``
    * - A shadow-table commit in the same cycle as a launch
-     - ``sched_commit_launch``
+     - ``sched_commit_launch``, ``mix_commit_launch`` (a burst and an
+       absolute-time stream)
    * - Line rate, 64-byte frames at a 12-byte gap over 100,000 frames
      - ``line_rate.1``
    * - Launch accuracy

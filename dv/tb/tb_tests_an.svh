@@ -26,6 +26,9 @@ class tb_tests_an;
       "an_line_rate": test_line_rate();
       "an_commit_traffic": test_commit_traffic();
       "an_port_clear_traffic": test_port_clear_traffic();
+      "an_lone_commands": test_lone_commands();
+      "an_tx_reset_hist": test_tx_reset_hist();
+      "an_rx_reset_hist": test_rx_reset_hist();
       default: known = 0;
     endcase
   endtask
@@ -813,5 +816,370 @@ class tb_tests_an;
     env.check_port_counters();
     check_port_hist(env.model.an.hist, env.model.an.hist, "after PORT_CLEAR");
     env.print_tx_summary();
+  endtask
+
+  // 9. LONE COMMANDS AT AN EXACT CYCLE
+  // Cycle of the receive port that holds the byte after a frame's last byte
+  static function longint unsigned end_cycle(tb_frame f);
+    return (f.cycle * WORD_BYTES + longint'(f.column * COLUMN_BYTES) + 8 +
+            longint'(f.data.size())) / WORD_BYTES;
+  endfunction
+
+  static function int bin_with(bit [31:0] edges[LAT_EDGES], bit [39:0] latency);
+    int b = 0;
+    foreach (edges[i]) if (edges[i] <= latency[39:8]) b++;
+    return b;
+  endfunction
+
+  // The watched streams at checkpoint last when a lone command acted right after checkpoint
+  // first: the logged state there, the command, then the later records again
+  function void state_after(int first, int last, bit [31:0] command,
+                            bit [31:0] edges[LAT_EDGES], ref tb_rx_state result[int]);
+    tb_an_checkpoint cut = env.model.an.rx_log[first];
+    result.delete();
+    foreach (cut.streams[s]) begin
+      result[s] = cut.streams[s].copy();
+      if (command & CMD_RX_STATE_CLEAR) result[s].state_clear(env.model.an_first_seq);
+      if (command & CMD_RX_COUNT_CLEAR) result[s].count_clear();
+    end
+    for (int j = first + 1; j <= last; j++) begin
+      tb_frame f = env.model.an.rx_log[j].frame;
+      int length = f.data.size();
+      int pos = length - 4 - env.model.an_sig_offset - SIGNATURE_BYTES;
+      int stream;
+      bit [71:0] rx_ns8;
+      bit [31:0] tx_sec;
+      bit [31:0] tx_ns;
+      bit [39:0] latency;
+      if (length < 64 || f.code_error || f.corrupted) continue;
+      if (f.data[pos+14] != 8'h56 || f.data[pos+15] != 8'h54) continue;
+      stream = {f.data[pos+8], f.data[pos+9]};
+      if (!result.exists(stream)) continue;
+      rx_ns8 = env.model.tod.rx_stamp_ns8(f.cycle, f.column);
+      tx_sec = {f.data[pos], f.data[pos+1], f.data[pos+2], f.data[pos+3]};
+      tx_ns = {f.data[pos+4], f.data[pos+5], f.data[pos+6], f.data[pos+7]};
+      tb_model::sequence_update(result[stream], {f.data[pos+10], f.data[pos+11], f.data[pos+12],
+                                                 f.data[pos+13]});
+      tb_model::latency_update(result[stream], rx_ns8, tx_sec, tx_ns);
+      if (tb_an_model::latency_of(rx_ns8, tx_sec, tx_ns, latency))
+        result[stream].hist[bin_with(edges, latency)]++;
+    end
+  endfunction
+
+  // IN_ORDER, LOST, COUNT and the bins of a stream in the last snapshot
+  task read_marks(int stream, tb_rx_state seen);
+    bit [63:0] value;
+    env.read_result(stream, R_IN_ORDER, 2, value);
+    seen.in_order = 48'(value);
+    env.read_result(stream, R_LOST, 2, value);
+    seen.lost = 48'(value);
+    env.read_result(stream, R_COUNT, 2, value);
+    seen.count = 48'(value);
+    for (int b = 0; b < LAT_BINS; b++) begin
+      bit [31:0] low;
+      bit [31:0] high;
+      env.regs.read(HIST_BASE + 20'(stream * STREAM_STRIDE + 8 * b), low);
+      env.regs.read(HIST_BASE + 20'(stream * STREAM_STRIDE + 8 * b + 4), high);
+      seen.hist[b] = 40'({high, low});
+    end
+  endtask
+
+  static function bit marks_equal(tb_rx_state a, tb_rx_state b);
+    if (a.in_order != b.in_order || a.lost != b.lost || a.count != b.count) return 0;
+    foreach (a.hist[i]) if (a.hist[i] != b.hist[i]) return 0;
+    return 1;
+  endfunction
+
+  // AN_COMMIT, RX_COUNT_CLEAR and RX_STATE_CLEAR, each written alone during traffic near line
+  // rate. A later SNAPSHOT names its own cut by RX_FRAMES. The lone command's cut is the one
+  // record boundary whose replay gives the snapshot's counts and bins, and it must lie where
+  // the command's timing allows: after every record that ended 64 cycles or more before the
+  // write was accepted (its verdicts are in by then), before every record that ended after
+  // the response. Edges that put every latency in bin 15 and then in bin 0 make each record
+  // show on which side of an AN_COMMIT it was binned.
+  task test_lone_commands();
+    int watch[$] = '{0, 1, 2, 3};
+    int streams[$];
+    longint unsigned keys[$];
+    int counts[$];
+    longint unsigned base_key;
+    bit [31:0] edges[2][LAT_EDGES];
+    bit [31:0] commands[8] = '{
+        CMD_AN_COMMIT,
+        CMD_RX_COUNT_CLEAR,
+        CMD_AN_COMMIT,
+        CMD_RX_STATE_CLEAR,
+        CMD_AN_COMMIT,
+        CMD_RX_COUNT_CLEAR,
+        CMD_AN_COMMIT,
+        CMD_RX_STATE_CLEAR
+    };
+    int frames = 5000;
+    int from = 0;
+    int active = 0;
+    base.setup_traffic(0, 32'h10);
+    for (int i = 0; i < LAT_EDGES; i++) begin
+      edges[0][i] = 1;
+      edges[1][i] = '1;
+    end
+    set_edges(edges[0]);
+    vary_delay(220, 600, 5);
+    for (int s = 0; s < 4; s++) begin
+      tb_stream_cfg c = new();
+      c.set_rate(longint'(400 + 8 * s), 0, 0, 64 + 4 * s);
+      c.word[W_REPEAT] = frames;
+      c.word[W_FIRST_SEQ] = 32'h10;
+      c.set_builder(1, 1, 0, s, 42, 0, 31'h0);
+      env.program_stream(s, c);
+      streams.push_back(s);
+      counts.push_back(frames);
+    end
+    env.regs.commit_streams();
+    base_key = env.safe_start_key(1000);
+    foreach (streams[s]) keys.push_back(base_key + longint'(120 * s));
+    env.model.an.start_log(watch, env.model.rx_state);
+    base.expect_streams(streams, keys, counts);
+    foreach (streams[i]) env.start_stream(streams[i], keys[i]);
+    while (env.tx_sb.matched < 100) env.wait_cycles(1);
+
+    foreach (commands[round]) begin
+      bit [31:0] command = commands[round];
+      bit [31:0] next_edges[LAT_EDGES] = edges[1-active];
+      longint unsigned accepted;
+      longint unsigned answered;
+      bit [63:0] rx_frames;
+      tb_an_checkpoint snap;
+      int last = -1;
+      int found[$];
+      tb_rx_state seen[int];
+      if (command == CMD_AN_COMMIT) begin
+        foreach (next_edges[i]) env.regs.write(REG_AN_LAT_EDGE + 20'(4 * i), next_edges[i]);
+        env.model.an.edge_shadow = next_edges;
+      end
+      env.wait_cycles($urandom_range(1, 40));
+      env.regs.write(REG_CMD, command, RESP_OKAY, 1);
+      accepted = (env.bus.last_write_addr_cycle > env.bus.last_write_data_cycle) ?
+          env.bus.last_write_addr_cycle : env.bus.last_write_data_cycle;
+      answered = env.bus.last_write_resp_cycle;
+      env.wait_cycles($urandom_range(100, 400));
+      env.regs.write(REG_CMD, CMD_SNAPSHOT);
+      env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_RX_FRAMES), rx_frames);
+      snap = env.model.an.rx_cut(rx_frames);
+      if (snap == null) begin
+        tb_report::error($sformatf("[lone] RX_FRAMES %0d matches no record count of the model",
+                                   rx_frames));
+        break;
+      end
+      foreach (env.model.an.rx_log[i]) if (env.model.an.rx_log[i] == snap) last = i;
+      foreach (watch[i]) begin
+        seen[watch[i]] = new();
+        read_marks(watch[i], seen[watch[i]]);
+      end
+
+      // the cut that explains the snapshot
+      for (int i = from; i <= last; i++) begin
+        tb_rx_state result[int];
+        bit same = 1;
+        state_after(i, last, command, (command == CMD_AN_COMMIT) ? next_edges : edges[active],
+                    result);
+        foreach (watch[w]) same &= marks_equal(result[watch[w]], seen[watch[w]]);
+        if (same) found.push_back(i);
+      end
+      if (found.size() != 1) begin
+        tb_report::error($sformatf("[lone] command 0x%0h in cycles %0d to %0d: %0d cuts explain the snapshot",
+                                   command, accepted, answered, found.size()));
+        break;
+      end
+      begin
+        int i = found[0];
+        tb_an_checkpoint cut = env.model.an.rx_log[i];
+        longint unsigned before_end = (cut.frame == null) ? 0 : end_cycle(cut.frame);
+        longint unsigned after_end = (i < last) ? end_cycle(env.model.an.rx_log[i+1].frame) : 0;
+        $display("[lone] command 0x%0h accepted in cycle %0d, answered in %0d: cut after RX_FRAMES %0d (record ended in cycle %0d, the next in %0d)",
+                 command, accepted, answered, cut.rx_frames, before_end, after_end);
+        tb_report::check(before_end <= answered, $sformatf(
+                         "[lone] a record that ended in cycle %0d, after the response in %0d, was counted before the command",
+                         before_end, answered));
+        tb_report::check(i == last || after_end + 64 >= accepted, $sformatf(
+                         "[lone] a record that ended in cycle %0d, 64 cycles before the write in %0d, was counted after the command",
+                         after_end, accepted));
+        if (command == CMD_AN_COMMIT) begin
+          env.model.an.commit();
+          active = 1 - active;
+        end
+        env.model.clear_at_cut(cut, command[4], command[5]);
+        begin
+          tb_rx_state result[int];
+          state_after(i, last, command, env.model.an.edge_active, result);
+          foreach (watch[w]) env.compare_stream(watch[w], result[watch[w]], 1);
+        end
+      end
+      from = last;
+    end
+    env.drain(200000);
+    varying = 0;
+    env.model.an.stop_log();
+    env.print_tx_summary();
+    foreach (watch[i]) env.check_stream_results(watch[i], 1);
+    check_port_hist(env.model.an.hist, env.model.an.hist, "after the lone commands");
+    env.check_port_counters();
+  endtask
+
+  // 10. TRANSMIT FRAMES CUT BY A TRANSMIT RESET
+  // A frame that has started at the port when TX_RESET asserts is cut by the error word. It
+  // was started, so it counts in TX_FRAMES, its length in TX_BYTES and in the size bin of its
+  // length. Resets land on 1,500-byte, 9,216-byte and back-to-back 64-byte frames.
+  task test_tx_reset_hist();
+    int lengths[3] = '{1500, 9216, 64};
+    int cut_frames = 0;
+    env.loop_on = 0;
+    base.setup_traffic();
+    foreach (lengths[phase]) begin
+      longint unsigned key;
+      int unsigned aborted_before;
+      env.program_stream(0, base.fixed_gap_cfg(lengths[phase], 12, 0, 32'(phase * 100000), 3));
+      env.regs.commit_streams();
+      key = env.safe_start_key();
+      base.expect_streams('{0}, '{key}, '{20000});
+      env.start_stream(0, key);
+      env.wait_cycles(1800 + $urandom_range(0, 300));
+      aborted_before = env.tx_mon.aborted;
+      env.regs.write(REG_CTRL, 1);
+      env.wait_cycles(40);
+      if (env.tx_mon.aborted == aborted_before + 1) begin
+        tb_tx_desc d = env.tx_sb.expected[0];
+        env.model.counter[PC_TX_FRAMES]++;
+        env.model.counter[PC_TX_BYTES] += d.len;
+        env.model.an.tx_frame(d.len);
+        cut_frames++;
+        $display("[tx-reset] frame of %0d bytes, sequence %0d, cut by the reset", d.len, d.seq);
+      end else begin
+        tb_report::check(env.tx_mon.aborted == aborted_before, "more than one frame cut by one reset");
+        $display("[tx-reset] the reset fell between two frames");
+      end
+      env.tx_sb.expected = {};
+      env.tx_sb.reset_port();
+      env.regs.write(REG_CTRL, 0);
+      env.wait_cycles(300);
+      tb_report::check(env.tx_sb.unexpected == 0, "frames after TX_RESET without a start");
+    end
+    tb_report::check(cut_frames >= 2, $sformatf("only %0d frames cut by the resets", cut_frames));
+    env.program_stream(0, base.fixed_gap_cfg(700, 50, 200, 32'h5000, 1));
+    env.regs.commit_streams();
+    begin
+      longint unsigned key = env.safe_start_key();
+      base.expect_streams('{0}, '{key}, '{200});
+      env.start_stream(0, key);
+    end
+    env.drain(100000);
+    env.print_tx_summary();
+    env.check_port_counters();
+    check_port_hist(env.model.an.hist, env.model.an.hist, "after the transmit resets");
+  endtask
+
+  // 11. RECEIVE RESET IN MID-TRAFFIC
+  // RX_RESET lands while frames arrive. Records that ended 16 cycles or more before the write
+  // was accepted are counted, records that ended after its response are not, and the ones
+  // between may go either way, so RX_FRAMES of a snapshot taken while the reset is held names
+  // the cut. Port counters and histograms run on from it, the analyzers restart from their
+  // initial state, and the first record after the reset takes the saturated gap.
+  task test_rx_reset_hist();
+    int watch[$] = '{0, 1, 2};
+    int streams[$] = '{0, 1, 2};
+    longint unsigned keys[$];
+    int counts[$] = '{700, 90, 1800};
+    longint unsigned base_key;
+    bit [31:0] edges[LAT_EDGES];
+    tb_stream_cfg c;
+    base.setup_traffic();
+    even_edges(80, 30, edges);
+    set_edges(edges);
+    vary_delay(150, 500, 7);
+    c = new();
+    c.set_rate(2400, 0, 0, 64);
+    c.set_lengths(2, 64, 1518, 32'h0BAD_5EED);
+    c.word[W_REPEAT] = counts[0];
+    c.set_builder(1, 1, 1, 0, 42, 0, 31'h11);
+    env.program_stream(0, c);
+    c = new();
+    c.set_rate(25000, 0, 0, 9216);
+    c.word[W_REPEAT] = counts[1];
+    c.set_builder(1, 1, 0, 3, 42, 0, 31'h0);
+    env.program_stream(1, c);
+    env.program_stream(2, base.fixed_gap_cfg(64, 900, counts[2], 0, 2));
+    env.regs.commit_streams();
+    base_key = env.safe_start_key(1000);
+    foreach (streams[s]) keys.push_back(base_key + longint'(333 * s));
+    env.model.an.start_log(watch, env.model.rx_state);
+    base.expect_streams(streams, keys, counts);
+    foreach (streams[i]) env.start_stream(streams[i], keys[i]);
+
+    for (int round = 0; round < 3; round++) begin
+      longint unsigned accepted;
+      longint unsigned answered;
+      bit [63:0] rx_frames;
+      bit [31:0] data;
+      tb_an_checkpoint cut;
+      longint unsigned counted_end = 0;
+      longint unsigned dropped_end = 0;
+      bit after = 0;
+      env.wait_cycles(4000 + $urandom_range(0, 3000));
+      env.regs.write(REG_CTRL, 2, RESP_OKAY, 1);
+      env.rx_recording = 0;
+      accepted = (env.bus.last_write_addr_cycle > env.bus.last_write_data_cycle) ?
+          env.bus.last_write_addr_cycle : env.bus.last_write_data_cycle;
+      answered = env.bus.last_write_resp_cycle;
+      env.regs.read(env.regs.result_addr(0, R_IN_ORDER), data, RESP_SLVERR);
+      env.regs.read(HIST_BASE, data, RESP_SLVERR);
+      env.regs.write(REG_CMD, CMD_SNAPSHOT);
+      env.regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_RX_FRAMES), rx_frames);
+      cut = env.model.an.rx_cut(rx_frames);
+      if (cut == null) begin
+        tb_report::error($sformatf("[rx-reset] RX_FRAMES %0d matches no record count of the model",
+                                   rx_frames));
+        break;
+      end
+
+      // last record counted and first one dropped, against the reset's timing
+      foreach (env.model.an.rx_log[i]) begin
+        if (env.model.an.rx_log[i].frame == null) continue;
+        if (after && dropped_end == 0) dropped_end = end_cycle(env.model.an.rx_log[i].frame);
+        if (!after) counted_end = end_cycle(env.model.an.rx_log[i].frame);
+        if (env.model.an.rx_log[i] == cut) after = 1;
+      end
+      $display("[rx-reset] RX_RESET accepted in cycle %0d, answered in %0d: RX_FRAMES %0d, last record counted ended in cycle %0d, first dropped in %0d",
+               accepted, answered, rx_frames, counted_end, dropped_end);
+      tb_report::check(counted_end <= answered, "[rx-reset] a record that ended after the reset was counted");
+      tb_report::check(dropped_end == 0 || dropped_end + 16 >= accepted,
+                       "[rx-reset] a record that ended 16 cycles before the reset was dropped");
+
+      // the model goes back to the cut and applies the reset
+      for (int i = PC_RX_FRAMES; i <= PC_RX_UNTRACKED; i++) env.model.counter[i] = cut.hist.counters[i];
+      env.model.an.hist.rx_size = cut.hist.rx_size;
+      env.model.an.hist.gap = cut.hist.gap;
+      env.model.an.hist.rx_frames = cut.hist.rx_frames;
+      env.model.an.stop_log();
+      env.model.rx_state_clear();
+      env.model.an.rx_reset(env.model.an_first_seq);
+
+      // the channel pauses between frames while the reset ends
+      while (env.channel.out_data.size() != 0) env.wait_cycles(1);
+      env.loop_on = 0;
+      env.wait_cycles(20);
+      env.regs.write(REG_CTRL, 0);
+      env.regs.check_read(env.regs.result_addr(1, R_FILL), 64, 32'h7F,
+                          "A right after RX_RESET", 1);
+      env.wait_cycles(8);
+      env.rx_recording = 1;
+      env.loop_on = 1;
+      env.model.an.start_log(watch, env.model.rx_state);
+    end
+    env.drain(300000);
+    varying = 0;
+    env.model.an.stop_log();
+    env.print_tx_summary();
+    foreach (watch[i]) env.check_stream_results(watch[i], 1);
+    env.check_port_counters();
+    check_port_hist(env.model.an.hist, env.model.an.hist, "after the receive resets");
   endtask
 endclass
