@@ -1124,6 +1124,15 @@ class tb_tests_an;
       longint unsigned dropped_end = 0;
       bit after = 0;
       env.wait_cycles(4000 + $urandom_range(0, 3000));
+      // the second reset lands inside a 9,216-byte frame
+      if (round == 1) begin
+        int waited = 0;
+        while (env.channel.out_data.size() < 4000 && waited < 20000) begin
+          env.wait_cycles(1);
+          waited++;
+        end
+        tb_report::check(waited < 20000, "[rx-reset] no long frame on the receive wire");
+      end
       env.regs.write(REG_CTRL, 2, RESP_OKAY, 1);
       env.rx_recording = 0;
       accepted = (env.bus.last_write_addr_cycle > env.bus.last_write_data_cycle) ?
