@@ -917,7 +917,6 @@ module tb_fbld;
           fail("second misfit pulse for one frame");
         end
         nofit_flag <= 1'b1;
-        nofit_seen++;
       end
       if (out_valid && out_ready) begin
         check_beat(nofit || nofit_flag);
@@ -978,6 +977,11 @@ module tb_fbld;
           fail($sformatf(
                "signature CRC part %08x, expected %08x", out_info.sig_crc_part, cur.crc_part));
         end
+      end
+      // Counted when the frame is taken, because a reset can drop a stalled
+      // frame after its pulse.
+      if (nofit_now) begin
+        nofit_seen++;
       end
       if (nofit_now != cur.nofit) begin
         fail($sformatf("misfit pulse %0d, expected %0d", nofit_now, cur.nofit));
