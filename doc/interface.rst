@@ -435,9 +435,10 @@ acting as 8. For the next frame:
    ``P - r`` and ``D`` becomes ``D + r``. Otherwise the candidate is
    ``P + 8 - r`` and ``D`` becomes ``max(0, D - (8 - r))``.
 3. The frame starts at ``C``, the first multiple of 8 that is at least both the
-   candidate and the key. An absolute-time frame, which is gated on the time
-   of day, also waits for the first column whose
-   time is at or after its time-of-day key. If ``C`` is later than the
+   candidate and the key. A frame gated on the time of day (an absolute-time
+   frame, or frame 0 of a timed start) also waits for the first column whose
+   time ``T(n) + kQ`` is at or after its time-of-day key. The comparison is
+   exact in seconds, nanoseconds and fraction. If ``C`` is later than the
    candidate, ``D`` becomes 0.
 
 ``D`` therefore stays between 0 and 7 (the 100G reconciliation sublayer's
@@ -447,7 +448,12 @@ fixed-gap stream of 64-byte frames with ``GAP = 12`` has keys 0, 84, 168, 252,
 ... and starts at 0, 88, 168, 256, 336, 424, ...
 
 When the port is free, a frame starts at its key rounded up to a column, so the
-launch error is below 8 bytes (0.64 ns) and never negative. A frame that is
+launch error is below 8 bytes (0.64 ns) and never negative. A gated frame on a
+free port starts at the first column at or after both keys. When its
+time-of-day key decides, its error is below the time from the column before
+to its column, which is ``Q``, or ``INC - 3Q`` for column 0 (at most three
+fraction units more than ``Q``). A gated frame that waits holds every frame
+behind it. A frame that is
 not yet complete in the transmit FIFO when it could start (the port is
 overbooked) starts at the first column at which it is complete, and ``D``
 becomes 0. A write to ``PORT_IPG`` applies to every frame that starts more

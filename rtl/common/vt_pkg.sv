@@ -84,6 +84,22 @@ package vt_pkg;
   localparam int RX_STAMP_LAG = 3;
   localparam int PPS_SYNC_LAG = 3;  // two synchronizer flops and the edge detect
 
+  // Time-of-day view of the launch gate: the columns of the word TX_GATE_LEAD
+  // cycles ahead of the transmit port. A column's nanoseconds may reach 10^9
+  // without the carry into the seconds, which the gate compare allows for.
+  localparam int TX_GATE_LEAD = TX_STAMP_LEAD + 3;
+
+  typedef struct packed {
+    logic [NS_W:0]     ns;
+    logic [FRAC_W-1:0] frac;
+  } gate_col_t;
+
+  typedef struct packed {
+    logic [SEC_W-1:0]      sec;
+    logic [SEC_W-1:0]      sec_next;  // sec + 1
+    gate_col_t [COL_N-1:0] col;
+  } gate_time_t;
+
   // Scheduler lookahead. A frame is released once its key is at most
   // LOOKAHEAD_BYTES past the current schedule time. A start command places the
   // first key no earlier than START_LEAD_BYTES ahead.

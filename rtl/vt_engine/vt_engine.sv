@@ -42,6 +42,7 @@ module vt_engine
   tod_stat_t tod_stat;
   stime_t stime;
   ts_t tx_col_ts[COL_N];
+  gate_time_t tx_gate_time;
   rx_ts_t rx_col_ts[COL_N];
   logic sec_tick;
 
@@ -184,6 +185,7 @@ module vt_engine
       .o_tx_col_ts(tx_col_ts),
       .o_rx_col_ts(rx_col_ts),
       .o_sec_tick (sec_tick),
+      .o_gate_time(tx_gate_time),
       .i_jump_go  (tod_jump_go),
       .o_jump     (tod_jump)
   );
@@ -260,6 +262,7 @@ module vt_engine
       .o_beat_ready(sig_beat_ready),
       .i_stime     (stime),
       .i_col_ts    (tx_col_ts),
+      .i_gate_time (tx_gate_time),
       .i_ipg       (port_ipg),
       .o_mii_data  (o_tx_mii_data),
       .o_mii_ctrl  (o_tx_mii_ctrl),

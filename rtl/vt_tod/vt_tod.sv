@@ -2,17 +2,18 @@
 module vt_tod
   import vt_pkg::*;
 (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_pps,
-    input  tod_ctrl_t i_ctrl,
-    output tod_stat_t o_stat,
-    output stime_t    o_stime,
-    output ts_t       o_tx_col_ts[COL_N],
-    output rx_ts_t    o_rx_col_ts[COL_N],
-    output logic      o_sec_tick,
-    input  logic      i_jump_go,  // a waiting SET or STEP may apply
-    output logic      o_jump  // a SET or STEP applied: first cycle of o_stat.now on the new base
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_pps,
+    input  tod_ctrl_t  i_ctrl,
+    output tod_stat_t  o_stat,
+    output stime_t     o_stime,
+    output ts_t        o_tx_col_ts[COL_N],
+    output rx_ts_t     o_rx_col_ts[COL_N],
+    output logic       o_sec_tick,
+    output gate_time_t o_gate_time,
+    input  logic       i_jump_go,  // a waiting SET or STEP may apply
+    output logic       o_jump  // a SET or STEP applied: first cycle of o_stat.now on the new base
 );
 
   // PIPELINE OFFSETS
@@ -37,10 +38,20 @@ module vt_tod
   localparam logic [NS_W:0] NEG_NS_WRAP = -NS_WRAP;
   localparam int STIME_STEP = WORD_BYTES;
 
+  if (MASTER_LEAD - 1 != TX_GATE_LEAD) begin : g_gate_lead
+    $error("vt_tod: the gate view does not match TX_GATE_LEAD");
+  end
+
   typedef struct packed {
     tod_t                 time_;
     logic [QUARTER_W-1:0] quarter;
   } line_t;
+
+  function automatic logic [ADDEND_W-1:0] three_quarters(input logic [ADDEND_W-1:0] addend);
+    logic [ADDEND_W-1:0] quarter;
+    quarter = addend >> 2;
+    return quarter + (quarter << 1);
+  endfunction
 
   // Time after a number of cycles at the reset increment, for the reset values
   // of the pipeline. None of them reaches one second.
@@ -119,6 +130,8 @@ module vt_tod
   logic                slew_active_nxt;
   logic [ADDEND_W-1:0] addend_r;
   logic [ADDEND_W-1:0] addend_nxt;
+  logic [ADDEND_W-1:0] quarter3_r;  // three quarter increments of addend_r
+  logic [ADDEND_W-1:0] quarter3_nxt;
   logic [    NS_W-1:0] ns_op_r;  // added to ns
   logic [    NS_W-1:0] ns_op_nxt;
   logic [      NS_W:0] ns_op_wrap_r;  // added to ns when it wraps
@@ -141,6 +154,7 @@ module vt_tod
     end
 
     addend_nxt = slew_active_nxt ? addend_slew_r : addend_plain_r;
+    quarter3_nxt = slew_active_nxt ? three_quarters(addend_slew_r) : three_quarters(addend_plain_r);
     addend_ns = NS_W'(addend_nxt[ADDEND_W-1:FRAC_W]);
     step_now = step_r && !set_r;
 
@@ -154,6 +168,7 @@ module vt_tod
       slew_count_r  <= '0;
       slew_active_r <= 1'b0;
       addend_r      <= ADDEND_DEFAULT;
+      quarter3_r    <= three_quarters(ADDEND_DEFAULT);
       ns_op_r       <= NS_W'(INC_NS_DEFAULT);
       ns_op_wrap_r  <= (NS_W + 1)'(INC_NS_DEFAULT) - NS_WRAP;
       sec_op_r      <= '0;
@@ -164,6 +179,7 @@ module vt_tod
       slew_count_r  <= slew_count_nxt;
       slew_active_r <= slew_active_nxt;
       addend_r      <= addend_nxt;
+      quarter3_r    <= quarter3_nxt;
       ns_op_r       <= ns_op_nxt;
       ns_op_wrap_r  <= ns_op_wrap_nxt;
       sec_op_r      <= sec_op_nxt;
@@ -224,6 +240,57 @@ module vt_tod
       frac_r <= frac_nxt;
     end
   end
+
+  // GATE VIEW
+  // The launch gate compares one cycle before its decision, against the word
+  // TX_GATE_LEAD cycles ahead, which is the master value of the previous
+  // cycle. Its columns are formed straight from the master registers and left
+  // unnormalized, because no stage is left for the nanosecond wrap.
+  localparam int NF_W = NS_W + 1 + FRAC_W;
+
+  function automatic gate_time_t gate_at(input int cycles);
+    tod_t       base;
+    gate_time_t value;
+    base = tod_at(cycles);
+    value.sec = base.sec;
+    value.sec_next = base.sec + 1'b1;
+    for (int col = 0; col < COL_N; col++) begin
+      value.col[col] = NF_W'({base.ns, base.frac}) + NF_W'(col) * NF_W'(QUARTER_DEFAULT);
+    end
+    return value;
+  endfunction
+
+  gate_time_t gate_r;
+  gate_time_t gate_nxt;
+
+  always_comb begin
+    logic [QUARTER_W-1:0] quarter;
+    logic [     NF_W-1:0] base;
+    logic [     NF_W-1:0] step    [COL_N];
+
+    quarter = QUARTER_W'(addend_r >> 2);
+    base = {1'b0, ns_r, frac_r} + {NS_W'(cy_r), FRAC_W'(0)};
+    step[0] = '0;
+    step[1] = NF_W'(quarter);
+    step[2] = NF_W'({quarter, 1'b0});
+    step[3] = NF_W'(quarter3_r);
+
+    gate_nxt.sec = sec_r + SEC_W'(wrap_r);
+    gate_nxt.sec_next = sec_r + SEC_W'(wrap_r) + 1'b1;
+    for (int col = 0; col < COL_N; col++) begin
+      gate_nxt.col[col] = base + step[col];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gate_r <= gate_at(MASTER_LEAD - 1);
+    end else begin
+      gate_r <= gate_nxt;
+    end
+  end
+
+  assign o_gate_time = gate_r;
 
   // NORMALIZE
   logic  [SEC_W-1:0] norm_sec_base;

@@ -11,12 +11,15 @@ module vt_tx_enc
     input  frame_info_t              i_info,
     output logic                     o_beat_ready,
     input  stime_t                   i_stime,
-    input  ts_t                      i_col_ts    [COL_N],
+    input  ts_t                      i_col_ts     [COL_N],
+    input  gate_time_t               i_gate_time,
     input  logic        [       7:0] i_ipg,
     output logic        [MII_DW-1:0] o_mii_data,
     output logic        [MII_CW-1:0] o_mii_ctrl,
     output tx_evt_t                  o_evt,
-    output logic                     o_gate_launch  // a frame with tod_gate started
+    // A frame with tod_gate was launched: one cycle, LAUNCH_LEAD - 1 cycles
+    // before the word with its start is at the port.
+    output logic                     o_gate_launch
 );
 
   // The patch stage, the FCS engines, the merge and the output register must
@@ -37,42 +40,47 @@ module vt_tx_enc
   logic         [       1:0] half_pop;
   logic                      info_valid;
   enc_info_t                 info;
+  logic         [  NS_W-1:0] info_ns_prev;
   logic                      info_pop;
   logic                      frame_ready;
   placed_word_t              place_word;
 
   vt_tx_enc_fifo u_fifo (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_beat_valid (i_beat_valid),
-      .i_beat       (i_beat),
-      .i_info       (i_info),
-      .o_beat_ready (o_beat_ready),
-      .o_half_count (half_count),
-      .o_half_first (half_first),
-      .o_half_second(half_second),
-      .i_half_pop   (half_pop),
-      .o_info_valid (info_valid),
-      .o_info       (info),
-      .i_info_pop   (info_pop),
-      .o_frame_ready(frame_ready)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_beat_valid  (i_beat_valid),
+      .i_beat        (i_beat),
+      .i_info        (i_info),
+      .o_beat_ready  (o_beat_ready),
+      .o_half_count  (half_count),
+      .o_half_first  (half_first),
+      .o_half_second (half_second),
+      .i_half_pop    (half_pop),
+      .o_info_valid  (info_valid),
+      .o_info        (info),
+      .o_info_ns_prev(info_ns_prev),
+      .i_info_pop    (info_pop),
+      .o_frame_ready (frame_ready)
   );
 
   // LAUNCH AND PLACEMENT
   vt_tx_enc_launch u_launch (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_stime      (i_stime),
-      .i_ipg        (i_ipg),
-      .i_half_count (half_count),
-      .i_half_first (half_first),
-      .i_half_second(half_second),
-      .o_half_pop   (half_pop),
-      .i_info_valid (info_valid),
-      .i_info       (info),
-      .o_info_pop   (info_pop),
-      .i_frame_ready(frame_ready),
-      .o_word       (place_word)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_stime       (i_stime),
+      .i_ipg         (i_ipg),
+      .i_half_count  (half_count),
+      .i_half_first  (half_first),
+      .i_half_second (half_second),
+      .o_half_pop    (half_pop),
+      .i_info_valid  (info_valid),
+      .i_info        (info),
+      .i_info_ns_prev(info_ns_prev),
+      .i_gate_time   (i_gate_time),
+      .o_info_pop    (info_pop),
+      .i_frame_ready (frame_ready),
+      .o_word        (place_word),
+      .o_gate_launch (o_gate_launch)
   );
 
   // TIMESTAMP PATCH
@@ -315,7 +323,6 @@ module vt_tx_enc
   assign o_mii_data = out_data_r;
   assign o_mii_ctrl = out_ctrl_r;
   assign o_evt      = out_evt_r;
-  assign o_gate_launch = 1'b0;  // no gated frames yet
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -15,6 +15,7 @@ module vt_tx_enc_fifo
     input  logic        [       1:0] i_half_pop,
     output logic                     o_info_valid,
     output enc_info_t                o_info,
+    output logic        [  NS_W-1:0] o_info_ns_prev,  // key nanoseconds plus 10^9
     input  logic                     i_info_pop,
     output logic                     o_frame_ready
 );
@@ -37,6 +38,8 @@ module vt_tx_enc_fifo
     in_row.meta.eop               = i_beat.eop;
     in_row.meta.nbytes            = i_beat.nbytes;
     in_row.meta.info.key          = i_info.desc.key;
+    in_row.meta.info.tod_gate     = i_info.desc.tod_gate;
+    in_row.meta.info.tod_key      = i_info.desc.tod_key;
     in_row.meta.info.len          = i_info.desc.len;
     in_row.meta.info.fcs_err      = i_info.fcs_err;
     in_row.meta.info.sig_valid    = i_info.sig_valid;
@@ -230,18 +233,24 @@ module vt_tx_enc_fifo
   assign o_half_second = half_mem[half_head_r+1'b1];
 
   // FRAME INFO QUEUE
+  // The gate also compares the time-of-day key as counted from the second
+  // before, which is added here so that the compare stage has no adder.
+  logic [NS_W-1:0] push_ns_prev;
+
+  assign push_ns_prev = read2_row_r.meta.info.tod_key.ns + NS_PER_SEC;
+
   vt_fifo #(
-      .WIDTH(INFO_W),
+      .WIDTH(INFO_W + NS_W),
       .DEPTH(INFO_QUEUE_N)
   ) u_info_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(read2_valid_r && read2_row_r.meta.sop),
       .o_ready(info_push_ready),
-      .i_data (read2_row_r.meta.info),
+      .i_data ({read2_row_r.meta.info, push_ns_prev}),
       .o_valid(o_info_valid),
       .i_ready(i_info_pop),
-      .o_data (o_info),
+      .o_data ({o_info, o_info_ns_prev}),
       .o_count(info_count)
   );
 

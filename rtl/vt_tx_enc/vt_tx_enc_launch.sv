@@ -13,9 +13,12 @@ module vt_tx_enc_launch
     output logic         [       1:0] o_half_pop,
     input  logic                      i_info_valid,
     input  enc_info_t                 i_info,
+    input  logic         [  NS_W-1:0] i_info_ns_prev,
+    input  gate_time_t                i_gate_time,
     output logic                      o_info_pop,
     input  logic                      i_frame_ready,
-    output placed_word_t              o_word
+    output placed_word_t              o_word,
+    output logic                      o_gate_launch
 );
 
   localparam int DIC_W = 4;  // one spare bit so the bound check can fail
@@ -29,6 +32,10 @@ module vt_tx_enc_launch
   localparam int HALF_SHIFT = $clog2(HALF_BYTES);
   localparam logic signed [SIG_OFF_W-1:0] SIG_GONE = -SIG_OFF_W'(SIG_BYTES);
   localparam logic signed [SIG_OFF_W-1:0] WORD_SPAN = SIG_OFF_W'(WORD_BYTES);
+
+  if (LAUNCH_LEAD + 1 != TX_GATE_LEAD) begin : g_gate_lead
+    $error("vt_tx_enc_launch: the gate view is not the time of the next decision's word");
+  end
 
   // DECISION STAGE
 
@@ -80,6 +87,11 @@ module vt_tx_enc_launch
   logic        [            1:0] key_col_r;
   logic        [            1:0] key_col_nxt;
   logic        [            2:0] key_ceil;
+
+  // Time-of-day gate of the head frame for the next word
+  logic        [      COL_N-1:0] gate_ge;  // column time at or after the key
+  logic        [            1:0] gate_col;
+  logic                          gate_launch_r;
 
   // Decision
   logic                          cur_pop;
@@ -193,6 +205,45 @@ module vt_tx_enc_launch
     end else begin
       key_col_nxt = key_ceil[1:0];
     end
+
+    if (i_info.tod_gate) begin
+      if (!gate_ge[COL_N-1]) begin
+        key_future_nxt = 1'b1;
+      end else if (gate_col > key_col_nxt) begin
+        key_col_nxt = gate_col;
+      end
+    end
+  end
+
+  // TIME-OF-DAY GATE
+  // A column of the gate view can carry up to 10^9 + 450 ns in the seconds of
+  // column 0, so it is also compared with the key as counted from the second
+  // before. The three cases below are exact for any column below 2 * 10^9 ns.
+  always_comb begin
+    logic sec_after;
+    logic sec_same;
+    logic sec_before;
+    logic ge_same;
+    logic ge_before;
+
+    sec_after  = (i_gate_time.sec > i_info.tod_key.sec);
+    sec_same   = (i_gate_time.sec == i_info.tod_key.sec);
+    sec_before = (i_gate_time.sec_next == i_info.tod_key.sec);
+    for (int col = 0; col < COL_N; col++) begin
+      ge_same = (i_gate_time.col[col] >= {1'b0, i_info.tod_key.ns, i_info.tod_key.frac});
+      ge_before = (i_gate_time.col[col] >= {1'b0, i_info_ns_prev, i_info.tod_key.frac});
+      gate_ge[col] = sec_after || (sec_same && ge_same) || (sec_before && ge_before);
+    end
+
+    if (gate_ge[0]) begin
+      gate_col = 2'd0;
+    end else if (gate_ge[1]) begin
+      gate_col = 2'd1;
+    end else if (gate_ge[2]) begin
+      gate_col = 2'd2;
+    end else begin
+      gate_col = 2'd3;
+    end
   end
 
   // NEXT STATE
@@ -288,6 +339,16 @@ module vt_tx_enc_launch
 
   assign o_half_pop = 2'(cur_pop) + 2'(launch && (start_col != 2'd3));
   assign o_info_pop = launch;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gate_launch_r <= 1'b0;
+    end else begin
+      gate_launch_r <= launch && i_info.tod_gate;
+    end
+  end
+
+  assign o_gate_launch = gate_launch_r;
 
   // DECISION REGISTER
   always_comb begin
@@ -477,7 +538,12 @@ module vt_tx_enc_launch
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic   halves_ok;
+  logic halves_ok;
+  logic [COL_N-1:0] gate_ge_r;
+
+  always_ff @(posedge i_clk) begin
+    gate_ge_r <= gate_ge;
+  end
   stime_t launch_pos;
   stime_t launch_late;
 
@@ -492,6 +558,9 @@ module vt_tx_enc_launch
   else $error("vt_tx_enc_launch: DIC out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> !launch_late[STIME_W-1])
   else $error("vt_tx_enc_launch: frame launched before its key");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch && i_info.tod_gate |->
+      gate_ge_r[start_col])
+  else $error("vt_tx_enc_launch: gated frame launched before its time-of-day key");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch && cur_act_r |->
       (int'(cur_rem_r) <= COL_BYTES * int'(start_col)))
   else $error("vt_tx_enc_launch: start inside the open frame");

@@ -25,6 +25,8 @@ package vt_tx_enc_pkg;
   // Frame fields the encoder keeps.
   typedef struct packed {
     stime_t           key;
+    logic             tod_gate;
+    tod_t             tod_key;
     logic [LEN_W-1:0] len;
     logic             fcs_err;
     logic             sig_valid;

@@ -49,6 +49,7 @@ module tb_tod;
   ts_t       tx_col_ts[COL_N];
   rx_ts_t    rx_col_ts[COL_N];
   logic      sec_tick;
+  gate_time_t gate_time;
 
   vt_tod u_dut (
       .i_clk      (clk),
@@ -60,6 +61,7 @@ module tb_tod;
       .o_tx_col_ts(tx_col_ts),
       .o_rx_col_ts(rx_col_ts),
       .o_sec_tick (sec_tick),
+      .o_gate_time(gate_time),
       .i_jump_go  (1'b1),
       .o_jump     ()
   );
@@ -71,6 +73,9 @@ module tb_tod;
   mtime_t          t_hist      [HISTORY];
   longint unsigned inc_hist    [HISTORY];  // increment from cycle n to n+1
   ts_t             tx_seen     [HISTORY]                                   [COL_N];
+  gate_time_t      gate_seen   [HISTORY];
+  int              gate_checks;
+  int              gate_unwrapped;  // gate columns seen at 10^9 ns or more
   int              cur;
   int              errors;
   longint unsigned inc_base;
@@ -249,6 +254,38 @@ module tb_tod;
     end
   endfunction
 
+  // The gate view of cycle n is the word TX_GATE_LEAD cycles on, with each
+  // column's nanoseconds allowed past 10^9 in the seconds of column 0.
+  function automatic void check_gate();
+    int view_cycle;
+    gate_seen[cur%HISTORY] = gate_time;
+    view_cycle = cur - TX_GATE_LEAD - 1;
+    if (view_cycle < 0) return;
+    for (int col = 0; col < COL_N; col++) begin
+      mtime_t     want;
+      mtime_t     got;
+      gate_time_t view;
+      view = gate_seen[view_cycle%HISTORY];
+      want = column(view_cycle + TX_GATE_LEAD, col);
+      got.sec = view.sec;
+      got.nf = {view.col[col].ns, view.col[col].frac};
+      if (view.col[col].ns >= 33'(NS_PER_SEC)) gate_unwrapped++;
+      got = add_nf(got, 0);
+      if (!same(got, want) || view.sec_next != view.sec + 1) begin
+        fail($sformatf(
+             "gate column %0d of cycle %0d: %s (seconds %0d and %0d), expected %s",
+             col,
+             view_cycle,
+             show(got),
+             view.sec,
+             view.sec_next,
+             show(want)
+             ));
+      end
+    end
+    gate_checks++;
+  endfunction
+
   // MONITOR
   always @(posedge clk) begin
     if (cur >= 0) begin
@@ -261,6 +298,7 @@ module tb_tod;
       end
       if (sec_tick) ticks++;
       check_columns();
+      check_gate();
 
       if (pps_cycle >= 0 && cur == pps_cycle + PPS_SYNC_LAG) begin
         if (!stat.pps_seen || !same(from_tod(stat.pps), t_hist[pps_cycle%HISTORY])) begin
@@ -384,6 +422,8 @@ module tb_tod;
     pps_checks = 0;
     ticks = 0;
     latency_max = 0;
+    gate_checks = 0;
+    gate_unwrapped = 0;
     reset_block(4);
     cycles(50);
 
@@ -441,12 +481,15 @@ module tb_tod;
     end
     cycles(40);
 
+    if (gate_unwrapped == 0) fail("no gate column past 10^9 ns");
     if (pps_checks < 5 || ticks < 20 || latency_max == 0) begin
       fail($sformatf("too little seen: %0d PPS, %0d ticks", pps_checks, ticks));
     end
     $display(
         "tb_tod: %0d cycles, %0d PPS captures, %0d second ticks, command latency %0d, %0d errors",
         cur, pps_checks, ticks, latency_max, errors);
+    $display("tb_tod: %0d gate views checked, %0d columns past 10^9 ns", gate_checks,
+             gate_unwrapped);
     if (errors != 0) $fatal(1, "tb_tod FAILED");
     $display("tb_tod PASSED");
     $display("RESULT: PASS");

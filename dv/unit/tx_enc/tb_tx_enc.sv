@@ -10,8 +10,12 @@ module tb_tx_enc;
 
   localparam int WATCHDOG_CYCLES = 1_000_000;
   localparam int DRAIN_CYCLES = 20_000;
-  localparam longint BASE_PS = 64'd5_999_990_000_000;  // 5 s + 999,990,000 ns
-  localparam longint PS_PER_BYTE = 80;
+  localparam int unsigned BASE_SEC = 5;
+  localparam longint unsigned BASE_NS = 999_990_000;
+  localparam longint unsigned FRAC_ONE = 64'd1 << 32;
+  localparam longint unsigned SECOND = 64'd1_000_000_000 << 32;  // ns and fraction
+  localparam longint unsigned INC_NOMINAL = {24'd0, INC_NS_DEFAULT, INC_FRAC_DEFAULT};
+  localparam int GATE_PULSE_LEAD = 9;  // o_gate_launch to the start at the port
   localparam longint MIN_LEAD = 8192;  // bytes from release to key
   localparam int LINE_FRAMES = 100_000;
   localparam int RANDOM_FRAMES = 1200;
@@ -40,6 +44,8 @@ module tb_tx_enc;
   logic [MII_DW-1:0] mii_data;
   logic [MII_CW-1:0] mii_ctrl;
   tx_evt_t evt;
+  gate_time_t gate_time;
+  logic gate_launch;
 
   vt_tx_enc u_dut (
       .i_clk       (clk),
@@ -50,28 +56,133 @@ module tb_tx_enc;
       .o_beat_ready(beat_ready),
       .i_stime     (stime),
       .i_col_ts    (col_ts),
+      .i_gate_time (gate_time),
       .i_ipg       (ipg),
       .o_mii_data  (mii_data),
       .o_mii_ctrl  (mii_ctrl),
       .o_evt       (evt),
-      .o_gate_launch()
+      .o_gate_launch(gate_launch)
   );
 
   // TIME MODEL
-  // The time of wire byte p is BASE_PS + 80 ps * p, so a seconds rollover
-  // falls early in the run.
+  // The time of day of word n (schedule time 32n) follows segments, each a
+  // start time and an increment, as the time-of-day unit does between host
+  // commands. Column k is k quarter increments after its word. The first
+  // segment puts a seconds rollover early in the run.
+  typedef struct {
+    int unsigned     sec;
+    longint unsigned nf;  // ns * 2^32 + fraction
+  } mtime_t;
+
+  typedef struct {
+    longint          from_word;
+    mtime_t          time_;
+    longint unsigned inc;
+  } segment_t;
+
+  segment_t segments[$];
+  int gate_unwrap_pct = 0;  // gate views shown in the seconds before
+  int gate_views_unwrapped = 0;
+
+  function automatic mtime_t add_units(input mtime_t value, input longint signed amount);
+    mtime_t result;
+    longint unsigned total;
+    result = value;
+    if (amount >= 0) begin
+      total = value.nf + longint'(amount);
+      result.sec += 32'(total / SECOND);
+      result.nf = total % SECOND;
+    end else begin
+      while (result.nf < longint'(-amount)) begin
+        result.nf += SECOND;
+        result.sec--;
+      end
+      result.nf -= longint'(-amount);
+    end
+    return result;
+  endfunction
+
+  function automatic bit time_ge(input mtime_t a, input mtime_t b);
+    return (a.sec > b.sec) || ((a.sec == b.sec) && (a.nf >= b.nf));
+  endfunction
+
+  // a - b in fraction units, for differences well below a second
+  function automatic longint signed time_diff(input mtime_t a, input mtime_t b);
+    return longint'(a.nf) - longint'(b.nf) + (longint'(a.sec) - longint'(b.sec)) * longint'(SECOND);
+  endfunction
+
+  function automatic segment_t segment_of(input longint word);
+    for (int index = segments.size() - 1; index > 0; index--) begin
+      if (segments[index].from_word <= word) return segments[index];
+    end
+    return segments[0];
+  endfunction
+
+  function automatic mtime_t tod_of_word(input longint word);
+    segment_t seg;
+    seg = segment_of(word);
+    return add_units(seg.time_, longint'(word - seg.from_word) * longint'(seg.inc));
+  endfunction
+
+  function automatic longint unsigned quarter_of_word(input longint word);
+    return segment_of(word).inc >> 2;
+  endfunction
+
+  // Time of the column at wire byte pos (a multiple of 8)
+  function automatic mtime_t tod_of_pos(input longint pos);
+    longint word;
+    word = pos / WORD_BYTES;
+    return add_units(tod_of_word(word), longint'((pos % WORD_BYTES) / COL_BYTES) *
+                                        longint'(quarter_of_word(word)));
+  endfunction
+
   function automatic ts_t ts_of_pos(input longint pos);
-    longint total_ns;
+    mtime_t time_;
     ts_t ts;
-    total_ns = (BASE_PS + pos * PS_PER_BYTE + 500) / 1000;
-    ts.sec = 32'(total_ns / 1_000_000_000);
-    ts.ns = 32'(total_ns % 1_000_000_000);
+    time_ = tod_of_pos(pos);
+    if (time_.nf[31]) time_ = add_units(time_, longint'(FRAC_ONE));
+    ts.sec = time_.sec;
+    ts.ns = 32'(time_.nf >> 32);
     return ts;
   endfunction
 
-  always_comb begin
+  function automatic tod_t tod_value(input mtime_t time_);
+    return {time_.sec, time_.nf[63:32], time_.nf[31:0]};
+  endfunction
+
+  // A new segment from a word far enough ahead that no view shown so far
+  // changes.
+  function automatic void new_segment(input longint unsigned inc, input int unsigned sec,
+                                      input longint unsigned nf);
+    segment_t seg;
+    seg.from_word = longint'(stime) / WORD_BYTES + TX_GATE_LEAD + 4;
+    seg.time_ = '{sec: sec, nf: nf};
+    seg.inc = inc;
+    segments.push_back(seg);
+  endfunction
+
+  // The gate view leaves each column in the seconds of column 0, and at
+  // times shows the word in the second before, as the time-of-day unit does
+  // after a STEP.
+  always @(stime) begin
+    longint word;
+    mtime_t base;
+    longint unsigned quarter;
     for (int col = 0; col < COL_N; col++) begin
       col_ts[col] = ts_of_pos(longint'(stime) + WORD_BYTES * TX_STAMP_LEAD + COL_BYTES * col);
+    end
+    word = longint'(stime) / WORD_BYTES + TX_GATE_LEAD;
+    base = tod_of_word(word);
+    quarter = quarter_of_word(word);
+    if ((base.sec > 0) && (base.nf < 64'd1000 << 32) && ($urandom_range(99) < gate_unwrap_pct)) begin
+      base.sec--;
+      base.nf += SECOND;
+      gate_views_unwrapped++;
+    end
+    gate_time.sec = base.sec;
+    gate_time.sec_next = base.sec + 1;
+    for (int col = 0; col < COL_N; col++) begin
+      {gate_time.col[col].ns, gate_time.col[col].frac} = 65'(base.nf) + 65'(col) * 65'(quarter);
     end
   end
 
@@ -86,6 +197,9 @@ module tb_tx_enc;
     int sig_pos;
     bit [31:0] sig_crc_part;
     byte unsigned data[];
+    bit gated;  // also waits for tod_key
+    mtime_t tod_key;
+    bit gate_held;  // the model's start set by tod_key
   endclass
 
   function automatic bit [31:0] crc_bytes(input byte unsigned bytes[$]);
@@ -150,19 +264,38 @@ module tb_tx_enc;
   int errors = 0;
   int inside_keys = 0;  // keys inside the previous frame
   int late_keys = 0;  // starts held by the key
+  int gate_held = 0;  // gated starts held by the time-of-day key alone
+  int gate_inside = 0;  // time-of-day keys inside the previous frame
 
   function automatic longint round_up8(input longint value);
     return ((value + 7) / 8) * 8;
   endfunction
 
-  function automatic longint model_place(input longint key, input int len, input int port_ipg);
+  // First column at or after pos whose time is at or after the key
+  function automatic longint gate_column(input longint pos, input mtime_t tod_key);
+    longint place;
+    place = pos;
+    while (!time_ge(tod_of_pos(place), tod_key)) begin
+      place += COL_BYTES;
+    end
+    return place;
+  endfunction
+
+  function automatic longint model_place(input frame_c frame, input int port_ipg);
     longint cand;
     longint place;
+    longint key;
+    int len;
     int gap_frac;
     int ipg_eff;
+    key = frame.key;
+    len = frame.len;
     ipg_eff = (port_ipg < PORT_IPG_MIN) ? PORT_IPG_MIN : port_ipg;
     if (!model_prev) begin
       place = round_up8(key);
+      if (frame.gated) begin
+        place = gate_column(place, frame.tod_key);
+      end
     end else begin
       cand = model_end + ipg_eff;
       gap_frac = int'(cand % 8);
@@ -178,6 +311,16 @@ module tb_tx_enc;
         inside_keys++;
       end
       place = (key > cand) ? round_up8(key) : cand;
+      if (frame.gated) begin
+        if (!time_ge(frame.tod_key, tod_of_pos(model_end - model_end % COL_BYTES))) begin
+          gate_inside++;
+        end
+        if (gate_column(place, frame.tod_key) > place) begin
+          gate_held++;
+          frame.gate_held = 1'b1;
+        end
+        place = gate_column(place, frame.tod_key);
+      end
       if (place > cand) begin
         model_dic = 0;
         late_keys++;
@@ -213,6 +356,49 @@ module tb_tx_enc;
   int frames_generated = 0;
   int phase_first_frame = 0;
   int model_ipg_q[$];  // port gap the model takes for each next frame, when given
+  int gen_gate_pct = 0;  // frames gated on the time of day
+  int gen_gate_kind = -1;  // one kind of time-of-day key, or any when negative
+  int gate_exact_keys = 0;  // keys equal to a column time
+
+  // Time-of-day key of a gated frame, placed against its schedule-time key
+  function automatic mtime_t pick_tod_key(input frame_c frame);
+    longint pos;
+    longint signed delta;
+    longint signed quarter;
+    int kind;
+    kind = (gen_gate_kind >= 0) ? gen_gate_kind : $urandom_range(9);
+    pos = round_up8(frame.key);
+    quarter = longint'(quarter_of_word(pos / WORD_BYTES));
+    case (kind)
+      // Passed long ago, in this or an earlier second
+      0: return add_units(tod_of_pos(pos), -longint'($urandom_range(2_000_000, 1)) * 64'd1000);
+      // The schedule-time key's own column
+      1: begin
+        gate_exact_keys++;
+        return tod_of_pos(pos);
+      end
+      // Far behind the schedule-time key, so that frames queue behind it
+      2: pos = pos + COL_BYTES * $urandom_range(3000, 100);
+      // Inside the previous frame
+      3: begin
+        if (model_prev && (model_end > 64)) begin
+          pos = model_end - model_end % COL_BYTES - COL_BYTES * $urandom_range(8, 0);
+        end
+      end
+      // A few columns either side of the schedule-time key
+      default: pos = pos + COL_BYTES * $urandom_range(40, 0) - COL_BYTES * $urandom_range(12, 0);
+    endcase
+    if (pos < COL_BYTES) pos = COL_BYTES;
+    case ($urandom_range(5))
+      0: delta = 0;
+      1: delta = 1;
+      2: delta = -1;
+      3: delta = -(longint'($urandom) % quarter);
+      default: delta = longint'($urandom) % quarter;
+    endcase
+    if (delta == 0) gate_exact_keys++;
+    return add_units(tod_of_pos(pos), delta);
+  endfunction
 
   function automatic int pick_len();
     int roll;
@@ -249,7 +435,11 @@ module tb_tx_enc;
     frame.len = pick_len();
     released = longint'(stime) + gen_lead;
     frame.key = (gen_key < released) ? released : gen_key;
-    frame.start = model_place(frame.key, frame.len,
+    frame.gated = ($urandom_range(99) < gen_gate_pct);
+    if (frame.gated) begin
+      frame.tod_key = pick_tod_key(frame);
+    end
+    frame.start = model_place(frame,
                               (model_ipg_q.size() != 0) ? model_ipg_q.pop_front() : int'(ipg));
     frame.exact = (gen_lead >= MIN_LEAD);
     frame.data = new[frame.len - FCS_BYTES];
@@ -320,6 +510,8 @@ module tb_tx_enc;
     info <= '0;
     if (drive_beat == 0) begin
       info.desc.key <= stime_t'(drive_frame.key);
+      info.desc.tod_gate <= drive_frame.gated;
+      info.desc.tod_key <= drive_frame.gated ? tod_value(drive_frame.tod_key) : tod_t'({$urandom, $urandom, $urandom});
       info.desc.len <= LEN_W'(drive_frame.len);
       info.fcs_err <= drive_frame.fcs_err;
       info.sig_valid <= drive_frame.sig_valid;
@@ -375,6 +567,11 @@ module tb_tx_enc;
   longint mon_start = 0;
   byte unsigned mon_bytes[$];
   bit expect_cut = 1'b0;
+  bit [15:0] gate_pulses = '0;  // o_gate_launch of the last cycles, newest in bit 0
+  int gated_sent = 0;
+  int gate_pulse_count = 0;
+  longint signed gate_late_max = 0;
+  longint signed gate_late_nominal = 0;  // at the nominal increment
   int cut_words = 0;
   longint phase_starts[$];
 
@@ -414,6 +611,30 @@ module tb_tx_enc;
     end
     if (mon_start < frame.key) begin
       fail($sformatf("frame started at %0d before its key %0d", mon_start, frame.key));
+    end
+    if (frame.gated) begin
+      mtime_t at;
+      longint signed late;
+      at   = tod_of_pos(mon_start);
+      late = time_diff(at, frame.tod_key);
+      gated_sent++;
+      if (late < 0) begin
+        fail($sformatf("gated frame at %0d started %0d fraction units before its time-of-day key",
+                       mon_start, -late));
+      end
+      if (frame.gate_held && (mon_start == frame.start)) begin
+        // The step into column 0 is the rest of the increment, up to three
+        // fraction units more than a quarter.
+        if (late >= time_diff(at, tod_of_pos(mon_start - COL_BYTES))) begin
+          fail($sformatf("gated frame at %0d started %0d units after its key, a column late",
+                         mon_start, late));
+        end
+        if (late > gate_late_max) gate_late_max = late;
+        if ((quarter_of_word(mon_start / WORD_BYTES) == INC_NOMINAL >> 2) &&
+            (late > gate_late_nominal)) begin
+          gate_late_nominal = late;
+        end
+      end
     end
     expected_bytes(frame, bytes);
     if (mon_bytes.size() != bytes.size()) begin
@@ -466,8 +687,11 @@ module tb_tx_enc;
         fail("event in reset");
       end
       mon_state = MON_IDLE;
+      gate_pulses = '0;
       return;
     end
+    gate_pulses = {gate_pulses[14:0], gate_launch};
+    if (gate_launch) gate_pulse_count++;
 
     saw_start = 1'b0;
     for (int lane = 0; lane < WORD_BYTES; lane++) begin
@@ -484,6 +708,11 @@ module tb_tx_enc;
             mon_start = longint'(stime) + lane;
             mon_bytes = {};
             saw_start = 1'b1;
+            if (gate_pulses[GATE_PULSE_LEAD] != ((expect_q.size() != 0) && expect_q[0].gated)) begin
+              fail($sformatf("gate pulse %0b %0d cycles before a start", gate_pulses[GATE_PULSE_LEAD],
+                             GATE_PULSE_LEAD));
+            end
+            gate_pulses[GATE_PULSE_LEAD] = 1'b0;
           end else if (!control || (value != CC_IDLE)) begin
             fail($sformatf("lane %0d is %0b/%02h between frames", lane, control, value));
           end
@@ -509,6 +738,11 @@ module tb_tx_enc;
           end
         end
       endcase
+    end
+
+    if (gate_pulses[GATE_PULSE_LEAD]) begin
+      fail($sformatf("gate pulse %0d cycles before a word without a start", GATE_PULSE_LEAD));
+      gate_pulses[GATE_PULSE_LEAD] = 1'b0;
     end
 
     if (evt.valid != saw_start) begin
@@ -616,9 +850,21 @@ module tb_tx_enc;
     longint base;
     longint span;
 
+    longint unsigned increments[6];
+
     pattern = '{0, 88, 168, 256, 336, 424};
     short_ipgs = '{8, 3, 12, 9, 15};
     ipg_steps = '{40, 8, 3, 25, 255, 12};
+    // Nominal, 20 ppm and 1000 ppm either way, and three far from nominal
+    increments = '{
+        INC_NOMINAL,
+        INC_NOMINAL - INC_NOMINAL / 50_000,
+        INC_NOMINAL - INC_NOMINAL / 1000,
+        INC_NOMINAL + INC_NOMINAL / 1000,
+        64'd10_737_418_240,  // 2.5 ns
+        64'd33_930_241_229  // 7.9 ns
+    };
+    segments.push_back('{from_word: 0, time_: '{sec: BASE_SEC, nf: BASE_NS << 32}, inc: INC_NOMINAL});
     wait_cycles(3);
     @(negedge clk);
     blk_rst_n = 1'b1;
@@ -703,6 +949,43 @@ module tb_tx_enc;
     @(negedge clk);
     ipg = 8'd12;
 
+    // Frames gated on the time of day: each kind of key alone, then mixed
+    gen_gate_pct = 100;
+    for (int kind = 0; kind < 5; kind++) begin
+      gen_gate_kind = kind;
+      start_phase(250, LEN_MIX, 1, 0, LOOKAHEAD_BYTES);
+      drain($sformatf("gated frames, time-of-day key kind %0d", kind));
+    end
+    gen_gate_kind = -1;
+    start_phase(600, LEN_MIX, 1, 5, LOOKAHEAD_BYTES);
+    drain("gated frames, random keys");
+    gen_gate_pct = 40;
+    start_phase(600, LEN_MIX, 1, 5, LOOKAHEAD_BYTES);
+    drain("gated and plain frames");
+
+    // Gated 64-byte frames at line rate, each time-of-day key on its
+    // schedule-time column, keep the 84-byte pattern
+    gen_gate_pct  = 100;
+    gen_gate_kind = 1;
+    start_phase(3000, LEN_SHORT, 0, 0, LOOKAHEAD_BYTES);
+    drain("gated line rate");
+    span = phase_starts[2999] - phase_starts[0];
+    if (span != longint'(84) * 2999 + 4) begin
+      fail($sformatf("gated line rate: 3000 frames spanned %0d bytes", span));
+    end
+    gen_gate_kind = -1;
+
+    // A seconds rollover under each increment, with gate views also shown in
+    // the second before
+    gate_unwrap_pct = 50;
+    foreach (increments[index]) begin
+      @(negedge clk);
+      new_segment(increments[index], 7 + index, (64'd999_995_000 << 32) + 64'($urandom));
+      start_phase(400, LEN_MIX, 1, 5, LOOKAHEAD_BYTES);
+      drain($sformatf("gated frames across a second, increment %0d", increments[index]));
+    end
+    gen_gate_pct = 30;
+
     // Reset in the middle of a frame, then traffic from the first cycle after
     for (int round = 0; round < 3; round++) begin
       start_phase(200, LEN_MIX, 1, 20, LOOKAHEAD_BYTES);
@@ -764,6 +1047,17 @@ module tb_tx_enc;
              frames_sent, inside_keys);
     $display("starts held by the key %0d; split signatures %0d; ready low %0d cycles", late_keys,
              split_sigs, ready_low_cycles);
+    $display("gated frames %0d sent, %0d gate pulses, %0d held by the time-of-day key",
+             gated_sent, gate_pulse_count, gate_held);
+    $display("largest lateness %0d ps, %0d ps at the nominal increment",
+             (gate_late_max * 1000) >>> 32, (gate_late_nominal * 1000) >>> 32);
+    $display("time-of-day keys on a column time %0d, inside the previous frame %0d",
+             gate_exact_keys, gate_inside);
+    $display("gate views in the second before %0d", gate_views_unwrapped);
+    if ((gate_held == 0) || (gate_exact_keys == 0) || (gate_inside == 0) ||
+        (gate_views_unwrapped == 0) || (gated_sent == 0)) begin
+      fail("a time-of-day gate case was not reached");
+    end
     if (errors != 0) begin
       $fatal(1, "RESULT: FAIL (%0d errors)", errors);
     end
