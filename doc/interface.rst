@@ -313,21 +313,56 @@ Each released frame takes the next sequence number, as in the other modes, and
 take no sequence number and are not counted by ``REPEAT``. Frame ``j`` (the
 descriptor's frame number) is the ``j``-th released frame since the start.
 
-Absolute-time frames and schedule-time frames share one launch order. An
-absolute-time frame is placed in it by the schedule time at which its key is
-predicted to fall, using the nominal wire rate of 12.5 bytes per nanosecond
-from the current time of day, and its launch is gated on the time of day
-itself. The order of an absolute-time frame and another frame whose launch
-times are less than 16 bytes (two columns) apart is free. In every other case
-frames start in the order of their launch times.
+Absolute-time frames and schedule-time frames share one launch order, and
+the launch of an absolute-time frame is gated on the time of day itself. A
+frame is placed in the order only once its key is at most 4,096 ns ahead, so a
+key further ahead (a period of hours, say) waits and holds nothing else. Its
+key in the launch order is
 
-Skipped frames. When a start command acts in cycle ``c``, key indices ``k``
-with ``tkey_k`` earlier than ``T(c)`` plus 2,400 ns are skipped. When a SET or
-STEP of the time of day applies in cycle ``m``, key indices whose key is
-earlier than ``T(m)`` are skipped. Each skipped index adds 1 to the stream's
-skip count (``ABS_SKIP_COUNT``, 32 bits, wrapping, cleared by a start
-command). Frames keyed less than the release lead after a step may start
-late by the port rule, and never early.
+``key = max(C - 8, S + 24,640)``
+
+where ``C`` is the column of ``tkey_k`` predicted as for start times (see
+timed start and stop below) and ``S`` is the schedule time at which the frame
+is placed. For this prediction a slew that speeds the time of day up is taken
+into ``INC`` and a slowing one is left out, so ``C`` is never later than the
+real column while the increment stays within 100 ppm of 2.56 ns. The order of
+an absolute-time frame and another frame whose launch times are less than 16
+bytes (two columns) apart is therefore free. The second term only acts on a
+frame placed less than the lookahead before its key (after a start, a SET or
+STEP, or when the port is overbooked), which then goes behind every frame
+already released. In every other case frames start in the order of their
+launch times.
+
+The next key of a stream is placed after its previous frame is generated, in
+about 16 cycles, so one stream keeps up with periods down to about 100 ns.
+A stream with a shorter period falls behind and its frames start late, never
+early.
+
+Skipped frames. At a start, key indices ``k`` with ``tkey_k`` earlier than
+``T(c)`` plus 2,400 ns are skipped, where ``c`` is the cycle in which the
+scheduler loads ``START``. That is a few cycles after the start command acts,
+and no more than 300 cycles after it when many streams start together. When
+a SET or STEP of the time of day applies in cycle ``m``, key indices whose key
+is earlier than ``T(m)`` are skipped. Each skipped index adds 1 to the
+stream's skip count (``ABS_SKIP_COUNT``, 32 bits, wrapping, cleared by a start
+command and by a reset of the transmit path). ``ABS_SKIP_COUNT`` shows the
+count of the stream selected by ``ABS_SKIP_SELECT``. A read returns the count
+as of no more than 8 cycles before the read's response. Frames keyed less
+than the release lead after a start or a step may start late by the port
+rule, and never early.
+
+The first index that is not skipped is found without stepping through the
+skipped ones, one stream at a time, in at most 200 cycles per stream. A skip
+is committed state: the last skipped index counts as the last key of the
+stream, as a released one does.
+
+A commit keeps a running absolute-time stream on absolute keys. Its next key
+is its last key (released or skipped) plus the new ``ABS_PERIOD``. A stream
+with no key released or skipped yet takes ``START`` from the new
+configuration and applies the start's skip rule again at the reload. A commit
+skips nothing else, so after a commit that shortens the period the keys that
+have already passed are sent as soon as the port rule allows. ``START_AT`` has
+no effect in mode 3, since ``START`` is the first key.
 
 Time-of-day commands with absolute-time frames running
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -335,22 +370,28 @@ Time-of-day commands with absolute-time frames running
 A SET or STEP written while absolute-time frames are pending is applied as
 follows:
 
-1. The release of absolute-time frames stops. Schedule-time frames keep being
-   released and sent.
+1. The release of absolute-time frames stops and the ones not yet released are
+   removed. Schedule-time frames keep being released and sent.
 2. Every such frame already released launches at its key on the old time
    base. ``STATUS.TOD_WAIT`` is set from the command until this is done.
+   Frame 0 of a timed start is gated on the time of day too. One that is
+   already placed (see timed start) is still released, and the command also
+   waits until it has launched. No frame 0 is placed while a command waits.
 3. The command applies in one cycle ``m``. ``T(m)`` is the new time.
-4. Pending absolute-time frames are removed and generated again from the
-   committed state of their streams: the next frame keeps its sequence number,
-   length and key index, and indices keyed before ``T(m)`` are skipped.
+4. Pending absolute-time frames are generated again from the committed state
+   of their streams: the next frame keeps its sequence number, length and key
+   index, and indices keyed before ``T(m)`` are skipped. The streams are taken
+   by the table sweep in stream order, all of them within 256 cycles plus 200
+   cycles for each stream that skips.
 
 A backward step therefore never sends a frame twice and holds no
 schedule-time frame, because nothing released waits on the old time. After
 a backward step the next absolute-time frame is held until the time of day
 reaches its key again. After a forward step the indices whose time has passed
-are skipped and counted. The wait in step 2 is at most the lookahead plus one
-maximum frame, 2,600 cycles, so a SET or STEP takes effect no later than
-2,616 cycles after its write response. SLEW and increment changes apply as
+are skipped and counted. The wait in step 2 is at most 2,600 cycles (a placed
+frame 0 is at most 4,096 ns ahead, a released absolute-time frame at most the
+lookahead, and one maximum frame may be on the wire before either), so a SET
+or STEP takes effect no later than 2,616 cycles after its write response. SLEW and increment changes apply as
 before and regenerate nothing: absolute-time keys stay where they are, and
 frames follow the slewed time of day.
 
@@ -388,8 +429,10 @@ would have given (``START_KEY`` or the command's schedule time plus
 The last term keeps frame 0 behind every frame already released. It does not
 act when the command reaches the scheduler at least 4,096 ns before ``START``,
 so then frame 0 starts at the first legal column at or after ``START`` by the
-port rule, never earlier, and streams with one ``START`` start in stream
-order. ``START`` fixes the first key only. Later keys follow ``key_0`` in
+port rule, and streams with one ``START`` start in stream order. Frame 0 is
+also gated on the time of day, like an absolute-time frame, so it never
+starts before ``START``, whatever the slew or increment. Later frames follow
+its key, not its launch. ``START`` fixes the first key only. Later keys follow ``key_0`` in
 schedule time by the mode's rule (``key_1 = key_0 + 8 + len_0 + GAP`` for
 fixed gap). A commit before frame 0 is released keeps the stream parked until
 a visit with the new configuration.
@@ -404,6 +447,11 @@ key is taken at the first visit after a start or a commit, so frames keyed less
 than 4,096 ns after the start command may still be sent when ``STOP`` has
 already passed. Clearing ``STOP_AT`` by a commit removes the stop key at the
 next visit.
+
+An absolute-time stream compares ``STOP`` with its keys in time of day and
+takes no stop key in schedule time. No frame with ``tkey_k`` at or after
+``STOP`` is generated, from the first frame on, and the stream becomes idle
+once its frames keyed before ``STOP`` have been released.
 
 Commit in the cycle of a launch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
