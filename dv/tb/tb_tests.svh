@@ -83,6 +83,8 @@ class tb_tests;
       "sched_commit_launch": test_sched_commit_launch();
       "sched_abs_accuracy": test_sched_abs_accuracy();
       "sched_mixed": test_sched_mixed();
+      "sched_abs_long_period": test_sched_abs_long_period();
+      "sched_abs_set": test_sched_abs_set();
       default: begin
         tb_tests_an analyzer_tests = new(this);
         bit known;
@@ -94,6 +96,7 @@ class tb_tests;
   endtask
 
   `include "tb_tests_sched.svh"
+  `include "tb_tests_abs.svh"
 
   // COMMON SETUP
   task setup_traffic(int sig_offset = 0, bit [31:0] first_seq = 0);

@@ -459,7 +459,7 @@
     env.regs.write(REG_TOD_STEP_NS, 32'(step_ns));
     env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
     env.tod.pend(tb_tod_model::CMD_STEP, env.bus.last_write_addr_cycle,
-                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES + 16, step_sec, longint'(step_ns));
+                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, step_sec, longint'(step_ns));
     wait_tod_placed();
     applied = env.tod.epochs[$].cycle;
     $display("[sched] STEP %0d s %0d ns applied in cycle %0d", step_sec, step_ns, applied);
@@ -509,7 +509,7 @@
     env.regs.write(REG_TOD_STEP_NS, 0);
     env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
     env.tod.pend(tb_tod_model::CMD_STEP, env.bus.last_write_addr_cycle,
-                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES + 16, -1, 0);
+                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, -1, 0);
     env.regs.read(REG_STATUS, status);
     if (vif.cyc + 20 < key_cycle)
       tb_report::check(status[STATUS_TOD_WAIT], "STATUS.TOD_WAIT clear while a released frame waits");
