@@ -5,6 +5,8 @@
   int unsigned order_swaps;
   int unsigned tod_pins;  // stamps that placed a pending time-of-day command
   longint unsigned gated_last_cycle;  // launch cycle of the last gated frame
+  bit column_float[int];  // streams whose key_0 may miss the column of START by whole columns
+  longint signed column_delta[int];
 
   // Frame of an expected descriptor: length, and stream and sequence from the signature
   function bit frame_is(tb_frame f, tb_tx_desc d);
@@ -94,14 +96,40 @@
     else tod_pins++;
   endfunction
 
+  // Beyond 100 ppm from 2.56 ns the column of START is not exact, and the later keys of the
+  // stream follow the key_0 that was placed. The first of them seen on a free port gives the
+  // offset in whole columns, which every later key of the stream takes too.
+  function void sched_float_columns(tb_frame f, tb_tx_desc d);
+    longint signed delta;
+    if (!column_float.exists(d.stream) || column_delta.exists(d.stream) || d.index == 0) return;
+    delta = longint'(f.start) - longint'(round_up8(d.key));
+    if (delta > longint'(STIME_MASK >> 1)) delta -= longint'(STIME_MASK) + 1;
+    if (delta < -longint'(STIME_MASK >> 1)) delta += longint'(STIME_MASK) + 1;
+    tb_report::check(delta % COLUMN_BYTES == 0, $sformatf(
+                     "[tx] stream %0d: keys after frame 0 move by %0d bytes, not whole columns",
+                     d.stream, delta));
+    column_delta[d.stream] = delta;
+    $display("[tx] stream %0d: key_0 placed %0d bytes from the exact column of START", d.stream,
+             delta);
+    foreach (expected[i])
+    if (expected[i].stream == d.stream && expected[i].index != 0)
+      expected[i].key = (expected[i].key + delta) & STIME_MASK;
+  endfunction
+
   // Before the placement: the order rule, a pending time-of-day command and the launch column
-  // of a gated frame on the current time base
+  // of a gated frame on the current time base. Frame 0 of a timed start keeps its key and also
+  // waits for the first column at or after START.
   function void sched_before(tb_frame f);
     tb_tx_desc d;
     sched_pick(f);
     d = expected[0];
     sched_place_tod(f, d);
+    sched_float_columns(f, d);
     if (d.gated) d.key = model.tod_column(d.tod_key, d.plan_cycle);
+    else if (d.tod_check) begin
+      longint unsigned column = model.tod_column(d.tod_key, d.plan_cycle);
+      if (stime_before(d.key, column)) d.key = column;
+    end
   endfunction
 
   // After the placement: a gated frame, and frame 0 of a timed start, starts at a column at or

@@ -868,7 +868,8 @@
   endtask
 
   // A timed start while a slew of -1000 ppm runs across the sweep visit and the launch: frame 0
-  // still starts at the first column at or after its start time, never earlier
+  // still starts at the first column at or after its start time, never earlier. The later
+  // frames follow key_0, which at this slew may miss the column of START by whole columns.
   task test_sched_timed_slew();
     tb_tx_desc plan[$];
     bit [127:0] start;
@@ -889,6 +890,7 @@
     pps_pulse();
     for (int s = 0; s < 2; s++) plan_frames(s, 0, 10, plan);
     expect_more(plan);
+    for (int s = 0; s < 2; s++) env.tx_sb.column_float[s] = 1;
     for (int s = 0; s < 2; s++) start_timed(s);
     env.drain(200000);
     print_sched_summary();
