@@ -99,6 +99,20 @@
     return longint'((time_units - start + period - 1) / period);
   endfunction
 
+  // Skips the key indices of a generator keyed before a time of day, as a start (at its load
+  // plus 2,400 ns), a SET or STEP, or the reload after a commit does; returns their count
+  static function longint unsigned abs_skip(tb_sched_gen g, bit [127:0] time_units);
+    bit [127:0] period = g.cfg.abs_period();
+    longint unsigned skipped;
+    if (g.abs_next >= time_units) return 0;
+    skipped = longint'((time_units - g.abs_next + period - 1) / period);
+    g.abs_next = g.abs_next + 128'(skipped) * period;
+    g.abs_last = g.abs_next - period;
+    g.abs_has_last = 1;
+    g.k += skipped;
+    return skipped;
+  endfunction
+
   // PLANS
   // A new generator for a start; for mode 3 and START_AT the start time sets the first key
   function tb_sched_gen sched_start(int stream, longint unsigned first_key,
@@ -112,6 +126,11 @@
     g.k = first_index;
     g.plan_cycle = now_cycle;
     g.absolute = g.cfg.mode() == 3;
+    if (g.absolute) begin
+      g.abs_next = g.cfg.start_time() + 128'(first_index) * g.cfg.abs_period();
+      g.abs_has_last = first_index != 0;
+      g.abs_last = g.abs_next - g.cfg.abs_period();
+    end
     // the later of the start time's column and the key of an immediate start
     if (g.cfg.mode() != 3 && g.cfg.start_at()) begin
       longint unsigned column = tod_column(g.cfg.start_time(), g.plan_cycle);
@@ -141,9 +160,12 @@
     d.len = draw_len(c, u, g.raw_len);
     if (g.absolute) begin
       d.gated = 1;
-      d.tod_key = c.start_time() + 128'(g.k) * c.abs_period();
+      d.tod_key = g.abs_next;
       d.key = tod_column(d.tod_key, g.plan_cycle);
       if (c.stop_at() && d.tod_key >= c.stop_time()) g.stopped = 1;
+      g.abs_last = g.abs_next;
+      g.abs_has_last = 1;
+      g.abs_next = g.abs_next + c.abs_period();
       g.k++;
     end else begin
       d.key = g.key & STIME_MASK;
@@ -207,7 +229,10 @@
   function void sched_recommit(tb_sched_gen g, tb_stream_cfg c);
     g.cfg = c.copy();
     g.acc = 0;
-    if (g.absolute) return;
+    if (g.absolute) begin
+      g.abs_next = g.abs_has_last ? g.abs_last + c.abs_period() : c.start_time();
+      return;
+    end
     if (c.mode() == 2)
       g.key = g.last_key + 8 + longint'(g.last_len) + ((g.position == 0) ? c.burst_gap() : c.gap());
     else g.key = g.last_key + spacing(g.cfg, g, g.last_len);

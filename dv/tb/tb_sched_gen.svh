@@ -11,6 +11,9 @@ class tb_sched_gen;
   int bursts;
   longint unsigned k;  // next absolute-time key index
   bit absolute;
+  bit [127:0] abs_next;  // next absolute-time key
+  bit [127:0] abs_last;  // last key released or skipped
+  bit abs_has_last;
   bit on_start_column;  // frame 0 of a timed start keyed at the column of its start time
   bit stopped;
   longint unsigned plan_cycle;

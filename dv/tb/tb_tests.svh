@@ -85,6 +85,9 @@ class tb_tests;
       "sched_mixed": test_sched_mixed();
       "sched_abs_long_period": test_sched_abs_long_period();
       "sched_abs_set": test_sched_abs_set();
+      "sched_abs_commit": test_sched_abs_commit();
+      "sched_timed_tod": test_sched_timed_tod();
+      "sched_abs_tod_wait": test_sched_abs_tod_wait();
       default: begin
         tb_tests_an analyzer_tests = new(this);
         bit known;

@@ -5,7 +5,7 @@
     longint unsigned last;
     longint unsigned k_last;
     start_timed(stream);
-    last = env.bus.last_write_resp_cycle + 16;
+    last = env.bus.last_write_resp_cycle + 16 + ABS_START_LOAD_CYCLES;
     k = tb_model::abs_index_at(env.model.cfg[stream], env.tod.at(first_cycle) +
                                ns_units(ABS_START_SKIP_NS));
     k_last = tb_model::abs_index_at(env.model.cfg[stream], env.tod.at(last) +
@@ -149,6 +149,10 @@
 
     // back by 1 s (across the seconds boundary) with frame 1 released
     released = expected_frame(1, 1);
+    if (released == null) begin
+      tb_report::error("[sched] frame 1 of stream 1 is not pending, the test stops");
+      return;
+    end
     key_cycle = released.key / WORD_BYTES;
     while (vif.cyc + 250 < key_cycle) env.wait_cycles(1);
     target = env.tod.at(vif.cyc) - ns_units(NS_PER_SEC);
@@ -190,5 +194,349 @@
     check_skip_count(1, 32'(next_k - 2));
     tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
                      "frames missing or extra after the SETs");
-    env.check_port_counters();
+    env.check_port_counters(0);  // the seconds moved
+  endtask
+
+  // COMMITS AND STOP TIMES IN MODE 3
+  // A commit right after a launch changes ABS_PERIOD and START of a running stream started with
+  // START_AT: its next key is the last one plus the new period. The same commit gives a stream
+  // with no key yet a START in the past, skipped again at the reload. Stop times just after a
+  // key and exactly on one end two streams.
+  task test_sched_abs_commit();
+    tb_tx_desc plan[$];
+    tb_tx_desc fresh[$];
+    tb_stream_cfg c;
+    tb_sched_gen g0;
+    tb_sched_gen g4;
+    bit [127:0] start;
+    bit [127:0] period[5];
+    longint unsigned more;
+    longint unsigned key;
+    longint unsigned first;
+    longint unsigned k;
+    int unsigned launched;
+    env.loop_on = 0;
+    setup_traffic();
+    env.regs.write(REG_TOD_SET_SEC, 3);
+    env.regs.write(REG_TOD_SET_NS, 999_990_000);
+    tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 3, 999_990_000);
+    settle_tod();
+
+    start = tod_now() + ns_units(30_000);
+    start[31:0] = 0;
+    period[0] = ns_units(20_000) | 128'h1357_9BDF;
+    period[1] = ns_units(15_000);
+    period[2] = ns_units(9_999) | 128'hC000_0000;
+    period[4] = ns_units(20_000);
+    for (int s = 0; s < 5; s++) begin
+      if (s == 3) continue;
+      c = new();
+      c.set_absolute(96 + 100 * s, start + ns_units(1000 * s) + 128'((s % 2) * 32'h4000_0000),
+                     period[s]);
+      c.word[W_FIRST_SEQ] = 32'(s * 1000);
+      c.set_builder(1, 1, s % 2, s % 4, (s % 4 == 1) ? 46 : 42, 0, 31'(s + 11));
+      case (s)
+        0: begin
+          c.word[W_TIME_CTRL] = 1;  // START_AT has no effect in mode 3
+          c.word[W_REPEAT] = 8;
+          c.set_lengths(2, 64, 1518, 32'h2468_ACE0);
+        end
+        1: begin
+          c.word[W_TIME_CTRL] = 2;
+          c.set_stop_time(c.start_time() + 128'(10) * period[1] + ns_units(1));
+        end
+        2: begin
+          c.word[W_TIME_CTRL] = 3;
+          c.set_stop_time(c.start_time() + 128'(4) * period[2]);
+        end
+        default: begin
+          c.set_start_time(start + ns_units(400_000));
+          c.word[W_REPEAT] = 3;
+        end
+      endcase
+      env.program_stream(s, c);
+    end
+    env.program_stream(3, fixed_gap_cfg(64, 2000, 900, 32'h3000, 2));
+    commit_sched();
+    tb_report::check(env.model.cfg[2].stop_time() == env.model.cfg[2].start_time() +
+                     128'(4) * period[2], "[sched] test setup: stop of stream 2 not on key 4");
+    key = env.safe_start_key();
+    plan_frames(3, key, 900, plan);
+    for (int s = 0; s < 5; s++) if (s != 3) plan_frames(s, 0, 20, plan);
+    expect_more(plan);
+    env.start_stream(3, key);
+    for (int s = 0; s < 5; s++) if (s != 3) start_timed(s);
+
+    // new period and START for stream 0, a START in the past for stream 4, both in the shadow
+    g0 = env.model.sched_start(0, 0, vif.cyc);
+    g4 = env.model.sched_start(4, 0, vif.cyc);
+    c = env.model.cfg[0].copy();
+    c.set_absolute(c.len_a(), start - ns_units(5_000_000), ns_units(7_000) | 128'h8000_0001);
+    c.word[W_TIME_CTRL] = 1;
+    c.word[W_REPEAT] = 8;
+    c.set_lengths(2, 64, 1518, 32'h2468_ACE0);
+    env.program_stream(0, c);
+    c = env.model.cfg[4].copy();
+    c.set_start_time(start - 128'(3) * period[4] + ns_units(25_000));
+    env.program_stream(4, c);
+
+    // the commit right after the launch of frame 3 of stream 0
+    launched = 0;
+    while (launched < 4) begin
+      tb_tx_desc next = expected_frame(0, launched);
+      if (next == null) launched++;
+      else env.wait_cycles(1);
+    end
+    commit_sched();
+    first = env.bus.last_write_addr_cycle;
+    tb_report::check(expected_frame(0, 3) == null && env.tod.at(first) + ns_units(4_000) <
+                     start + 128'(3) * period[0] + env.model.cfg[0].abs_period(),
+                     "[sched] test setup: commit not between frames 3 and 4 of stream 0");
+    while (g0.j < 4) void'(env.model.sched_next(g0));
+    env.model.sched_recommit(g0, env.model.cfg[0]);
+    void'(env.model.sched_plan(g0, 20, fresh));
+    replace_stream(0, fresh);
+    fresh = {};
+    env.model.sched_recommit(g4, env.model.cfg[4]);
+    k = tb_model::abs_skip(g4, env.tod.at(first) + ns_units(ABS_START_SKIP_NS));
+    more = tb_model::abs_skip(g4, env.tod.at(env.bus.last_write_resp_cycle + 16 +
+                                             ABS_START_LOAD_CYCLES) + ns_units(ABS_START_SKIP_NS));
+    tb_report::check(k == 3 && more == 0, $sformatf(
+                     "[sched] test setup: stream 4 skips %0d and %0d more", k, more));
+    env.model.abs_skips[4] = 32'(k);
+    void'(env.model.sched_plan(g4, 20, fresh));
+    replace_stream(4, fresh);
+
+    env.drain(300000);
+    print_sched_summary();
+    for (int s = 0; s < 5; s++) if (s != 3) check_skip_count(s, env.model.abs_skips[s]);
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h1F, "STREAM_RUNNING after the stops and repeats");
+    tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
+    env.check_port_counters(0);  // the seconds moved
+  endtask
+
+  // TIME-OF-DAY COMMANDS BEFORE A TIMED START
+  // Frame 0 is placed at most 4,096 ns before START and gated on the time of day. A STEP or SET
+  // written 1.5 us before START waits until frame 0 has launched on the old time base. One
+  // written 8 us before START acts at once, and frame 0 is placed on the new base: on START 100 us
+  // later after a step back, or at once after a step forward past START.
+  task test_sched_timed_tod();
+    tb_tx_desc plan[$];
+    tb_stream_cfg c;
+    bit [127:0] start;
+    bit [127:0] target;
+    bit [95:0] target_ns;
+    bit wait_seen;
+    longint unsigned key;
+    longint unsigned applied;
+    longint unsigned response;
+    longint unsigned launch_cycle;
+    env.loop_on = 0;
+    setup_traffic();
+    env.regs.write(REG_TOD_SET_SEC, 10);
+    env.regs.write(REG_TOD_SET_NS, 0);
+    tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 10, 0);
+    settle_tod();
+    env.program_stream(5, fixed_gap_cfg(64, 1500, 0, 32'h5000, 2));
+    for (int s = 0; s < 4; s++) begin
+      c = fixed_gap_cfg(64 + 32 * s, 3000, 4, 32'(s << 8), s % 4);
+      c.word[W_TIME_CTRL] = 1;
+      env.program_stream(s, c);
+    end
+    commit_sched();
+    key = env.safe_start_key();
+    plan_frames(5, key, 6000, plan);
+    expect_more(plan);
+    env.start_stream(5, key);
+
+    // placed frame 0, then STEP back 1 ms or SET forward 1 ms
+    for (int s = 0; s < 2; s++) begin
+      tb_tx_desc frame0;
+      plan = {};
+      start = tod_now() + ns_units(40_000) + 128'(32'h5000_0000 * (s + 1));
+      env.model.cfg[s].set_start_time(start);
+      for (int w = X_START_SEC; w <= X_START_FRAC; w++)
+        env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), env.model.cfg[s].sched_ext[w]);
+      commit_sched();
+      plan_frames(s, 0, 4, plan);
+      expect_more(plan);
+      frame0 = plan[0];
+      start_timed(s);
+      while (tod_now() + ns_units(1500) < start) env.wait_cycles(1);
+      launch_cycle = round_up8(frame0.key) / WORD_BYTES;
+      if (s == 0) begin
+        abs_tod_write(tb_tod_model::CMD_STEP, -1, 999_000_000, wait_seen, applied, response);
+      end else begin
+        target = env.tod.at(vif.cyc) + ns_units(1_000_000);
+        target_ns = 96'(target >> 32);
+        abs_tod_write(tb_tod_model::CMD_SET, longint'(target_ns / NS_PER_SEC),
+                      longint'(target_ns % NS_PER_SEC), wait_seen, applied, response);
+      end
+      tb_report::check(wait_seen, $sformatf(
+                       "[sched] STATUS.TOD_WAIT clear with frame 0 of stream %0d placed", s));
+      tb_report::check(expected_frame(s, 0) == null && applied > launch_cycle, $sformatf(
+                       "[sched] command applied in cycle %0d, frame 0 of stream %0d keyed for cycle %0d",
+                       applied, s, launch_cycle));
+      env.wait_cycles(3000);
+    end
+
+    // the command acts before frame 0 is placed
+    env.regs.stream_cmd(5, STREAM_OP_STOP);
+    env.tx_sb.stop_stream(5);
+    env.wait_cycles(1500);
+    env.tx_sb.trim_stream(5);
+    for (int s = 2; s < 4; s++) begin
+      plan = {};
+      start = tod_now() + ns_units(40_000) + 128'(32'h2000_0000 * s);
+      env.model.cfg[s].set_start_time(start);
+      for (int w = X_START_SEC; w <= X_START_FRAC; w++)
+        env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), env.model.cfg[s].sched_ext[w]);
+      commit_sched();
+      start_timed(s);
+      while (tod_now() + ns_units(8000) < start) env.wait_cycles(1);
+      env.regs.write(REG_TOD_STEP_SEC, (s == 2) ? 32'hFFFF_FFFF : 32'h0);
+      env.regs.write(REG_TOD_STEP_NS, (s == 2) ? 999_900_000 : 100_000);
+      tod_command(tb_tod_model::CMD_STEP, TOD_CMD_STEP, (s == 2) ? -1 : 0,
+                  (s == 2) ? 999_900_000 : 100_000);
+      env.wait_cycles(20);
+      check_tod_reads();
+      if (s == 2) plan_frames(s, 0, 4, plan);
+      else begin
+        // START has passed: key_0 is the visit's word plus 24,640 bytes, found from frame 0
+        tb_sched_gen g = env.model.sched_start(s, env.now_stime() + 64'd100_000 * WORD_BYTES,
+                                               vif.cyc);
+        void'(env.model.sched_plan(g, 4, plan));
+        foreach (plan[i]) plan[i].floating = 1;
+      end
+      expect_more(plan);
+      env.drain(100000);
+    end
+    print_sched_summary();
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h2F, "STREAM_RUNNING after the timed starts");
+    tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
+    env.check_port_counters(0);  // the seconds moved
+  endtask
+
+  // A SECOND COMMAND AND A TRANSMIT RESET DURING THE WAIT
+  // A STEP back 1 s waits for a released absolute-time frame and a SET written during the wait
+  // replaces it. Then a TX_RESET during the wait of a STEP forward flushes the released frame,
+  // the STEP applies at once, the skip count is cleared, and a new start goes on from the new time.
+  task test_sched_abs_tod_wait();
+    tb_tx_desc plan[$];
+    tb_tx_desc released;
+    tb_stream_cfg c;
+    bit [127:0] start;
+    bit [127:0] period;
+    bit [127:0] target;
+    bit [95:0] target_ns;
+    bit [31:0] status;
+    bit wait_seen;
+    longint unsigned key;
+    longint unsigned key_cycle;
+    longint unsigned first;
+    longint unsigned applied;
+    longint unsigned response;
+    longint unsigned k;
+    env.loop_on = 0;
+    setup_traffic();
+    env.regs.write(REG_TOD_SET_SEC, 77);
+    env.regs.write(REG_TOD_SET_NS, 500_000_000);
+    tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 77, 500_000_000);
+    settle_tod();
+
+    env.program_stream(0, fixed_gap_cfg(64, 700, 0, 0, 2));
+    c = new();
+    start = tod_now() + ns_units(20_000);
+    period = ns_units(50_000) | 128'h0000_1000;
+    c.set_absolute(200, start, period);
+    c.set_builder(1, 1, 0, 0, 42, 0, 31'h21);
+    c.word[W_FIRST_SEQ] = 32'h7000;
+    env.program_stream(1, c);
+    commit_sched();
+    key = env.safe_start_key();
+    plan_frames(0, key, 30000, plan);
+    plan_frames(1, 0, 2, plan);
+    expect_more(plan);
+    env.start_stream(0, key);
+    start_timed(1);
+
+    // STEP back 1 s, replaced during the wait by a SET 1 s and 120 us after START
+    released = expected_frame(1, 1);
+    if (released == null) begin
+      tb_report::error("[sched] frame 1 of stream 1 is not pending, the test stops");
+      return;
+    end
+    key_cycle = released.key / WORD_BYTES;
+    while (vif.cyc + 250 < key_cycle) env.wait_cycles(1);
+    env.regs.write(REG_TOD_STEP_SEC, 32'hFFFF_FFFF);
+    env.regs.write(REG_TOD_STEP_NS, 0);
+    env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
+    env.tod.pend(tb_tod_model::CMD_STEP, env.bus.last_write_addr_cycle,
+                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, -1, 0);
+    target = start + ns_units(NS_PER_SEC + 120_000);
+    target_ns = 96'(target >> 32);
+    abs_tod_write(tb_tod_model::CMD_SET, longint'(target_ns / NS_PER_SEC),
+                  longint'(target_ns % NS_PER_SEC), wait_seen, applied, response);
+    tb_report::check(wait_seen, "STATUS.TOD_WAIT clear after the second command");
+    tb_report::check(env.tx_sb.gated_last_cycle >= key_cycle && applied > env.tx_sb.gated_last_cycle,
+                     "[sched] the SET applied before the released frame launched");
+    k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
+    tb_report::check(tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(4000))
+                     == k, "[sched] test setup: a key right after the SET");
+    plan = {};
+    resume_abs(1, 2, k, 3, plan);
+    replace_stream(1, plan);
+    env.model.abs_skips[1] = 32'(k - 2);
+    wait_gated(4, 100000);
+    check_skip_count(1, env.model.abs_skips[1]);
+
+    // STEP forward 1 ms with frame 4 released and nothing on the wire, then a transmit reset
+    env.regs.stream_cmd(0, STREAM_OP_STOP);
+    env.tx_sb.stop_stream(0);
+    env.wait_cycles(1500);
+    env.tx_sb.trim_stream(0);
+    released = expected_frame(1, 4);
+    if (released == null) begin
+      tb_report::error("[sched] frame 4 of stream 1 is not pending, the test stops");
+      return;
+    end
+    key_cycle = released.key / WORD_BYTES;
+    while (vif.cyc + 250 < key_cycle) env.wait_cycles(1);
+    env.regs.write(REG_TOD_STEP_SEC, 0);
+    env.regs.write(REG_TOD_STEP_NS, 1_000_000);
+    env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
+    env.tod.pend(tb_tod_model::CMD_STEP, env.bus.last_write_addr_cycle,
+                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, 0, 1_000_000);
+    env.regs.read(REG_STATUS, status, RESP_OKAY, 1);
+    tb_report::check(status[STATUS_TOD_WAIT], "STATUS.TOD_WAIT clear while frame 4 waits");
+    env.regs.write(REG_CTRL, 1, RESP_OKAY, 1);
+    env.tx_sb.expected = {};
+    env.model.abs_skips[1] = 0;
+    env.wait_cycles(20);
+    env.regs.check_read(REG_STATUS, 32'h2, 32'h12, "STATUS in the transmit reset after the STEP");
+    check_tod_reads();
+    check_skip_count(1, 0);
+    env.wait_cycles(int'(key_cycle > vif.cyc ? key_cycle - vif.cyc : 0) + 100);
+    env.regs.write(REG_CTRL, 0);
+    env.tx_sb.reset_port();
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h3, "STREAM_RUNNING after the transmit reset");
+    check_skip_count(1, 0);
+    tb_report::check(env.tx_sb.gated_launches == 4, "[sched] frame 4 launched after the reset");
+
+    // a new start on the stepped time
+    plan = {};
+    key = env.safe_start_key();
+    plan_frames(0, key, 200, plan);
+    first = vif.cyc;
+    start_abs_counted(1, first, k);
+    resume_abs(1, 0, k, 2, plan);
+    expect_more(plan);
+    env.start_stream(0, key);
+    env.drain(200000);
+    env.regs.stream_cmd(1, STREAM_OP_STOP);
+    env.wait_cycles(500);
+    print_sched_summary();
+    check_skip_count(1, env.model.abs_skips[1]);
+    tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
+    env.check_port_counters(0);  // the seconds moved
   endtask

@@ -305,7 +305,7 @@
     commit_sched();
     first = vif.cyc;
     start_timed(6);
-    last = env.bus.last_write_resp_cycle + 16;
+    last = env.bus.last_write_resp_cycle + 16 + ABS_START_LOAD_CYCLES;
     skip_low = tb_model::abs_index_at(env.model.cfg[6], env.tod.at(first) +
                                       ns_units(ABS_START_SKIP_NS));
     skip_high = tb_model::abs_index_at(env.model.cfg[6], env.tod.at(last) +
@@ -531,6 +531,8 @@
     abs_step(1, 0, applied);
     abs_sent = 2;
     next_k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
+    tb_report::check(tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(4000))
+                     == next_k, "[sched] test setup: a key less than 4 us after the step");
     skips = 32'(next_k - abs_sent);
     plan = {};
     resume_abs(1, abs_sent, next_k, 1, plan);
@@ -542,6 +544,8 @@
     abs_step(0, 1_000_000, applied);
     abs_sent = 3;
     next_k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
+    tb_report::check(tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(4000))
+                     == next_k, "[sched] test setup: a key less than 4 us after the step");
     skips = 32'(next_k - abs_sent);
     plan = {};
     resume_abs(1, abs_sent, next_k, 1, plan);
@@ -557,7 +561,7 @@
     check_skip_count(1, skips);
     tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
                      "frames missing or extra after the steps");
-    env.check_port_counters();
+    env.check_port_counters(0);  // the seconds moved
   endtask
 
   // SHADOW COMMIT IN THE CYCLE OF A LAUNCH
@@ -742,7 +746,7 @@
       commit_sched();
       first = vif.cyc;
       for (int s = 0; s < n_streams; s++) start_timed(s);
-      last = env.bus.last_write_resp_cycle + 16;
+      last = env.bus.last_write_resp_cycle + 16 + ABS_START_LOAD_CYCLES;
       tb_report::check(env.tod.at(last) + ns_units(ABS_START_SKIP_NS) < base,
                        "[sched] test setup: start commands too late for the first key");
       for (int s = 0; s < n_streams; s++) begin
