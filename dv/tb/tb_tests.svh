@@ -88,6 +88,7 @@ class tb_tests;
       "sched_abs_commit": test_sched_abs_commit();
       "sched_timed_tod": test_sched_timed_tod();
       "sched_abs_tod_wait": test_sched_abs_tod_wait();
+      "sched_abs_order": test_sched_abs_order();
       default: begin
         tb_tests_an analyzer_tests = new(this);
         bit known;

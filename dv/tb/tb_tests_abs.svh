@@ -540,3 +540,73 @@
     tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
     env.check_port_counters(0);  // the seconds moved
   endtask
+
+  // ORDER OF ABSOLUTE-TIME AND SCHEDULE-TIME FRAMES
+  // Absolute-time frames among dense fixed-gap traffic with the increment 90 ppm slow and fast,
+  // and with slews of +50 and -50 ppm running: every frame starts where the model puts it, with
+  // the order free only within two columns of an absolute-time frame
+  task test_sched_abs_order();
+    bit [31:0] inc_frac[2] = '{32'h8F4D_0F7D, 32'h8F6B_426E};
+    int n_streams = 4;
+    int frames = 30;
+    env.loop_on = 0;
+    setup_traffic();
+    env.regs.write(REG_TOD_SET_SEC, 12);
+    env.regs.write(REG_TOD_SET_NS, 345_678_901);
+    tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 12, 345_678_901);
+    settle_tod();
+    for (int phase = 0; phase < 4; phase++) begin
+      tb_tx_desc plan[$];
+      bit [127:0] start;
+      longint unsigned key;
+      if (phase < 2) begin
+        env.regs.write(REG_TOD_INC_FRAC, inc_frac[phase]);
+        env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
+                     env.bus.last_write_resp_cycle + 16, longint'({32'd2, inc_frac[phase]}), 0);
+        env.wait_cycles(20);
+        pps_pulse();
+      end else begin
+        if (phase == 2) begin
+          env.regs.write(REG_TOD_INC_FRAC, 32'h8F5C_28F6);
+          env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
+                       env.bus.last_write_resp_cycle + 16, longint'({32'd2, 32'h8F5C_28F6}), 0);
+          env.wait_cycles(20);
+          pps_pulse();
+        end
+        env.regs.write(REG_TOD_SLEW_FRAC, (phase == 2) ? 32'sd549_756 : -32'sd549_756);
+        env.regs.write(REG_TOD_SLEW_CYCLES, 120_000);
+        tod_command(tb_tod_model::CMD_SLEW, TOD_CMD_SLEW, (phase == 2) ? 64'sd549_756 :
+                    -64'sd549_756, 120_000);
+        env.wait_cycles(20);
+        pps_pulse();
+      end
+      env.program_stream(n_streams, fixed_gap_cfg(64, 300, 0, 32'h9000, 2));
+      start = tod_now() + ns_units(30_000);
+      for (int s = 0; s < n_streams; s++) begin
+        tb_stream_cfg c = new();
+        c.set_absolute(64 + 150 * s, start + ns_units(211 * s) + 128'(32'h3000_0000 * s),
+                       ns_units(2_900 + 97 * s) | 128'(32'h1234_5678 * (s + phase + 1)));
+        c.word[W_REPEAT] = frames;
+        c.word[W_FIRST_SEQ] = 32'(phase << 16 | s << 8);
+        c.set_builder(1, 1, s % 2, s % 4, (s % 4 == 1) ? 46 : 42, 0, 31'(s + 1));
+        env.program_stream(s, c);
+      end
+      commit_sched();
+      key = env.safe_start_key();
+      for (int s = 0; s < n_streams; s++) plan_frames(s, 0, frames, plan);
+      plan_frames(n_streams, key, 20000, plan);
+      expect_more(plan);
+      env.start_stream(n_streams, key);
+      for (int s = 0; s < n_streams; s++) start_timed(s);
+      wait_gated((phase + 1) * n_streams * frames, 200000);
+      env.regs.stream_cmd(n_streams, STREAM_OP_STOP);
+      env.tx_sb.stop_stream(n_streams);
+      env.wait_cycles(1500);
+      env.tx_sb.trim_stream(n_streams);
+      env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h1F, "STREAM_RUNNING after the phase");
+      print_sched_summary();
+    end
+    tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
+                     "frames missing or extra");
+    env.check_port_counters();
+  endtask
