@@ -136,12 +136,10 @@
   // after its time-of-day key, less than one column after it on a free port
   function void sched_after(tb_frame f, tb_tx_desc d, bit port_free);
     bit [127:0] launch;
-    bit [63:0] quarter;
     if (!d.gated && !d.tod_check) return;
     gated_launches++;
     gated_last_cycle = f.cycle;
     launch = model.tod.column_units(f.cycle, f.column);
-    quarter = model.tod.inc_at(f.cycle) >> 2;
     if (launch < d.tod_key) begin
       early++;
       tb_report::error($sformatf(
@@ -152,10 +150,13 @@
                        ));
     end else if (port_free) begin
       bit [127:0] error_units = launch - d.tod_key;
+      bit [127:0] previous = (f.column == 0) ? model.tod.column_units(f.cycle - 1, 3) :
+          model.tod.column_units(f.cycle, f.column - 1);
       gated_free++;
-      if (error_units >= 128'(quarter))
+      // the column before must lie before the key: below Q late, or INC - 3Q for column 0
+      if (previous >= d.tod_key)
         tb_report::error($sformatf(
-                         "[tx] stream %0d seq %0d starts %0d units after its key on a free port",
+                         "[tx] stream %0d seq %0d starts %0d units after its key on a free port, a column late",
                          d.stream,
                          d.seq,
                          error_units
