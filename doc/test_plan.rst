@@ -240,7 +240,16 @@ Top-level tests
    * - ``sched_timed_slew``
      - Timed starts while a slew of -1000 ppm runs across the sweep visit and
        the launch: frame 0 at the first column at or after its start time,
-       never earlier
+       never earlier. At this slew the column of START is not exact, so the
+       later frames may follow ``key_0`` a whole number of columns off, which
+       the scoreboard takes from the first of them (R1-3)
+   * - ``sched_timed_tod``
+     - A STEP back 1 ms and a SET forward 1 ms written 1.5 us before a timed
+       START wait until the placed frame 0 has launched on the old time base
+       (``STATUS.TOD_WAIT`` read back). A STEP back 100 us written 8 us before
+       START acts at once and frame 0 starts on START on the new base. A STEP
+       forward past START gives a ``key_0`` that the scoreboard takes from
+       frame 0 (R1-3)
    * - ``sched_abs_step``
      - A backward ToD step of 1 s with an absolute-time frame released and a
        fixed-gap stream running, then forward steps of 1 s and 1 ms: the step
@@ -260,6 +269,35 @@ Top-level tests
        their start times, on the nominal increment and a port clock 20 ppm
        fast: every launch at the first column at or after its key, the
        largest error printed
+   * - ``sched_abs_long_period``
+     - Absolute-time periods of 4 h and of 2^48 bytes plus 5 us at the nominal
+       rate, started two and one periods late: frame 0 launches, the far
+       frame 1 holds nothing, a fixed-gap stream beside them keeps every
+       start, and the skip counts read 2 and 1 (R1-2)
+   * - ``sched_abs_set``
+     - A SET 1 s back with an absolute-time frame released waits for its
+       launch and applies within 2,616 cycles of its response, then a SET
+       forward skips 19 indices, with ``STATUS.TOD_WAIT`` and
+       ``ABS_SKIP_COUNT`` read back and a fixed-gap stream running (R2-1)
+   * - ``sched_abs_commit``
+     - A commit right after a launch changes ``ABS_PERIOD`` and ``START`` of a
+       running stream started with ``START_AT`` (next key is the last one
+       plus the new period), the same commit moves the ``START`` of a stream
+       with no key yet into the past (3 indices skipped at the reload), and
+       stop times just after a key and exactly on one end two streams (R1-5,
+       R1-6, R1-8)
+   * - ``sched_abs_tod_wait``
+     - A STEP back 1 s waiting for a released frame is replaced by a SET
+       written during the wait (R1-14), then a transmit reset during the wait
+       of a STEP forward flushes the released frame, lets the STEP act,
+       clears the skip count, and a new start goes on from the stepped time
+       (R1-15)
+   * - ``sched_abs_order``
+     - Four absolute-time streams with periods near 3 us among 64-byte
+       fixed-gap traffic, with the increment 90 ppm slow and fast and with
+       slews of +50 and -50 ppm: every frame starts where the model puts it,
+       the order free only within two columns of an absolute-time frame
+       (R1-1)
    * - ``sched_mixed``
      - All 256 streams in the four modes with fixed, stepped, random and
        weighted lengths, timed starts and stops, looped back through the
@@ -304,11 +342,22 @@ Cases for parts not built yet
 -----------------------------
 
 Absolute-time mode is specified but not built. Its tests (``sched_abs``,
-``sched_abs_step``, ``sched_abs_accuracy`` and the absolute-time streams of
-``sched_mixed.1``) are in the suite and listed as known failures until it
-lands. Among them is the backward step of 1 s with an absolute-time frame
-released and a fixed-gap stream behind it, in which the fixed-gap stream keeps
-its spacing and the step applies once the released frame has launched.
+``sched_abs_step``, ``sched_abs_accuracy``, ``sched_abs_long_period``,
+``sched_abs_set``, ``sched_abs_commit``, ``sched_abs_tod_wait``,
+``sched_abs_order`` and the absolute-time streams of ``sched_mixed.1``) are in
+the suite and listed as known failures until it lands. Among them is the
+backward step of 1 s with an absolute-time frame released and a fixed-gap
+stream behind it, in which the fixed-gap stream keeps its spacing and the step
+applies once the released frame has launched. ``sched_timed_slew`` and
+``sched_timed_tod`` wait for frame 0 of a timed start to be gated on the time
+of day.
+
+Every SET or STEP in these tests is expected to act within 2,616 cycles of its
+write response, and the stamps place it in one cycle. A test whose next
+absolute-time key after a SET or a STEP would lie less than 4 us ahead reports
+a setup error, because such a frame may be placed behind the frames already
+released and start late by an amount the specification leaves open. The last-second port counters are not modelled, so tests that move the
+seconds of the time of day leave them out of the final counter check.
 
 Mutation runs
 -------------
