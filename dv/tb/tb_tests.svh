@@ -87,6 +87,12 @@ class tb_tests;
         tb_tests_mix mix_tests = new(this);
         mix_tests.run(name);
       end
+      "sched_abs_long_period": test_sched_abs_long_period();
+      "sched_abs_set": test_sched_abs_set();
+      "sched_abs_commit": test_sched_abs_commit();
+      "sched_timed_tod": test_sched_timed_tod();
+      "sched_abs_tod_wait": test_sched_abs_tod_wait();
+      "sched_abs_order": test_sched_abs_order();
       default: begin
         tb_tests_an analyzer_tests = new(this);
         bit known;
@@ -98,6 +104,7 @@ class tb_tests;
   endtask
 
   `include "tb_tests_sched.svh"
+  `include "tb_tests_abs.svh"
 
   // COMMON SETUP
   task setup_traffic(int sig_offset = 0, bit [31:0] first_seq = 0);

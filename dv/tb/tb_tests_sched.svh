@@ -305,7 +305,7 @@
     commit_sched();
     first = vif.cyc;
     start_timed(6);
-    last = env.bus.last_write_resp_cycle + 16;
+    last = env.bus.last_write_resp_cycle + 16 + ABS_START_LOAD_CYCLES;
     skip_low = tb_model::abs_index_at(env.model.cfg[6], env.tod.at(first) +
                                       ns_units(ABS_START_SKIP_NS));
     skip_high = tb_model::abs_index_at(env.model.cfg[6], env.tod.at(last) +
@@ -459,7 +459,7 @@
     env.regs.write(REG_TOD_STEP_NS, 32'(step_ns));
     env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
     env.tod.pend(tb_tod_model::CMD_STEP, env.bus.last_write_addr_cycle,
-                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES + 16, step_sec, longint'(step_ns));
+                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, step_sec, longint'(step_ns));
     wait_tod_placed();
     applied = env.tod.epochs[$].cycle;
     $display("[sched] STEP %0d s %0d ns applied in cycle %0d", step_sec, step_ns, applied);
@@ -509,7 +509,7 @@
     env.regs.write(REG_TOD_STEP_NS, 0);
     env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
     env.tod.pend(tb_tod_model::CMD_STEP, env.bus.last_write_addr_cycle,
-                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES + 16, -1, 0);
+                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, -1, 0);
     env.regs.read(REG_STATUS, status);
     if (vif.cyc + 20 < key_cycle)
       tb_report::check(status[STATUS_TOD_WAIT], "STATUS.TOD_WAIT clear while a released frame waits");
@@ -531,6 +531,8 @@
     abs_step(1, 0, applied);
     abs_sent = 2;
     next_k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
+    tb_report::check(tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(4000))
+                     == next_k, "[sched] test setup: a key less than 4 us after the step");
     skips = 32'(next_k - abs_sent);
     plan = {};
     resume_abs(1, abs_sent, next_k, 1, plan);
@@ -542,6 +544,8 @@
     abs_step(0, 1_000_000, applied);
     abs_sent = 3;
     next_k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
+    tb_report::check(tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(4000))
+                     == next_k, "[sched] test setup: a key less than 4 us after the step");
     skips = 32'(next_k - abs_sent);
     plan = {};
     resume_abs(1, abs_sent, next_k, 1, plan);
@@ -557,7 +561,7 @@
     check_skip_count(1, skips);
     tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
                      "frames missing or extra after the steps");
-    env.check_port_counters();
+    env.check_port_counters(0);  // the seconds moved
   endtask
 
   // SHADOW COMMIT IN THE CYCLE OF A LAUNCH
@@ -742,7 +746,7 @@
       commit_sched();
       first = vif.cyc;
       for (int s = 0; s < n_streams; s++) start_timed(s);
-      last = env.bus.last_write_resp_cycle + 16;
+      last = env.bus.last_write_resp_cycle + 16 + ABS_START_LOAD_CYCLES;
       tb_report::check(env.tod.at(last) + ns_units(ABS_START_SKIP_NS) < base,
                        "[sched] test setup: start commands too late for the first key");
       for (int s = 0; s < n_streams; s++) begin
@@ -868,7 +872,8 @@
   endtask
 
   // A timed start while a slew of -1000 ppm runs across the sweep visit and the launch: frame 0
-  // still starts at the first column at or after its start time, never earlier
+  // still starts at the first column at or after its start time, never earlier. The later
+  // frames follow key_0, which at this slew may miss the column of START by whole columns.
   task test_sched_timed_slew();
     tb_tx_desc plan[$];
     bit [127:0] start;
@@ -889,6 +894,7 @@
     pps_pulse();
     for (int s = 0; s < 2; s++) plan_frames(s, 0, 10, plan);
     expect_more(plan);
+    for (int s = 0; s < 2; s++) env.tx_sb.column_float[s] = 1;
     for (int s = 0; s < 2; s++) start_timed(s);
     env.drain(200000);
     print_sched_summary();
