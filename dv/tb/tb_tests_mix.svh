@@ -356,7 +356,6 @@ class tb_tests_mix;
     bit skip_absolute = $test$plusargs("SCHEDULE_TIME_ONLY");
     tb_stream_cfg configs[2][$];
     int switch_at[2][$];
-    bit [127:0] abs_last[2][$];  // time-of-day key of the launching frame at each commit
     env.loop_on = 0;
     base.setup_traffic();
     base.write_mix(lengths, weights);
@@ -456,11 +455,10 @@ class tb_tests_mix;
       env.model.mix_weight = base.mix_shadow_weight;
       configs[s].push_back(c[s].copy());
       switch_at[s].push_back(launching.index + 1);
-      abs_last[s].push_back(launching.tod_key);
       begin
         tb_tx_desc fresh[$];
         int unsigned first_index = launching.index + 1;
-        plan_switches(s, configs[s], switch_at[s], abs_last[s], fresh);
+        plan_switches(s, configs[s], switch_at[s], fresh);
         foreach (env.tx_sb.expected[i])
         if (env.tx_sb.expected[i].stream == s && env.tx_sb.expected[i].index < first_index)
           first_index = env.tx_sb.expected[i].index;
@@ -482,31 +480,19 @@ class tb_tests_mix;
     env.check_port_counters();
   endtask
 
-  // A stream planned from its start through each commit. After a commit an absolute-time
-  // stream keys its next frame at the launching frame's key plus the new period.
+  // A stream planned from its start through each commit
   function void plan_switches(int stream, tb_stream_cfg configs[$], int switch_at[$],
-                              bit [127:0] abs_last[$], ref tb_tx_desc plan[$]);
+                              ref tb_tx_desc plan[$]);
     tb_sched_gen g;
-    bit [127:0] anchor = 0;
-    longint unsigned anchor_k = 0;
     env.model.cfg[stream] = configs[0];
     g = env.model.sched_start(stream, start_key[stream], start_cycle[stream], start_index[stream]);
     env.model.cfg[stream] = configs[configs.size()-1];
     for (int part = 0; part <= switch_at.size(); part++) begin
       int limit = (part < switch_at.size()) ? switch_at[part] : 1000;
-      if (part > 0) begin
-        tb_stream_cfg c = configs[part];
-        env.model.sched_recommit(g, c);
-        anchor = abs_last[part-1];
-        anchor_k = g.k - 1;
-      end
+      if (part > 0) env.model.sched_recommit(g, configs[part]);
       while (g.j < limit) begin
         tb_tx_desc d = env.model.sched_next(g);
         if (d == null) break;
-        if (d.gated && part > 0) begin
-          d.tod_key = anchor + 128'(g.k - 1 - anchor_k) * configs[part].abs_period();
-          d.key = env.model.tod_column(d.tod_key, d.plan_cycle);
-        end
         plan.push_back(d);
       end
     end
