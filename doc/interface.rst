@@ -139,11 +139,23 @@ A command takes effect in one cycle, no later than 16 cycles after its write
 response, at the same cycle for the host view and both stamps. A change of
 ``TOD_INC_*`` takes effect in the same way. SLEW takes ``TOD_SLEW_FRAC`` and
 ``TOD_SLEW_CYCLES`` as they are when the command is written. When SET and
-STEP are written together, SET acts and STEP is dropped. SET and STEP wait
-while absolute-time frames are released (see time-of-day commands with
-absolute-time frames running). ``TOD_SET_NS`` and
+STEP are written together, SET acts and STEP is dropped. ``TOD_SET_NS`` and
 ``TOD_STEP_NS`` must be below 10^9, and a slew must not make the increment
 negative. Other values give an undefined time.
+
+SET and STEP also wait while the scheduler holds frames gated on the time of
+day (see time-of-day commands with absolute-time frames running). A waiting
+command keeps the ``TOD_SET_*`` or ``TOD_STEP_*`` values of its write, so
+later writes to those registers do not change it. It takes effect in one
+cycle ``m``, no later than 15 cycles after the scheduler allows it, so the
+16-cycle bound above holds whenever nothing is gated. The bound with gated
+frames is given in that section. ``STATUS.TOD_WAIT`` reads 1 from the write
+response of every SET or STEP until the cycle before ``m``, and 0 from ``m``
+on. A SET or STEP written while an earlier one still waits replaces it, and
+the earlier one never acts. Once the scheduler has allowed the earlier one,
+which can happen up to 14 cycles before it takes effect, it is no longer
+replaced, and a later command acts after it. SLEW and ``TOD_INC_*`` changes
+never wait, also while a SET or STEP waits.
 
 PPS capture
 ~~~~~~~~~~~
@@ -1302,7 +1314,7 @@ Control and status
      - RO
      - 0
      - [0] COMMIT_BUSY, [1] TX_IN_RESET, [2] RX_IN_RESET, [3] ACTIVE_BANK,
-       [4] TOD_WAIT (a SET or STEP waits for released absolute-time frames)
+       [4] TOD_WAIT (a SET or STEP has not yet taken effect)
    * - 0x014
      - STREAM_CMD
      - WO
@@ -1870,8 +1882,8 @@ stated here so that the design and the tests follow it when they land.
 * Absolute-time mode (mode 3) with the skipped-frame count and the rule for
   SET and STEP with absolute-time frames running, as specified above. Until
   it is built, a start of a stream in mode 3 is ignored, ``ABS_SKIP_SELECT``
-  and ``ABS_SKIP_COUNT`` answer SLVERR, ``STATUS.TOD_WAIT`` reads 0 and SET
-  and STEP act as without absolute-time frames.
+  and ``ABS_SKIP_COUNT`` answer SLVERR, and SET and STEP act as without
+  absolute-time frames.
 
 References
 ----------

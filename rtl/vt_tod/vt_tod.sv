@@ -12,8 +12,14 @@ module vt_tod
     output rx_ts_t     o_rx_col_ts[COL_N],
     output logic       o_sec_tick,
     output gate_time_t o_gate_time,
-    input  logic       i_jump_go,  // a waiting SET or STEP may apply
-    output logic       o_jump  // a SET or STEP applied: first cycle of o_stat.now on the new base
+    // SET and STEP: a command applies in the first cycle f in which it waits
+    // and i_jump_go is high. o_jump is high in cycle m = f + 14, the first
+    // cycle whose o_stat.now, transmit column stamps (of the word at the port
+    // in m) and receive stamps are on the new base. The gate view is on it
+    // from cycle m - TX_GATE_LEAD. o_stime never changes. o_stat.jump_wait is
+    // high from the cycle after the command until m - 1.
+    input  logic       i_jump_go,
+    output logic       o_jump
 );
 
   // PIPELINE OFFSETS
@@ -66,8 +72,10 @@ module vt_tod
   endfunction
 
   // COMMAND INPUT
-  logic                       set_r;
-  logic                       step_r;
+  logic                       jump_pend_r;  // a SET or STEP waits for i_jump_go
+  logic                       jump_set_r;  // the waiting command is a SET
+  logic                       jump_fire_r;
+  logic                       jump_fire;
   logic                       slew_cmd_r;
   logic        [   SEC_W-1:0] set_sec_r;
   logic        [    NS_W-1:0] set_ns_r;
@@ -90,10 +98,16 @@ module vt_tod
       (ADDEND_W + 1)'($signed(slew_frac))
   );
 
+  // A SET or STEP is held with its values until i_jump_go allows it, and a
+  // newer one replaces it. Two applies are a cycle apart at least, because
+  // the master counter cannot take two STEPs in consecutive cycles.
+  assign jump_fire = jump_pend_r && i_jump_go && !jump_fire_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      set_r          <= 1'b0;
-      step_r         <= 1'b0;
+      jump_pend_r    <= 1'b0;
+      jump_set_r     <= 1'b0;
+      jump_fire_r    <= 1'b0;
       slew_cmd_r     <= 1'b0;
       set_sec_r      <= '0;
       set_ns_r       <= '0;
@@ -105,14 +119,19 @@ module vt_tod
       addend_plain_r <= ADDEND_DEFAULT;
       addend_slew_r  <= ADDEND_DEFAULT;
     end else begin
-      set_r          <= i_ctrl.set;
-      step_r         <= i_ctrl.step;
+      jump_fire_r <= jump_fire;
+      if (i_ctrl.set || i_ctrl.step) begin
+        jump_pend_r    <= 1'b1;
+        jump_set_r     <= i_ctrl.set;
+        set_sec_r      <= i_ctrl.set_sec;
+        set_ns_r       <= i_ctrl.set_ns;
+        step_sec_r     <= i_ctrl.step_sec;
+        step_ns_r      <= i_ctrl.step_ns;
+        step_ns_wrap_r <= {1'b0, i_ctrl.step_ns} - NS_WRAP;
+      end else if (jump_fire) begin
+        jump_pend_r <= 1'b0;
+      end
       slew_cmd_r     <= i_ctrl.slew;
-      set_sec_r      <= i_ctrl.set_sec;
-      set_ns_r       <= i_ctrl.set_ns;
-      step_sec_r     <= i_ctrl.step_sec;
-      step_ns_r      <= i_ctrl.step_ns;
-      step_ns_wrap_r <= {1'b0, i_ctrl.step_ns} - NS_WRAP;
       slew_cycles_r  <= i_ctrl.slew_cycles;
       slew_frac_r    <= slew_frac;
       addend_plain_r <= ADDEND_W'({i_ctrl.inc_ns, i_ctrl.inc_frac});
@@ -156,7 +175,7 @@ module vt_tod
     addend_nxt = slew_active_nxt ? addend_slew_r : addend_plain_r;
     quarter3_nxt = slew_active_nxt ? three_quarters(addend_slew_r) : three_quarters(addend_plain_r);
     addend_ns = NS_W'(addend_nxt[ADDEND_W-1:FRAC_W]);
-    step_now = step_r && !set_r;
+    step_now = jump_fire && !jump_set_r;
 
     ns_op_nxt = addend_ns + (step_now ? step_ns_r : '0);
     ns_op_wrap_nxt = {1'b0, addend_ns} + (step_now ? step_ns_wrap_r : NEG_NS_WRAP);
@@ -183,7 +202,7 @@ module vt_tod
       ns_op_r       <= ns_op_nxt;
       ns_op_wrap_r  <= ns_op_wrap_nxt;
       sec_op_r      <= sec_op_nxt;
-      load_r        <= set_r;
+      load_r        <= jump_fire && jump_set_r;
       load_sec_r    <= set_sec_r;
       load_ns_r     <= set_ns_r;
     end
@@ -389,9 +408,24 @@ module vt_tod
 
   assign o_sec_tick = sec_tick_r;
 
-  // SET and STEP apply without waiting until gated frames exist.
-  wire unused_jump_go = i_jump_go;
-  assign o_jump = 1'b0;
+  // JUMP
+  // A SET or STEP applied in cycle f reaches the host view in cycle
+  // f + JUMP_LAG, which o_jump marks. The wait shows until then.
+  localparam int JUMP_LAG = MASTER_LEAD + 2;
+
+  logic [JUMP_LAG-1:0] jump_line_r;
+  logic                jump_wait;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jump_line_r <= '0;
+    end else begin
+      jump_line_r <= {jump_line_r[JUMP_LAG-2:0], jump_fire};
+    end
+  end
+
+  assign o_jump    = jump_line_r[JUMP_LAG-1];
+  assign jump_wait = jump_pend_r || (jump_line_r[JUMP_LAG-2:0] != '0);
 
   // PPS CAPTURE
   // Two synchronizer flops and the edge register put the capture PPS_SYNC_LAG
@@ -458,7 +492,7 @@ module vt_tod
     o_stat.pps         = pps_time_r;
     o_stat.pps_seen    = pps_seen_r;
     o_stat.slew_active = slew_active_r;
-    o_stat.jump_wait   = 1'b0;
+    o_stat.jump_wait   = jump_wait;
     o_stat.stime       = stime_r;
   end
 
@@ -474,8 +508,11 @@ module vt_tod
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl.step |-> i_ctrl.step_ns < NS_PER_SEC
   )
   else $error("vt_tod: STEP nanoseconds out of range");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r |=> !step_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_now |=> !step_now)
   else $error("vt_tod: STEP in two consecutive cycles");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ctrl.set || i_ctrl.step) |=>
+      jump_wait)
+  else $error("vt_tod: SET or STEP without the wait");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slew_active_r |-> !addend_slew_full[ADDEND_W])
   else $error("vt_tod: slewed increment below zero");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) norm_r.time_.ns < NS_PER_SEC)

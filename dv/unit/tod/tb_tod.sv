@@ -50,6 +50,8 @@ module tb_tod;
   rx_ts_t    rx_col_ts[COL_N];
   logic      sec_tick;
   gate_time_t gate_time;
+  logic      jump_go;
+  logic      jump;
 
   vt_tod u_dut (
       .i_clk      (clk),
@@ -62,8 +64,8 @@ module tb_tod;
       .o_rx_col_ts(rx_col_ts),
       .o_sec_tick (sec_tick),
       .o_gate_time(gate_time),
-      .i_jump_go  (1'b1),
-      .o_jump     ()
+      .i_jump_go  (jump_go),
+      .o_jump     (jump)
   );
 
   initial clk = 1'b0;
@@ -108,6 +110,27 @@ module tb_tod;
 
   pend_t pend[4];
 
+  // SET and STEP mirror: a command waits until jump_go, applies in cycle f
+  // and reaches the host view in cycle f + JUMP_LAG.
+  localparam int JUMP_LAG = 14;
+
+  typedef struct {
+    int              apply_at;
+    int              issued;
+    bit              set;
+    mtime_t          set_to;
+    int unsigned     step_sec;
+    longint unsigned step_nf;
+  } jump_t;
+
+  bit    jm_pend;
+  jump_t jm_cmd;
+  bit    jm_fire_prev;
+  jump_t jm_flight[$];
+  int    jumps_applied;
+  int    jumps_replaced;
+  int    jump_wait_cycles;  // cycles with a command held by jump_go
+
   function automatic bit same(input mtime_t a, input mtime_t b);
     return a.sec == b.sec && a.nf == b.nf;
   endfunction
@@ -136,6 +159,10 @@ module tb_tod;
       slew_left = 0;
       slew_val  = 0;
       foreach (pend[cmd]) pend[cmd].active = 1'b0;
+      jm_pend = 1'b0;
+      jm_fire_prev = 1'b0;
+      jm_flight.delete();
+      if (jump) fail("jump marked in the reset cycle");
       t_hist[0] = '{sec: 0, nf: 0};
       if (!same(got, t_hist[0])) fail($sformatf("time after reset %s", show(got)));
       return;
@@ -146,17 +173,18 @@ module tb_tod;
     inc_eff = inc_base + slew_part;
     want = add_nf(prev, inc_eff);
 
-    if (pend[CMD_SET].active && same(got, pend[CMD_SET].set_to) && !same(got, want)) begin
-      want = got;
-      applied(CMD_SET);
-    end else if (pend[CMD_STEP].active) begin
-      mtime_t stepped;
-      stepped = add_nf(want, pend[CMD_STEP].step_nf);
-      stepped.sec += pend[CMD_STEP].step_sec;
-      if (same(got, stepped) && !same(got, want)) begin
-        want = got;
-        applied(CMD_STEP);
+    if ((jm_flight.size() != 0) && (jm_flight[0].apply_at == cur)) begin
+      if (jm_flight[0].set) begin
+        want = jm_flight[0].set_to;
+      end else begin
+        want = add_nf(want, jm_flight[0].step_nf);
+        want.sec += jm_flight[0].step_sec;
       end
+      if (!jump) fail("SET or STEP reached the host view without o_jump");
+      jumps_applied++;
+      void'(jm_flight.pop_front());
+    end else if (jump) begin
+      fail("o_jump without a SET or STEP");
     end
     if (pend[CMD_SLEW].active && pend[CMD_SLEW].slew_cycles > 0) begin
       longint unsigned slewed;
@@ -196,6 +224,36 @@ module tb_tod;
           pend[cmd].active = 1'b0;
         end
       end
+    end
+  endfunction
+
+  // Wait flag, then the apply of the waiting command in this cycle, then a
+  // new command, in the order the unit takes them
+  function automatic void check_jump();
+    if (stat.jump_wait !== (jm_pend || (jm_flight.size() != 0))) begin
+      fail($sformatf("TOD_WAIT %0b, expected %0b", stat.jump_wait, jm_pend || (jm_flight.size() != 0)));
+    end
+    if (jm_pend && !jump_go) jump_wait_cycles++;
+    if (jm_pend && jump_go && !jm_fire_prev) begin
+      jm_cmd.apply_at = cur + JUMP_LAG;
+      if (cur == jm_cmd.issued + 1) begin
+        if (jm_cmd.apply_at - jm_cmd.issued > CMD_WINDOW) fail("SET or STEP later than its window");
+        if (jm_cmd.apply_at - jm_cmd.issued > latency_max) latency_max = jm_cmd.apply_at - jm_cmd.issued;
+      end
+      jm_flight.push_back(jm_cmd);
+      jm_pend = 1'b0;
+      jm_fire_prev = 1'b1;
+    end else begin
+      jm_fire_prev = 1'b0;
+    end
+    if (ctrl.set || ctrl.step) begin
+      if (jm_pend) jumps_replaced++;
+      jm_pend = 1'b1;
+      jm_cmd.issued = cur;
+      jm_cmd.set = ctrl.set;
+      jm_cmd.set_to = '{ctrl.set_sec, {ctrl.set_ns, 32'd0}};
+      jm_cmd.step_sec = ctrl.step_sec;
+      jm_cmd.step_nf = {ctrl.step_ns, 32'd0};
     end
   endfunction
 
@@ -313,18 +371,7 @@ module tb_tod;
       end
       stat_last = stat;
 
-      if (ctrl.set)
-        pend[CMD_SET] = '{
-            active: 1,
-            issued: cur,
-            set_to: '{ctrl.set_sec, {ctrl.set_ns, 32'd0}},
-            default: 0
-        };
-      if (ctrl.step) begin
-        pend[CMD_STEP] = '{active: 1, issued: cur, default: 0};
-        pend[CMD_STEP].step_sec = ctrl.step_sec;
-        pend[CMD_STEP].step_nf = {ctrl.step_ns, 32'd0};
-      end
+      check_jump();
       if (ctrl.slew) begin
         pend[CMD_SLEW] = '{active: 1, issued: cur, default: 0};
         pend[CMD_SLEW].slew = longint'($signed(ctrl.slew_frac));
@@ -359,9 +406,80 @@ module tb_tod;
     @(negedge clk);
   endtask
 
+  task automatic pulse_step(input int unsigned sec, input int unsigned ns);
+    ctrl.step_sec = sec;
+    ctrl.step_ns  = ns;
+    ctrl.step     = 1'b1;
+    @(negedge clk);
+    ctrl.step = 1'b0;
+  endtask
+
+  // Host fields changed without a command, which a waiting command ignores
+  task automatic scramble_fields();
+    ctrl.set_sec  = $urandom;
+    ctrl.set_ns   = $urandom % 1_000_000_000;
+    ctrl.step_sec = $urandom;
+    ctrl.step_ns  = $urandom % 1_000_000_000;
+  endtask
+
+  // SET and STEP held back by jump_go, replaced while they wait, mixed with
+  // SLEW and increment changes that never wait
+  task automatic jump_waits(input int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      jump_go = 1'b0;
+      if ($urandom % 2 == 0) pulse_set($urandom % 8, $urandom % 1_000_000_000);
+      else pulse_step($urandom_range(0, 2) - 1, $urandom % 1_000_000_000);
+      cycles($urandom_range(0, 40));
+      case ($urandom % 6)
+        0: pulse_set($urandom % 8, 999_999_000 + $urandom % 1000);
+        1: pulse_step(0, $urandom % 1_000_000);
+        2: scramble_fields();
+        3: set_inc(INC_NS_W'($urandom_range(2, 3)), $urandom);
+        4: begin
+          ctrl.slew_frac   = $urandom;
+          ctrl.slew_cycles = $urandom_range(1, 100);
+          ctrl.slew        = 1'b1;
+          @(negedge clk);
+          ctrl.slew = 1'b0;
+        end
+        default: ;
+      endcase
+      cycles($urandom_range(CMD_WINDOW + 4, 300));
+      case ($urandom % 5)
+        // A STEP written in the cycle in which the waiting command applies
+        2: begin
+          jump_go = 1'b1;
+          pulse_step(0, $urandom % 1_000_000_000);
+        end
+        // One cycle of jump_go
+        0: begin
+          jump_go = 1'b1;
+          @(negedge clk);
+          jump_go = 1'b0;
+          cycles(CMD_WINDOW + 4);
+        end
+        // jump_go toggling, with a command written while one is in flight
+        1: begin
+          jump_go = 1'b1;
+          cycles($urandom_range(1, 6));
+          pulse_step(0, $urandom % 1_000_000_000);
+          repeat (40) begin
+            jump_go = 1'($urandom % 2);
+            @(negedge clk);
+          end
+        end
+        default: jump_go = 1'b1;
+      endcase
+      jump_go = 1'b1;
+      cycles(CMD_WINDOW + 4);
+      if (round % 10 == 5) set_inc(INC_NS_DEFAULT, INC_FRAC_DEFAULT);
+    end
+  endtask
+
   task automatic reset_block(input int length);
     rst_n = 1'b0;
     ctrl = '0;
+    jump_go = 1'b1;
     ctrl.inc_ns = INC_NS_DEFAULT;
     ctrl.inc_frac = INC_FRAC_DEFAULT;
     cycles(length);
@@ -422,6 +540,9 @@ module tb_tod;
     pps_checks = 0;
     ticks = 0;
     latency_max = 0;
+    jumps_applied = 0;
+    jumps_replaced = 0;
+    jump_wait_cycles = 0;
     gate_checks = 0;
     gate_unwrapped = 0;
     reset_block(4);
@@ -481,7 +602,32 @@ module tb_tod;
     end
     cycles(40);
 
+    // SET and STEP waits, SET and STEP written together, and a block reset
+    // while a command waits
+    jump_waits(60);
+    ctrl.set_sec = 3;
+    ctrl.set_ns = 999_999_990;
+    ctrl.step_sec = 1;
+    ctrl.step_ns = 5;
+    ctrl.set = 1'b1;
+    ctrl.step = 1'b1;
+    @(negedge clk);
+    ctrl.set = 1'b0;
+    ctrl.step = 1'b0;
+    cycles(CMD_WINDOW + 4);
+    jump_go = 1'b0;
+    pulse_step(1, 0);
+    cycles(50);
+    reset_block(3);
+    cycles(100);
+    jump_waits(10);
+    cycles(40);
+
     if (gate_unwrapped == 0) fail("no gate column past 10^9 ns");
+    if (jumps_applied < 50 || jumps_replaced < 5 || jump_wait_cycles < 1000) begin
+      fail($sformatf("too few waits: %0d applied, %0d replaced, %0d cycles held", jumps_applied,
+                     jumps_replaced, jump_wait_cycles));
+    end
     if (pps_checks < 5 || ticks < 20 || latency_max == 0) begin
       fail($sformatf("too little seen: %0d PPS, %0d ticks", pps_checks, ticks));
     end
@@ -490,6 +636,8 @@ module tb_tod;
         cur, pps_checks, ticks, latency_max, errors);
     $display("tb_tod: %0d gate views checked, %0d columns past 10^9 ns", gate_checks,
              gate_unwrapped);
+    $display("tb_tod: %0d SET and STEP applied, %0d replaced while waiting, %0d cycles held",
+             jumps_applied, jumps_replaced, jump_wait_cycles);
     if (errors != 0) $fatal(1, "tb_tod FAILED");
     $display("tb_tod PASSED");
     $display("RESULT: PASS");
