@@ -179,6 +179,7 @@ module vt_fbld_cfg
       .i_valid    (read_valid_r[LAST_READ]),
       .i_stream   (read_desc_r[LAST_READ].stream),
       .i_index    (read_desc_r[LAST_READ].index),
+      .i_first    (read_desc_r[LAST_READ].first),
       .i_mods     (tbl_cfg.mods),
       .i_ip_en    (tbl_cfg.ip_en),
       .i_ip_offset(tbl_cfg.ip_offset),

@@ -8,6 +8,7 @@ module vt_fbld_mod
     input  logic                      i_valid,
     input  logic      [ TX_SID_W-1:0] i_stream,
     input  logic      [         31:0] i_index,
+    input  logic                      i_first,  // frame 0 of a start: seed the values
     input  mod_cfg_t  [MOD_COUNT-1:0] i_mods,
     input  logic                      i_ip_en,
     input  logic      [          5:0] i_ip_offset,
@@ -103,7 +104,7 @@ module vt_fbld_mod
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       s1_stream_r  <= i_stream;
-      s1_first_r   <= (i_index == '0);
+      s1_first_r   <= i_first;
       s1_prep_r    <= prep;
       s1_ip_en_r   <= i_ip_en && (i_ip_offset <= 6'(IP_OFFSET_MAX + 1));
       s1_ip_word_r <= i_ip_offset[5:1];
@@ -213,7 +214,7 @@ module vt_fbld_mod
   // ASSERTIONS
 `ifndef SYNTHESIS
   // The state step relies on every stream's frames arriving in order and
-  // without gaps from frame 0 on.
+  // without gaps from its first frame on. The frame number wraps.
   logic [31:0] check_index_r[TX_STREAMS];
   logic [TX_STREAMS-1:0] check_seen_r;
 
@@ -227,7 +228,7 @@ module vt_fbld_mod
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && (i_index != '0) |->
+      i_valid && !i_first |->
       check_seen_r[i_stream] && (i_index == check_index_r[i_stream] + 32'd1))
   else $error("vt_fbld_mod: frame number out of sequence");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_hdr.ip_en))

@@ -157,6 +157,8 @@ module tb_fbld;
   int unsigned win_writes;
   bit [31:0] next_seq[TX_STREAMS];
   bit [31:0] next_index[TX_STREAMS];
+  bit [TX_STREAMS-1:0] started;
+  int unsigned index_wraps;  // frames numbered 0 after the first
   bit [31:0] mod_state[TX_STREAMS][MOD_COUNT];
   int unsigned mod_wraps[MOD_COUNT];  // increment and decrement wraps, random draws, overlaps
   int unsigned restarts;
@@ -355,7 +357,7 @@ module tb_fbld;
       mod_cfg_model_t mod;
       mod = cfg.mods[index];
       mod_state[d.stream][index] =
-          mod_next(mod, mod_state[d.stream][index], d.index == 0, mod_wraps[mod.mode]);
+          mod_next(mod, mod_state[d.stream][index], d.first, mod_wraps[mod.mode]);
       if (mod.mode == 0) begin
         continue;
       end
@@ -725,7 +727,19 @@ module tb_fbld;
     d.seq = next_seq[d.stream];
     if ($urandom % 64 == 0) begin
       next_index[d.stream] = 0;
+      started[d.stream] = 1'b0;
       restarts++;
+    end
+    d.first = !started[d.stream];
+    started[d.stream] = 1'b1;
+    // A start whose frame numbers run through the 32-bit wrap stands for a
+    // stream that has sent nearly 2^32 frames: only the first frame seeds
+    // the modifiers.
+    if (d.first && ($urandom % 4 == 0)) begin
+      next_index[d.stream] = 32'hFFFF_FFFF - 32'(urange(0, 40));
+    end
+    if (!d.first && (next_index[d.stream] == 0)) begin
+      index_wraps++;
     end
     d.index = next_index[d.stream];
     next_index[d.stream] = next_index[d.stream] + 1;
@@ -734,7 +748,6 @@ module tb_fbld;
     d.key = STIME_W'({$urandom, $urandom});
     d.tod_gate = 1'($urandom % 2);
     d.tod_key = {$urandom, $urandom, $urandom};
-    d.first = (d.index == 0);
     return d;
   endfunction
 
@@ -746,6 +759,7 @@ module tb_fbld;
       for (int stream = 0; stream < TX_STREAMS; stream++) begin
         next_index[stream] = 0;
       end
+      started = '0;
       accepted = '{0, 0};
       if (desc_valid && desc_ready) begin
         fail("descriptor taken in reset");
@@ -1192,6 +1206,8 @@ module tb_fbld;
       tpl_known[index] = 1'b0;
     end
     restarts = 0;
+    index_wraps = 0;
+    started = '0;
     mod_wraps = '{0, 0, 0, 0};
     ip_frames = 0;
     udp_frames = 0;
@@ -1314,7 +1330,9 @@ module tb_fbld;
     $display(
         "modifiers: overlapping bits %0d, increment wraps %0d, decrement wraps %0d, restarts %0d",
         mod_wraps[0], mod_wraps[1], mod_wraps[2], restarts);
-    if (mod_wraps[0] == 0 || mod_wraps[1] == 0 || mod_wraps[2] == 0 || restarts == 0) begin
+    $display("frame numbers wrapped through 0 after the first frame: %0d", index_wraps);
+    if (mod_wraps[0] == 0 || mod_wraps[1] == 0 || mod_wraps[2] == 0 || restarts == 0 ||
+        index_wraps == 0) begin
       fail("a modifier corner was not reached");
     end
     $display(
