@@ -25,6 +25,8 @@ rtl/vt_sched/vt_sched_timed.sv
 rtl/vt_sched/vt_sched_gen_state.sv
 rtl/vt_sched/vt_sched_com_state.sv
 rtl/vt_sched/vt_sched_release.sv
+rtl/vt_sched/vt_sched_abs_div.sv
+rtl/vt_sched/vt_sched_abs.sv
 rtl/vt_sched/vt_sched.sv
 rtl/vt_fbld/vt_fbld_pkg.sv
 rtl/vt_fbld/vt_fbld_cfg.sv

@@ -36,12 +36,7 @@ module vt_sched
 );
 
   localparam int CMD_DEPTH = 8;
-
-  // Absolute-time mode is not built: SET and STEP never wait and no stream
-  // skips a key.
-  assign o_jump_go        = 1'b1;
-  assign o_abs_skip_count = '0;
-  wire unused_abs = i_jump_wait ^ i_jump ^ i_gate_launch ^ (^i_abs_skip_sel);
+  localparam int GATED_W = 12;  // gated frames between release and launch
   localparam logic [TX_SID_W-1:0] LAST_STREAM = TX_SID_W'(TX_STREAMS - 1);
 
   typedef enum logic [1:0] {
@@ -73,6 +68,38 @@ module vt_sched
   stime_t com_key_r[TX_STREAMS];  // last released key, or the first key
   stime_t com_key_nxt[TX_STREAMS];
   logic [TX_STREAMS-1:0] parked_r;  // started, waiting for the sweep to place frame 0
+  logic [TX_STREAMS-1:0] placed_r;  // frame 0 of a timed start placed and not yet released
+  logic [TX_STREAMS-1:0] placed_nxt;
+
+  // ABSOLUTE-TIME STATE
+  // A SET or STEP that waits removes the pending absolute-time frames (flush),
+  // and its first cycle on the new base (jump) regenerates their streams.
+  logic                  jump_wait_r;
+  logic                  jump_event;
+  logic                  abs_flush;
+  logic [TX_STREAMS-1:0] abs_kind;
+  logic [TX_STREAMS-1:0] timed_kind;
+  logic [TX_STREAMS-1:0] abs_gen_ok;
+  logic [TX_STREAMS-1:0] abs_ready;
+  logic [TX_STREAMS-1:0] abs_done;
+  logic [TX_STREAMS-1:0] cfg_absolute;
+  logic                  abs_place;
+  logic [  TX_SID_W-1:0] abs_place_stream;
+  stime_t                abs_place_key;
+  tod_t                  g1_tod_key;  // time-of-day key of the stream in the first stage
+  logic                  g1_absolute;
+  logic                  g1_gated;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jump_wait_r <= 1'b0;
+    end else begin
+      jump_wait_r <= i_jump_wait;
+    end
+  end
+
+  assign jump_event = i_jump || (jump_wait_r && !i_jump_wait);
+  assign abs_flush  = i_jump_wait || jump_event;
 
   // STATE RAM PORTS
   gen_row_t g1_row;
@@ -83,6 +110,7 @@ module vt_sched
   logic cmd_head_valid;
   cmd_t cmd_head;
   logic cmd_pop;
+  logic [$clog2(CMD_DEPTH + 2)-1:0] cmd_pending;
 
   vt_sched_cmd #(
       .DEPTH(CMD_DEPTH)
@@ -94,8 +122,46 @@ module vt_sched
       .o_valid (cmd_head_valid),
       .o_cmd   (cmd_head),
       .i_ready (cmd_pop),
-      .o_accept(o_cmd_ready)
+      .o_accept(o_cmd_ready),
+      .o_pending(cmd_pending)
   );
+
+  // COMMAND AND COMMIT ORDER
+  // Commands written before a commit act as if before it, even when they
+  // leave the queue after it: a start looks at ENABLE, MODE and START_AT as
+  // they were in the bank active at the commit.
+  logic [$clog2(CMD_DEPTH + 2)-1:0] before_commit_r;  // queued commands written before the last commit
+  logic                             before_commit;
+  logic [TX_STREAMS-1:0]            snap_startable_r;
+  logic [TX_STREAMS-1:0]            snap_absolute_r;
+  logic [TX_STREAMS-1:0]            snap_timed_r;
+  logic [TX_STREAMS-1:0]            start_startable;
+  logic [TX_STREAMS-1:0]            start_absolute;
+  logic [TX_STREAMS-1:0]            start_timed;
+  logic [TX_STREAMS-1:0]            cfg_timed;
+
+  assign before_commit   = (before_commit_r != '0);
+  assign start_startable = before_commit ? snap_startable_r : startable_r;
+  assign start_absolute  = before_commit ? snap_absolute_r : cfg_absolute;
+  assign start_timed     = before_commit ? snap_timed_r : cfg_timed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      before_commit_r <= '0;
+    end else if (i_commit) begin
+      before_commit_r <= cmd_pending;
+    end else if (cmd_pop && before_commit) begin
+      before_commit_r <= before_commit_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_commit) begin
+      snap_startable_r <= startable_r;
+      snap_absolute_r  <= cfg_absolute;
+      snap_timed_r     <= cfg_timed;
+    end
+  end
 
   // COMMAND EXECUTION
   // A start of every stream acts on all streams in one cycle when no running
@@ -122,10 +188,10 @@ module vt_sched
     cmd_is_start = (cmd_head.op == SCMD_START);
     cmd_is_stop = (cmd_head.op == SCMD_STOP);
     cmd_go       = cmd_head_valid && !i_commit && (cmd_is_stop ||
-        (cmd_is_start && !stale_r[cmd_stream]) || (!cmd_is_start && !cmd_is_stop));
-    start_all_now = cmd_head_valid && !i_commit && cmd_is_start && cmd_head.all &&
+        (cmd_is_start && (before_commit || !stale_r[cmd_stream])) || (!cmd_is_start && !cmd_is_stop));
+    start_all_now = cmd_head_valid && !i_commit && cmd_is_start && cmd_head.all && !before_commit &&
         (all_ptr_r == '0) && (stale_r == '0) && ((running_r & ~startable_r) == '0);
-    start_apply = (cmd_go && cmd_is_start && startable_r[cmd_stream]) || start_all_now;
+    start_apply = (cmd_go && cmd_is_start && start_startable[cmd_stream]) || start_all_now;
     stop_apply = cmd_go && cmd_is_stop;
     start_wait = cmd_head_valid && cmd_is_start;
 
@@ -166,7 +232,7 @@ module vt_sched
   vt_sched_sweep u_sweep (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_restart   (i_commit),
+      .i_restart   (i_commit || jump_event),
       .o_tbl_req   (o_tbl_req),
       .i_gnt       (i_tbl_rsp.gnt),
       .i_rvalid    (i_tbl_rsp.rvalid),
@@ -177,7 +243,8 @@ module vt_sched
   );
 
   always_comb begin
-    rsp_accept = rsp_valid && (i_tbl_rsp.bank == i_gen_bank) && stale_r[rsp_row] && !i_commit;
+    rsp_accept = rsp_valid && (i_tbl_rsp.bank == i_gen_bank) && stale_r[rsp_row] && !i_commit &&
+        !(i_jump_wait && abs_kind[rsp_row]);
     rsp_cfg    = cfg_from_row(i_tbl_rsp.rdata);
     rsp_any    = com_any_r[rsp_row];
     rsp_released = rsp_any ? (rsp_cfg.burst ? rsp_com.bursts : rsp_com.released) : '0;
@@ -300,6 +367,7 @@ module vt_sched
       .i_kill_valid (kill_valid),
       .i_kill_all   (kill_all),
       .i_kill_stream(kill_stream),
+      .i_kill_absolute(abs_flush),
       .o_head_valid (head_valid),
       .o_head       (head)
   );
@@ -320,12 +388,21 @@ module vt_sched
   logic      [ COUNT_W-1:0] g2_index_r;
   logic                     g2_last_r;
   step_cfg_t                g2_cfg_r;
+  logic                     g2_seen_r;  // the stream was in the first stage, kept or not
+  logic                     g2_first_r;
+  logic                     g2_gated_r;
+  logic                     g2_absolute_r;
+  tod_t                     g2_tod_key_r;
 
   // RELEASE
   logic                     rel_valid;
   logic      [TX_SID_W-1:0] rel_stream;
   stime_t                   rel_key;
   logic                     rel_last;
+  logic                     rel_first;
+  logic                     rel_gated;
+  logic                     rel_absolute;
+  tod_t                     rel_tod_key;
   com_row_t                 com_row;
   logic                     release_hold;
 
@@ -336,7 +413,7 @@ module vt_sched
       .i_rst_n     (i_rst_n),
       .i_stime     (i_stime),
       .i_gen_bank  (i_gen_bank),
-      .i_running   (running_r & ~parked_r),
+      .i_running   (running_r & ~parked_r & abs_ready),
       .i_stale     (stale_r),
       .i_gen_done  (gen_done_r),
       .i_queued    (queued_r),
@@ -349,11 +426,16 @@ module vt_sched
       .i_ins_entry (ins_entry_r),
       .i_ins_pend  (ins_pend_r),
       .i_hold      (release_hold),
+      .i_hold_absolute(i_jump_wait),
       .o_pop       (pop),
       .o_rel_valid (rel_valid),
       .o_rel_stream(rel_stream),
       .o_rel_key   (rel_key),
       .o_rel_last  (rel_last),
+      .o_rel_first (rel_first),
+      .o_rel_gated (rel_gated),
+      .o_rel_absolute(rel_absolute),
+      .o_rel_tod_key(rel_tod_key),
       .o_rel_bank  (o_release_bank),
       .o_rel_row   (com_row),
       .o_desc_valid(o_desc_valid),
@@ -378,7 +460,7 @@ module vt_sched
   logic [  TX_SID_W-1:0] g1_stream;
   logic [TX_STREAMS-1:0] can_generate;
 
-  assign can_generate = running_r & ~stale_r & ~gen_done_r & ~parked_r;
+  assign can_generate = running_r & ~stale_r & ~gen_done_r & ~parked_r & abs_gen_ok;
 
   // TIMED START AND STOP
   logic [TX_STREAMS-1:0] start_mask;
@@ -405,7 +487,6 @@ module vt_sched
       .i_slew_active (i_slew_active),
       .i_slew_frac   (i_slew_frac),
       .i_rsp_valid   (rsp_valid && (i_tbl_rsp.bank == i_gen_bank)),
-      .i_rsp_accept  (rsp_accept),
       .i_rsp_row     (rsp_row),
       .i_rsp_data    (i_tbl_rsp.rdata),
       .i_running     (running_r),
@@ -415,6 +496,9 @@ module vt_sched
       .i_stop        (stop_mask),
       .i_hold        (i_commit || start_apply || stop_apply),
       .i_commit      (i_commit),
+      .i_park        (start_timed & ~start_absolute),
+      .i_absolute    (abs_kind),
+      .i_place_hold  (i_jump_wait),
       .i_head_valid  (head_valid),
       .i_head_key    (head.key),
       .i_head_stream (head.stream),
@@ -425,6 +509,73 @@ module vt_sched
       .o_stop        (time_stop),
       .o_stop_stream (time_stop_stream)
   );
+
+  // ABSOLUTE-TIME KEYS
+  vt_sched_abs u_abs (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_stime          (i_stime),
+      .i_tod            (i_tod),
+      .i_inc_ns         (i_inc_ns),
+      .i_inc_frac       (i_inc_frac),
+      .i_slew_active    (i_slew_active),
+      .i_slew_frac      (i_slew_frac),
+      .i_cfg_write      (rsp_accept),
+      .i_cfg_stream     (rsp_row),
+      .i_cfg            (abs_cfg_from_row(i_tbl_rsp.rdata)),
+      .o_cfg_absolute   (cfg_absolute),
+      .o_cfg_timed      (cfg_timed),
+      .i_running        (running_r),
+      .i_start          (start_mask),
+      .i_start_absolute (start_absolute),
+      .i_start_timed    (start_timed),
+      .i_commit         (i_commit),
+      .i_com_read_valid (com_read_valid),
+      .i_com_read_stream(com_read_row),
+      .i_regen          (regen_apply && ((regen_action_r == REFRESH_FRESH) ||
+                                         (regen_action_r == REFRESH_ADVANCE))),
+      .i_regen_stream   (regen_row_r),
+      .i_regen_fresh    (regen_action_r == REFRESH_FRESH),
+      .i_flush          (i_jump_wait),
+      .i_jump           (jump_event),
+      .i_take           (pick_valid),
+      .i_take_stream    (pick_stream),
+      .i_gen            (g2_seen_r),
+      .i_gen_stream     (g2_stream_r),
+      .i_read_stream    (g1_stream),
+      .o_read_tkey      (g1_tod_key),
+      .o_absolute       (abs_kind),
+      .o_timed          (timed_kind),
+      .o_gen_ok         (abs_gen_ok),
+      .o_ready          (abs_ready),
+      .o_done           (abs_done),
+      .o_place          (abs_place),
+      .o_place_stream   (abs_place_stream),
+      .o_place_key      (abs_place_key),
+      .i_rel_valid      (rel_valid),
+      .i_rel_stream     (rel_stream),
+      .i_rel_absolute   (rel_absolute),
+      .i_rel_tod_key    (rel_tod_key),
+      .i_skip_sel       (i_abs_skip_sel),
+      .o_skip_count     (o_abs_skip_count)
+  );
+
+  // GATED FRAMES
+  // A SET or STEP may apply once no gated frame is between release and
+  // launch, none is being released, and no placed frame 0 of a timed start
+  // is still to come. Absolute-time frames are held back by the wait itself.
+  logic [GATED_W-1:0] gated_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gated_count_r <= '0;
+    end else begin
+      gated_count_r <= gated_count_r + GATED_W'(rel_valid && rel_gated) - GATED_W'(i_gate_launch);
+    end
+  end
+
+  assign o_jump_go = !i_rst_n ||
+      ((gated_count_r == '0) && !(rel_valid && rel_gated) && (placed_r == '0));
 
   vt_sched_pick u_pick (
       .i_clk         (i_clk),
@@ -483,6 +634,8 @@ module vt_sched
     g1_exhausted = (g1_cfg.repeat_count != '0) && (g1_count >= g1_cfg.repeat_count);
     g1_last      = (g1_cfg.repeat_count != '0) && ((g1_count + 1'b1) == g1_cfg.repeat_count) &&
         (!g1_cfg.burst || g1_burst_end);
+    g1_absolute  = abs_kind[g1_stream];
+    g1_gated     = g1_absolute || (timed_kind[g1_stream] && g1_fresh);
   end
 
 
@@ -501,7 +654,16 @@ module vt_sched
     if (!i_rst_n) begin
       g2_valid_r <= 1'b0;
     end else begin
-      g2_valid_r <= g1_valid && !g1_exhausted && !(kill_valid && (kill_all || (g1_stream == kill_stream)));
+      g2_valid_r <= g1_valid && !g1_exhausted && !(kill_valid && (kill_all || (g1_stream == kill_stream))) &&
+          !(abs_flush && g1_absolute);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      g2_seen_r <= 1'b0;
+    end else begin
+      g2_seen_r <= g1_valid;
     end
   end
 
@@ -520,6 +682,10 @@ module vt_sched
     g2_index_r   <= g1_index;
     g2_last_r    <= g1_last;
     g2_cfg_r     <= step_cfg(g1_cfg);
+    g2_first_r   <= g1_fresh;
+    g2_gated_r   <= g1_gated;
+    g2_absolute_r <= g1_absolute;
+    g2_tod_key_r <= g1_gated ? g1_tod_key : '0;
   end
 
   // GENERATE, SECOND STAGE
@@ -531,14 +697,20 @@ module vt_sched
 
   always_comb begin
     g2_len = clamp_len(g2_len_pick_r);
-    g2_apply = g2_valid_r && !(kill_valid && (kill_all || (g2_stream_r == kill_stream)));
+    g2_apply = g2_valid_r && !(kill_valid && (kill_all || (g2_stream_r == kill_stream))) &&
+        !(abs_flush && g2_absolute_r);
     g2_next = advance(g2_cfg_r, g2_key_r, g2_len, g2_len_raw_r, g2_seq_r, g2_carry_r, g2_acc_r,
                       g2_index_r, g2_lfsr_r, g2_burst_end_r, g2_pos_next_r, g2_bursts_next_r);
 
     queue_cand.key = g2_key_r;
     queue_cand.stream = g2_stream_r;
     queue_cand.slot = g2_index_r[0];
+    queue_cand.absolute = g2_absolute_r;
 
+    g2_pend.first = g2_first_r;
+    g2_pend.gated = g2_gated_r;
+    g2_pend.absolute = g2_absolute_r;
+    g2_pend.tod_key = g2_tod_key_r;
     g2_pend.seq = g2_seq_r;
     g2_pend.len = g2_len;
     g2_pend.len_raw = g2_len_raw_r;
@@ -600,7 +772,8 @@ module vt_sched
       .i_regen_row   (regen_row)
   );
 
-  assign ins_apply = i_rst_n && ins_valid_r && !(kill_valid && (kill_all || (ins_entry_r.stream == kill_stream)));
+  assign ins_apply = i_rst_n && ins_valid_r && !(kill_valid && (kill_all || (ins_entry_r.stream == kill_stream))) &&
+      !(abs_flush && ins_entry_r.absolute);
 
   // STREAM STATE UPDATE
   // Pipeline events first, then commands, then a commit, which win in that
@@ -616,10 +789,16 @@ module vt_sched
     gen_key_nxt   = gen_key_r;
     com_any_nxt   = com_any_r;
     com_key_nxt   = com_key_r;
+    placed_nxt    = placed_r;
 
     if (place) begin
       gen_key_nxt[place_stream] = place_key;
       com_key_nxt[place_stream] = place_key;
+      placed_nxt[place_stream]  = 1'b1;
+    end
+
+    if (abs_place) begin
+      gen_key_nxt[abs_place_stream] = abs_place_key;
     end
 
     if (pop) begin
@@ -638,9 +817,13 @@ module vt_sched
       end
     end
 
+    // An absolute-time stream keeps the key of this frame until its next one
+    // is placed.
     if (g2_apply) begin
       gen_fresh_nxt[g2_stream_r] = g2_next.fresh;
-      gen_key_nxt[g2_stream_r]   = g2_next.key;
+      if (!g2_absolute_r) begin
+        gen_key_nxt[g2_stream_r] = g2_next.key;
+      end
     end
 
     if (rel_valid) begin
@@ -648,6 +831,17 @@ module vt_sched
       com_key_nxt[rel_stream] = rel_key;
       if (rel_last) begin
         running_nxt[rel_stream] = 1'b0;
+      end
+      if (rel_first) begin
+        placed_nxt[rel_stream] = 1'b0;
+      end
+    end
+
+    // An absolute-time stream past STOP ends once its frames have left.
+    for (int s = 0; s < TX_STREAMS; s++) begin
+      if (abs_done[s] && (queued_r[s] == '0) &&
+          !(ins_valid_r && (ins_entry_r.stream == TX_SID_W'(s)))) begin
+        running_nxt[s] = 1'b0;
       end
     end
 
@@ -663,6 +857,16 @@ module vt_sched
       if ((regen_action_r == REFRESH_FRESH) || (regen_action_r == REFRESH_ADVANCE)) begin
         gen_fresh_nxt[regen_row_r] = regen_gen.fresh;
         gen_key_nxt[regen_row_r]   = regen_gen.key;
+      end
+    end
+
+    for (int s = 0; s < TX_STREAMS; s++) begin
+      if (abs_flush && abs_kind[s]) begin
+        need_nxt[s]   = 2'd2;
+        queued_nxt[s] = '0;
+      end
+      if (jump_event && abs_kind[s] && running_r[s]) begin
+        stale_nxt[s] = 1'b1;
       end
     end
 
@@ -705,6 +909,8 @@ module vt_sched
         queued_nxt[s] = '0;
       end
     end
+
+    placed_nxt = placed_nxt & running_nxt & ~stop_mask & ~start_mask;
   end
 
   always_ff @(posedge i_clk) begin
@@ -715,6 +921,7 @@ module vt_sched
       gen_done_r  <= '0;
       gen_fresh_r <= '0;
       com_any_r   <= '0;
+      placed_r    <= '0;
       for (int s = 0; s < TX_STREAMS; s++) begin
         need_r[s]   <= '0;
         queued_r[s] <= '0;
@@ -726,6 +933,7 @@ module vt_sched
       gen_done_r  <= gen_done_nxt;
       gen_fresh_r <= gen_fresh_nxt;
       com_any_r   <= com_any_nxt;
+      placed_r    <= placed_nxt;
       need_r      <= need_nxt;
       queued_r    <= queued_nxt;
     end

@@ -12,7 +12,8 @@ module vt_sched_cmd
     output logic        o_valid,
     output cmd_t        o_cmd,
     input  logic        i_ready,
-    output logic        o_accept
+    output logic        o_accept,
+    output logic [$clog2(DEPTH + 2)-1:0] o_pending  // commands not yet acted on
 );
 
   // ARRIVAL
@@ -70,6 +71,7 @@ module vt_sched_cmd
   // still be on their way here when it falls, so it falls two entries early.
   // It is low in reset, because the arrival stage drops a command then.
   assign o_accept = i_rst_n && (fill < $bits(fill)'(DEPTH - 2));
+  assign o_pending = $bits(o_pending)'(fill) + $bits(o_pending)'(in_valid_r);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

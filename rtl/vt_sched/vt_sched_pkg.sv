@@ -77,6 +77,10 @@ package vt_sched_pkg;
 
   // Per-frame details kept beside the queue, one row per stream and slot.
   typedef struct packed {
+    logic               first;    // frame 0 since the start
+    logic               gated;    // launch also waits for tod_key
+    logic               absolute; // keyed in time of day
+    tod_t               tod_key;
     logic [SEQ_W-1:0]   seq;
     logic [LEN_W-1:0]   len;
     logic [LEN_W-1:0]   len_raw;
@@ -91,6 +95,7 @@ package vt_sched_pkg;
     stime_t              key;
     logic [TX_SID_W-1:0] stream;
     logic                slot;
+    logic                absolute;  // removed while a SET or STEP waits
   } entry_t;
 
   // One queue position with its compare bits, as moved by the shift.
@@ -303,7 +308,97 @@ package vt_sched_pkg;
   function automatic logic row_startable(input logic [TBL_ROW_W-1:0] row);
     logic [31:0] gen_ctrl;
     gen_ctrl = row_word(row, 0);
-    return gen_ctrl[ENABLE_BIT] && (gen_ctrl[1:0] inside {MODE_FIXED_GAP, MODE_RATE, MODE_BURST});
+    return gen_ctrl[ENABLE_BIT];
+  endfunction
+
+  // ABSOLUTE TIME
+  localparam int WORD_TIME_CTRL = 14;
+  localparam int EXT_START = 16;  // extension words X0 to X2
+  localparam int EXT_STOP = 19;  // X3 and X4
+  localparam int EXT_PERIOD = 21;  // X5 to X7
+  localparam int TOD_W = $bits(tod_t);
+  localparam int SKIP_W = 32;
+
+  // Time-of-day fields of one stream row, cached for the key engine.
+  typedef struct packed {
+    logic absolute;  // mode 3
+    logic start_at;
+    logic stop_at;
+    tod_t start;
+    tod_t period;
+    tod_t stop;
+  } abs_cfg_t;
+
+  function automatic abs_cfg_t abs_cfg_from_row(input logic [TBL_ROW_W-1:0] row);
+    abs_cfg_t cfg;
+    cfg.absolute    = (row_word(row, 0)[1:0] == MODE_ABSOLUTE);
+    cfg.start_at    = row_word(row, WORD_TIME_CTRL)[0];
+    cfg.stop_at     = row_word(row, WORD_TIME_CTRL)[1];
+    cfg.start.sec   = row_word(row, EXT_START);
+    cfg.start.ns    = row_word(row, EXT_START + 1);
+    cfg.start.frac  = row_word(row, EXT_START + 2);
+    cfg.stop.sec    = row_word(row, EXT_STOP);
+    cfg.stop.ns     = row_word(row, EXT_STOP + 1);
+    cfg.stop.frac   = '0;
+    cfg.period.sec  = row_word(row, EXT_PERIOD);
+    cfg.period.ns   = row_word(row, EXT_PERIOD + 1);
+    cfg.period.frac = row_word(row, EXT_PERIOD + 2);
+    return cfg;
+  endfunction
+
+  // Time-of-day sum in two stages: the carry-select terms, then the pick.
+  typedef struct packed {
+    logic [FRAC_W:0]  frac;
+    logic [NS_W:0]    ns_plain;
+    logic [NS_W:0]    ns_carry;
+    logic [NS_W+1:0]  ns_plain_wrap;  // less one second, signed
+    logic [NS_W+1:0]  ns_carry_wrap;
+    logic [SEC_W-1:0] sec_plain;
+    logic [SEC_W-1:0] sec_carry;
+  } tod_sum_t;
+
+  function automatic tod_sum_t tod_sum_terms(input tod_t a, input tod_t b);
+    tod_sum_t sum;
+    sum.frac          = {1'b0, a.frac} + {1'b0, b.frac};
+    sum.ns_plain      = {1'b0, a.ns} + {1'b0, b.ns};
+    sum.ns_carry      = {1'b0, a.ns} + {1'b0, b.ns} + 1'b1;
+    sum.ns_plain_wrap = {2'b00, a.ns} + {2'b00, b.ns} - {2'b00, NS_PER_SEC};
+    sum.ns_carry_wrap = {2'b00, a.ns} + {2'b00, b.ns} + 1'b1 - {2'b00, NS_PER_SEC};
+    sum.sec_plain     = a.sec + b.sec;
+    sum.sec_carry     = a.sec + b.sec + 1'b1;
+    return sum;
+  endfunction
+
+  function automatic tod_t tod_sum_pick(input tod_sum_t sum);
+    tod_t            result;
+    logic            carry;
+    logic [NS_W-1:0] ns;
+    logic [NS_W+1:0] wrap;
+    carry       = sum.frac[FRAC_W];
+    ns          = carry ? sum.ns_carry[NS_W-1:0] : sum.ns_plain[NS_W-1:0];
+    wrap        = carry ? sum.ns_carry_wrap : sum.ns_plain_wrap;
+    result.frac = sum.frac[FRAC_W-1:0];
+    if (!wrap[NS_W+1]) begin
+      result.ns  = wrap[NS_W-1:0];
+      result.sec = sum.sec_carry;
+    end else begin
+      result.ns  = ns;
+      result.sec = sum.sec_plain;
+    end
+    return result;
+  endfunction
+
+  // Time-of-day order, seconds compared modulo 2^32: a is earlier than b.
+  function automatic logic tod_earlier(input tod_t a, input tod_t b);
+    logic [SEC_W-1:0] sec_diff;
+    sec_diff = a.sec - b.sec;
+    if (a.sec != b.sec) begin
+      return sec_diff[SEC_W-1];
+    end
+    if (a.ns != b.ns) begin
+      return a.ns < b.ns;
+    end
+    return a.frac < b.frac;
   endfunction
 
 endpackage

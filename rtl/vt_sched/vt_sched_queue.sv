@@ -12,6 +12,7 @@ module vt_sched_queue
     input  logic                  i_kill_valid,
     input  logic                  i_kill_all,
     input  logic   [TX_SID_W-1:0] i_kill_stream,
+    input  logic                  i_kill_absolute,
     output logic                  o_head_valid,
     output entry_t                o_head
 );
@@ -42,7 +43,8 @@ module vt_sched_queue
       cand_before[i] = !valid_r[i] ||
           entry_before(i_cand.key, i_cand.stream, entry_r[i].key, entry_r[i].stream);
       killed_mark[i] = killed_r[i] ||
-          (i_kill_valid && valid_r[i] && (entry_r[i].stream == i_kill_stream));
+          (i_kill_valid && valid_r[i] && (entry_r[i].stream == i_kill_stream)) ||
+          (i_kill_absolute && valid_r[i] && entry_r[i].absolute);
     end
     cand_before_ins = entry_before(i_cand.key, i_cand.stream, i_ins.key, i_ins.stream);
   end

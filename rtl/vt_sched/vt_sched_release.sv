@@ -20,11 +20,16 @@ module vt_sched_release
     input  entry_t                    i_ins_entry,
     input  pend_t                     i_ins_pend,
     input  logic                      i_hold,
+    input  logic                      i_hold_absolute,  // a SET or STEP waits
     output logic                      o_pop,
     output logic                      o_rel_valid,
     output logic     [  TX_SID_W-1:0] o_rel_stream,
     output stime_t                    o_rel_key,
     output logic                      o_rel_last,
+    output logic                      o_rel_first,
+    output logic                      o_rel_gated,
+    output logic                      o_rel_absolute,
+    output tod_t                      o_rel_tod_key,
     output logic                      o_rel_bank,
     output com_row_t                  o_rel_row,
     output logic                      o_desc_valid,
@@ -60,6 +65,8 @@ module vt_sched_release
   logic                         out_ready;
   logic                         out_valid;
 
+  wire unused_ins_absolute = i_ins_entry.absolute;
+
   // RELEASE DECISION
   always_ff @(posedge i_clk) begin
     window_r <= i_stime + WINDOW_NEXT;
@@ -78,7 +85,7 @@ module vt_sched_release
     in_window = !key_earlier(window_r, i_head.key);
     out_space = (32'(out_count) + 32'(rel_valid_r)) < OUT_DEPTH;
     o_pop = i_rst_n && i_head_valid && in_window && out_space && (blocking == '0) &&
-        ahead_of_gen && !i_hold;
+        ahead_of_gen && !i_hold && !(i_hold_absolute && i_head.absolute);
   end
 
   // RELEASE STAGE
@@ -102,11 +109,11 @@ module vt_sched_release
     rel_desc.bank     = rel_bank_r;
     rel_desc.seq      = rel_pend.seq;
     rel_desc.index    = rel_pend.index;
-    rel_desc.first    = (rel_pend.index == '0);
+    rel_desc.first    = rel_pend.first;
     rel_desc.len      = rel_pend.len;
     rel_desc.key      = rel_key_r;
-    rel_desc.tod_gate = 1'b0;
-    rel_desc.tod_key  = '0;
+    rel_desc.tod_gate = rel_pend.gated;
+    rel_desc.tod_key  = rel_pend.tod_key;
   end
 
   vt_ram_1r1w #(
@@ -128,6 +135,10 @@ module vt_sched_release
   assign o_rel_stream = rel_stream_r;
   assign o_rel_key    = rel_key_r;
   assign o_rel_last   = rel_pend.last;
+  assign o_rel_first  = rel_pend.first;
+  assign o_rel_gated  = rel_pend.gated;
+  assign o_rel_absolute = rel_pend.absolute;
+  assign o_rel_tod_key = rel_pend.tod_key;
 
   always_comb begin
     o_rel_row.len      = rel_pend.len;

@@ -13,7 +13,6 @@ module vt_sched_timed
     input  logic        [    FRAC_W-1:0]   i_slew_frac,
     // Table rows read by the sweep
     input  logic                           i_rsp_valid,
-    input  logic                           i_rsp_accept,
     input  logic        [  TX_SID_W-1:0]   i_rsp_row,
     input  logic        [ TBL_ROW_W-1:0]   i_rsp_data,
     // Stream state and commands
@@ -24,6 +23,9 @@ module vt_sched_timed
     input  logic        [TX_STREAMS-1:0]   i_stop,
     input  logic                           i_hold,
     input  logic                           i_commit,
+    input  logic        [TX_STREAMS-1:0]   i_park,  // a start parks the stream
+    input  logic        [TX_STREAMS-1:0]   i_absolute,  // running on absolute keys
+    input  logic                           i_place_hold,  // a SET or STEP waits
     // Launch queue head
     input  logic                           i_head_valid,
     input  stime_t                         i_head_key,
@@ -40,12 +42,7 @@ module vt_sched_timed
   // is placed once its start time is near, and the stop key is taken once the
   // stop time is near, both well before a frame can come into the window.
   localparam stime_t PLACE_LEAD = STIME_W'(LOOKAHEAD_BYTES + 2 * WORD_BYTES);
-  localparam int WORD_TIME_CTRL = 14;
-  localparam int EXT_START = 16;  // extension words X0 to X2
-  localparam int EXT_STOP = 19;  // X3 and X4
 
-  logic   [TX_STREAMS-1:0] timed_r;  // START_AT in the cached configuration
-  logic   [TX_STREAMS-1:0] timed_nxt;
   logic   [TX_STREAMS-1:0] parked_r;  // started, waiting for the sweep to place frame 0
   logic   [TX_STREAMS-1:0] parked_nxt;
   logic   [TX_STREAMS-1:0] stop_valid_r;  // stop key known
@@ -135,7 +132,7 @@ module vt_sched_timed
       o_place_key = place_floor;
     end
     o_place = start_valid && parked_r[start_row] && i_running[start_row] &&
-        !i_stale[start_row] && (!start_at || start_near);
+        !i_stale[start_row] && (!start_at || start_near) && !i_place_hold;
   end
 
   assign o_place_stream = start_row;
@@ -143,14 +140,14 @@ module vt_sched_timed
   // STOP
   // A head at or after its stream's stop key ends the stream instead of
   // leaving. Commands and commits go first and the head waits for them.
-  assign o_stop = i_head_valid && stop_valid_r[i_head_stream] &&
+  // An absolute-time stream compares STOP in time of day instead.
+  assign o_stop = i_head_valid && stop_valid_r[i_head_stream] && !i_absolute[i_head_stream] &&
       !key_earlier(i_head_key, stop_key_r[i_head_stream]) && !i_hold;
   assign o_stop_stream = i_head_stream;
 
   // STATE UPDATE
   // Commands win over the sweep on one stream.
   always_comb begin
-    timed_nxt      = timed_r;
     parked_nxt     = parked_r;
     stop_valid_nxt = stop_valid_r;
     stop_key_nxt   = stop_key_r;
@@ -174,10 +171,6 @@ module vt_sched_timed
       stop_retake_nxt = '1;
     end
 
-    if (i_rsp_accept) begin
-      timed_nxt[i_rsp_row] = time_ctrl[0];
-    end
-
     if (o_stop) begin
       stop_valid_nxt[i_head_stream] = 1'b0;
     end
@@ -188,7 +181,7 @@ module vt_sched_timed
         stop_valid_nxt[s] = 1'b0;
       end
       if (i_start[s]) begin
-        parked_nxt[s]     = timed_r[s];
+        parked_nxt[s]     = i_park[s];
         stop_valid_nxt[s] = 1'b0;
       end
     end
@@ -196,12 +189,10 @@ module vt_sched_timed
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      timed_r      <= '0;
       parked_r     <= '0;
       stop_valid_r <= '0;
       stop_retake_r <= '0;
     end else begin
-      timed_r      <= timed_nxt;
       parked_r     <= parked_nxt;
       stop_valid_r <= stop_valid_nxt;
       stop_retake_r <= stop_retake_nxt;

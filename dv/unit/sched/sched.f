@@ -13,5 +13,7 @@ rtl/vt_sched/vt_sched_timed.sv
 rtl/vt_sched/vt_sched_gen_state.sv
 rtl/vt_sched/vt_sched_com_state.sv
 rtl/vt_sched/vt_sched_release.sv
+rtl/vt_sched/vt_sched_abs_div.sv
+rtl/vt_sched/vt_sched_abs.sv
 rtl/vt_sched/vt_sched.sv
 dv/unit/sched/tb_sched.sv

@@ -36,6 +36,7 @@ module tb_sched;
     bit              stop_at;
     tod_t            start_time;
     tod_t            stop_time;  // fraction ignored
+    tod_t            abs_period;
   } stream_cfg_t;
 
   // Length mix table, shared by every stream
@@ -100,6 +101,9 @@ module tb_sched;
     row[512+32*2+:32] = cfg.start_time.frac;
     row[512+32*3+:32] = cfg.stop_time.sec;
     row[512+32*4+:32] = cfg.stop_time.ns;
+    row[512+32*5+:32] = cfg.abs_period.sec;
+    row[512+32*6+:32] = cfg.abs_period.ns;
+    row[512+32*7+:32] = cfg.abs_period.frac;
     // reserved words read back as written
     row[32*15+:32] = 32'hA5A5_0000 | 32'(cfg.gap);
     return row;
@@ -126,6 +130,7 @@ module tb_sched;
     cfg.stop_at = 0;
     cfg.start_time = '0;
     cfg.stop_time = '0;
+    cfg.abs_period = '0;
     return cfg;
   endfunction
 
@@ -553,6 +558,12 @@ module tb_sched;
   tod_t                         tod;
   logic        [          39:0] increment;
   longint unsigned              tod_units;
+  logic                         jump_wait;
+  logic                         jump_go;
+  logic                         jump;
+  logic                         gate_launch;
+  logic        [  TX_SID_W-1:0] skip_sel;
+  logic        [          31:0] skip_count;
 
   vt_sched u_dut (
       .i_clk       (clk),
@@ -574,12 +585,12 @@ module tb_sched;
       .i_inc_frac  (increment[31:0]),
       .i_slew_active(1'b0),
       .i_slew_frac (32'd0),
-      .i_jump_wait (1'b0),
-      .o_jump_go   (),
-      .i_jump      (1'b0),
-      .i_gate_launch(1'b0),
-      .i_abs_skip_sel('0),
-      .o_abs_skip_count()
+      .i_jump_wait (jump_wait),
+      .o_jump_go   (jump_go),
+      .i_jump      (jump),
+      .i_gate_launch(gate_launch),
+      .i_abs_skip_sel(skip_sel),
+      .o_abs_skip_count(skip_count)
   );
 
   initial clk = 1'b0;
@@ -606,6 +617,13 @@ module tb_sched;
   longint unsigned                 commit_cycle;
   bit                              hold_reset;
   bit                              whole_reset;
+  int unsigned                     jump_countdown;  // cycles from the apply to the new base
+  longint unsigned                 jump_step;  // added to the time of day, modulo 2^64
+  longint unsigned                 jump_go_cycle;
+  longint unsigned                 gated_due[$];  // time-of-day keys of gated frames not yet started
+  bit                              any_key_valid;
+  longint unsigned                 any_key;
+  bit                              abs_on            [STREAMS];  // checked by the absolute-time model
 
   // CYCLE DRIVER
   // Inputs change on the falling edge. A descriptor is counted when valid and
@@ -626,7 +644,32 @@ module tb_sched;
     end else begin
       tod_units += increment;
     end
+    // A SET or STEP applies in the first cycle it is allowed and reaches the
+    // time of day 14 cycles later, as the time-of-day unit does it.
+    jump = 1'b0;
+    if (jump_countdown != 0) begin
+      jump_countdown--;
+      if (jump_countdown == 0) begin
+        tod_units = tod_units + jump_step;
+        jump = 1'b1;
+        jump_wait = 1'b0;
+      end
+    end else if (jump_wait && jump_go) begin
+      jump_countdown = 14;
+      jump_go_cycle = cycle;
+    end
     tod = tod_of(tod_units);
+
+    // A gated frame starts once the time of day reaches its key.
+    gate_launch = 1'b0;
+    if ((gated_due.size() != 0) && (tod_units >= gated_due[0])) begin
+      gate_launch = 1'b1;
+      void'(gated_due.pop_front());
+    end
+    if (hold_reset) begin
+      gated_due.delete();
+    end
+
     sb.now_key = stime;
     sb.now_units = tod_units;
     sb.increment = increment;
@@ -707,7 +750,15 @@ module tb_sched;
             desc.key,
             stime
         );
-      sb.on_desc(desc, stime);
+      if (desc.tod_gate) gated_due.push_back(units_of(desc.tod_key));
+      if (abs_on[desc.stream]) begin
+        abs_on_desc(desc);
+      end else begin
+        check_gate(desc);
+        sb.on_desc(desc, stime);
+      end
+      any_key_valid = 1;
+      any_key = desc.key;
       desc_cycles.push_back(cycle);
     end
 
@@ -817,7 +868,7 @@ module tb_sched;
     stream_cfg_t cfg;
     cfg = idle_cfg();
     cfg.enable = ($urandom_range(99) < 92);
-    cfg.mode = ($urandom_range(99) < 30) ? 2 + ($urandom_range(9) == 0) : $urandom_range(1);
+    cfg.mode = ($urandom_range(99) < 30) ? 2 : $urandom_range(1);
     cfg.len_mode = $urandom_range(3);
     cfg.len_a = ($urandom_range(9) == 0) ? $urandom_range(80) : 40 + $urandom_range(1500);
     cfg.len_b = ($urandom_range(9) == 0) ? 9000 + $urandom_range(1000) :
@@ -1477,6 +1528,267 @@ module tb_sched;
     stop_all();
   endtask
 
+
+  // ABSOLUTE-TIME MODE
+  // Keys are counted in 2^-32 ns in 64 bits, so the tests stay below 4.29 s.
+  // A stream's first key after a start is taken from the first frame, which
+  // must lie on the key grid inside the skip limits of the start.
+  bit              abs_known    [STREAMS];  // the skip of the start is settled
+  longint unsigned abs_start    [STREAMS];
+  longint unsigned abs_period   [STREAMS];
+  longint unsigned abs_next     [STREAMS];  // key of the next index
+  longint unsigned abs_low      [STREAMS];  // skip limits of the start
+  longint unsigned abs_high     [STREAMS];
+  longint unsigned abs_sent     [STREAMS];
+  longint unsigned abs_skips    [STREAMS];
+  longint unsigned abs_frames;
+  longint unsigned abs_late;
+  longint unsigned abs_error_max;  // largest distance of a key from its column less 8, bytes
+
+  localparam longint unsigned START_SKIP_UNITS = 64'd2400 << 32;
+  localparam longint unsigned START_SKIP_CYCLES = 300;
+
+  function automatic longint unsigned ns_units(longint unsigned ns);
+    return ns << 32;
+  endfunction
+
+  function automatic void abs_on_desc(tx_desc_t d);
+    int unsigned     s;
+    longint unsigned key;
+    longint unsigned column;
+    longint unsigned expected;
+    longint unsigned index;
+    s   = d.stream;
+    key = units_of(d.tod_key);
+    if (!d.tod_gate) sb.fail($sformatf("absolute: stream %0d frame not gated", s));
+    if (!abs_known[s]) begin
+      index = (key - abs_start[s]) / abs_period[s];
+      if ((key < abs_start[s]) || ((key - abs_start[s]) % abs_period[s] != 0)) begin
+        sb.fail($sformatf("absolute: stream %0d first key %0d off the grid", s, key));
+      end else if ((key < abs_low[s]) || ((index != 0) && (key - abs_period[s] >= abs_high[s]))) begin
+        sb.fail($sformatf("absolute: stream %0d first key index %0d outside the skip limits", s, index));
+      end
+      abs_known[s] = 1;
+      abs_skips[s] = index;
+      abs_next[s]  = key;
+    end
+    if (key != abs_next[s]) begin
+      sb.fail($sformatf("absolute: stream %0d frame %0d key %0d expected %0d (%0d periods)", s,
+                        abs_sent[s], key, abs_next[s],
+                        (longint'(key) - longint'(abs_next[s])) / longint'(abs_period[s])));
+    end
+    if (d.seq != 32'(shadow_cfg[s].first_seq + abs_sent[s]))
+      sb.fail($sformatf("absolute: stream %0d seq %0d expected %0d", s, d.seq,
+                        32'(shadow_cfg[s].first_seq + abs_sent[s])));
+    if ((d.index != 32'(abs_sent[s])) || (d.first != (abs_sent[s] == 0)))
+      sb.fail($sformatf("absolute: stream %0d frame number %0d first %0d, expected %0d", s, d.index,
+                        d.first, abs_sent[s]));
+    if (d.len != 14'(clamp_len(shadow_cfg[s].len_a)))
+      sb.fail($sformatf("absolute: stream %0d len %0d", s, d.len));
+    if (shadow_cfg[s].stop_at && (key >= units_of(shadow_cfg[s].stop_time)))
+      sb.fail($sformatf("absolute: stream %0d key %0d at or after its stop time", s, key));
+
+    // The schedule-time key is one column before the key's column, or later
+    // when the frame was placed less than the lookahead ahead.
+    column = column_key(stime, tod_units, key, increment);
+    expected = (column - 8) & KEY_MASK;
+    if (d.key != STIME_W'(expected)) begin
+      if (key_earlier(expected, d.key) && !key_earlier((stime + LOOKAHEAD + 96) & KEY_MASK, d.key)) begin
+        abs_late++;
+      end else begin
+        sb.fail($sformatf("absolute: stream %0d frame %0d schedule key %0d expected %0d", s,
+                          abs_sent[s], d.key, expected));
+      end
+    end
+    if (any_key_valid && key_earlier(d.key, any_key))
+      sb.fail($sformatf("absolute: stream %0d key %0d released after key %0d", s, d.key, any_key));
+    abs_next[s] = key + abs_period[s];
+    abs_sent[s]++;
+    abs_frames++;
+  endfunction
+
+  function automatic void check_gate(tx_desc_t d);
+    bit expect_gate;
+    expect_gate = d.first && sb.streams[d.stream].cfg.start_at;
+    if (d.first != (d.index == 0))
+      sb.fail($sformatf("stream %0d frame %0d first flag %0d", d.stream, d.index, d.first));
+    if (d.tod_gate != expect_gate)
+      sb.fail($sformatf("stream %0d frame %0d gate %0d expected %0d", d.stream, d.index, d.tod_gate,
+                        expect_gate));
+    if (d.tod_gate && (d.tod_key != sb.streams[d.stream].cfg.start_time))
+      sb.fail($sformatf("stream %0d frame 0 gated on %0d, start time %0d", d.stream,
+                        units_of(d.tod_key), units_of(sb.streams[d.stream].cfg.start_time)));
+  endfunction
+
+  function automatic void abs_setup(int unsigned s, int unsigned len, longint unsigned start,
+                                    longint unsigned period);
+    shadow_cfg[s] = idle_cfg();
+    shadow_cfg[s].enable = 1;
+    shadow_cfg[s].mode = MODE_ABSOLUTE;
+    shadow_cfg[s].len_a = len;
+    shadow_cfg[s].first_seq = 32'h1000 * s;
+    shadow_cfg[s].start_time = tod_of(start);
+    shadow_cfg[s].abs_period = tod_of(period);
+  endfunction
+
+  // The model's side of a start: the skip limits span the cycles in which the
+  // scheduler may load START.
+  function automatic void abs_started(int unsigned s);
+    abs_on[s]     = 1;
+    abs_known[s]  = 0;
+    abs_start[s]  = units_of(shadow_cfg[s].start_time);
+    abs_period[s] = units_of(shadow_cfg[s].abs_period);
+    abs_low[s]    = tod_units + START_SKIP_UNITS;
+    abs_high[s]   = tod_units + START_SKIP_UNITS + START_SKIP_CYCLES * increment;
+    abs_sent[s]   = 0;
+    abs_skips[s]  = 0;
+  endfunction
+
+  task automatic abs_start_cmd(int unsigned s);
+    abs_started(s);
+    send_cmd(SCMD_START, 0, s, 0);
+  endtask
+
+  task automatic check_skip_count(int unsigned s, string what);
+    skip_sel = TX_SID_W'(s);
+    wait_cycles(8);
+    if (skip_count != 32'(abs_skips[s]))
+      sb.fail($sformatf("%s: stream %0d skip count %0d expected %0d", what, s, skip_count,
+                        32'(abs_skips[s])));
+  endtask
+
+  // A SET or STEP by the given amount (modulo 2^64 units). Frames already
+  // released launch first, and the indices keyed before the new time are
+  // skipped.
+  task automatic tod_step(longint unsigned step, string what);
+    longint unsigned asked;
+    longint unsigned now;
+    longint unsigned missed;
+    asked = cycle;
+    jump_step = step;
+    jump_wait = 1'b1;
+    while (jump_wait) tick();
+    if (jump_go_cycle - asked > 2600)
+      sb.fail($sformatf("%s: SET or STEP waited %0d cycles", what, jump_go_cycle - asked));
+    $display("%s: waited %0d cycles", what, jump_go_cycle - asked);
+    now = tod_units;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (abs_on[s] && abs_known[s] && running[s] && (abs_next[s] < now)) begin
+        missed = (now - abs_next[s] + abs_period[s] - 1) / abs_period[s];
+        abs_skips[s] += missed;
+        abs_next[s] += missed * abs_period[s];
+      end
+    end
+  endtask
+
+  task automatic test_absolute();
+    longint unsigned base;
+    longint unsigned frames_at;
+    clear_cfg();
+    stop_all();
+    abs_frames = 0;
+    abs_late = 0;
+
+    // Start near a seconds boundary, so that keys carry into the seconds.
+    tod_units = ns_units(2_999_960_000);
+    wait_cycles(10);
+
+    // Keys at every column phase, a fraction that wraps, a period just over
+    // one frame, a fast stream and a stop time, beside two fixed-gap streams.
+    base = tod_units + ns_units(9_000);
+    abs_setup(100, 1518, base, ns_units(1000) | 64'h9E37_79B9);
+    abs_setup(101, 64, base + 3, ns_units(2999) | 64'd1);
+    abs_setup(102, 200, base + ns_units(7), ns_units(1000) | 64'h28F5_C28F);  // 1000.16 ns
+    abs_setup(103, 64, base + ns_units(100), ns_units(120));
+    abs_setup(104, 300, base + ns_units(3), ns_units(1500));
+    shadow_cfg[104].stop_at = 1;
+    shadow_cfg[104].stop_time = tod_of(base + ns_units(3 + 1500 * 10 + 700));
+    for (int s = 5; s < 7; s++) begin
+      shadow_cfg[s].enable = 1;
+      shadow_cfg[s].len_a = 64 + 100 * s;
+      shadow_cfg[s].gap = 400 + 64 * s;
+    end
+    do_commit();
+    wait_refresh();
+    for (int s = 100; s < 105; s++) abs_start_cmd(s);
+    send_cmd(SCMD_START, 0, 5, 0);
+    send_cmd(SCMD_START, 0, 6, 0);
+    wait_cycles(20000);
+    for (int s = 100; s < 105; s++) begin
+      if (abs_sent[s] < 10) sb.fail($sformatf("absolute: stream %0d sent %0d frames", s, abs_sent[s]));
+      check_skip_count(s, "absolute");
+    end
+    if (abs_sent[104] != 11) sb.fail($sformatf("absolute: stream 104 sent %0d frames before STOP", abs_sent[104]));
+    if (running[104]) sb.fail("absolute: stream 104 runs past STOP");
+    $display("absolute: %0d frames, %0d placed late", abs_frames, abs_late);
+
+    // A START 1.5 s back skips about 10^7 indices.
+    abs_setup(110, 128, tod_units - ns_units(1_500_000_000) + 64'h1234_5678,
+              ns_units(149) | 64'h9E37_79B9);
+    do_commit();
+    wait_refresh();
+    abs_start_cmd(110);
+    wait_cycles(3000);
+    check_skip_count(110, "start skip");
+    $display("start skip: %0d indices", abs_skips[110]);
+
+    // A forward step of 1 ms skips every index in between, a backward step of
+    // 20 us holds the next frames until their keys come round again while the
+    // fixed-gap streams go on.
+    tod_step(ns_units(1_000_000), "forward step");
+    wait_cycles(6000);
+    for (int s = 100; s < 104; s++) check_skip_count(s, "forward step");
+    check_skip_count(110, "forward step");
+    frames_at = sb.frames;
+    tod_step(-ns_units(20_000), "backward step");
+    wait_cycles(4000);
+    if (sb.frames == frames_at) sb.fail("backward step: the fixed-gap streams stopped");
+    wait_cycles(8000);
+    for (int s = 100; s < 104; s++) check_skip_count(s, "backward step");
+
+    stop_all();
+    for (int s = 0; s < STREAMS; s++) abs_on[s] = 0;
+    $display("absolute: %0d frames in all, %0d placed late", abs_frames, abs_late);
+  endtask
+
+
+  // A start written just before a commit acts as if before it: it looks at
+  // ENABLE in the bank that was active, and the commit then applies to the
+  // running stream.
+  task automatic start_then_commit(int unsigned stream);
+    while (sb.pending_bank.size() != 0) tick();
+    cmd_next = '0;
+    cmd_next.op = SCMD_START;
+    cmd_next.stream = TX_SID_W'(stream);
+    cmd_request = 1;
+    tick();
+    commit_request = 1;
+    tick();
+    while (sb.pending_bank.size() != 0) tick();
+    wait_refresh();
+  endtask
+
+  task automatic test_order();
+    clear_cfg();
+    for (int s = 20; s < 22; s++) begin
+      sb.streams[s].any = 0;
+      shadow_cfg[s].len_a = 128;
+      shadow_cfg[s].gap = 900;
+      shadow_cfg[s].repeat_count = 6;
+    end
+    shadow_cfg[20].enable = 1;
+    do_commit();
+    wait_refresh();
+    shadow_cfg[20].enable = 0;
+    start_then_commit(20);
+    shadow_cfg[21].enable = 1;
+    start_then_commit(21);
+    wait_idle(20000);
+    if (!sb.streams[20].any) sb.fail("order: the start written before the commit did not act");
+    if (sb.streams[21].any) sb.fail("order: a start of a stream not enabled when written acted");
+    stop_all();
+  endtask
+
   initial begin
     sb = new();
     trace = $test$plusargs("trace");
@@ -1503,7 +1815,14 @@ module tb_sched;
     mix = mix_port(shadow_mix);
     increment = {INC_NS_DEFAULT, INC_FRAC_DEFAULT};
     tod_units = 0;
+    jump_wait = 1'b0;
+    jump = 1'b0;
+    jump_countdown = 0;
+    gate_launch = 1'b0;
+    skip_sel = '0;
+    any_key_valid = 0;
     for (int s = 0; s < STREAMS; s++) begin
+      abs_on[s] = 0;
       shadow_cfg[s] = idle_cfg();
       table_rows[0][s] = cfg_row(shadow_cfg[s]);
       table_rows[1][s] = cfg_row(shadow_cfg[s]);
@@ -1527,8 +1846,12 @@ module tb_sched;
         test_lengths();
         test_burst();
         test_timed();
+        test_absolute();
+        test_order();
       end
+      "order": test_order();
       "timed": test_timed();
+      "absolute": test_absolute();
       "lengths": test_lengths();
       "burst": test_burst();
       "line_rate": test_line_rate();
