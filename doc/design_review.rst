@@ -367,17 +367,18 @@ in the README's known issues.
        a slew or a non-nominal increment, so a schedule-time frame queued
        behind it starts up to 104 bytes late on a free port.
      - High
-     - Open. Absolute-time frames are to be placed only once their key is
-       inside the sweep window, on the column grid with the increment in
-       force. Absolute-time mode is not built.
-     - ``top_sched_abs.1`` (known failure)
+     - A frame is placed only once its key is at most 4,096 ns ahead, one
+       column before the column predicted with the increment in force and a
+       speeding slew, and its launch is gated on the time of day.
+     - ``unit_sched`` (absolute), ``top_sched_abs.1``
    * - R1-2
      - An absolute-time period of 4 h puts frame 1 more than 2^47 bytes
        ahead, so the modular key compare sees it in the past and it blocks
        the port.
      - High
-     - Open, as R1-1.
-     - None yet
+     - Fixed by R1-1: a key further ahead than 4,096 ns is not placed and
+       holds nothing.
+     - ``top_sched_abs_long_period.1``
    * - R1-3
      - Frame 0 of a timed start is placed on a column predicted from the
        increment at the sweep visit. A slew that slows the time of day, or a
@@ -399,9 +400,12 @@ in the README's known issues.
        and its latency, and a stop compared in schedule time instead of time
        of day.
      - Medium
-     - Open, as R1-1. The rules are to be settled when the mode is built.
-     - None yet
-   * - R1-9
+     - Settled: after a commit the next key is the last key (released or
+       skipped) plus the new period, and a stream with no key yet takes the
+       new START. START_AT has no effect in mode 3. Skips are found by a
+       divider in time-of-day units, one stream at a time, and are committed
+       state. STOP is compared with the time-of-day key.
+     - ``unit_sched`` (absolute), ``top_sched_abs_commit.1``
      - A commit that lowers REPEAT below the frames (or bursts) already
        released never makes the stream idle.
      - Medium
@@ -435,15 +439,18 @@ in the README's known issues.
        written after it can act in either order, so ENABLE is read from
        either bank.
      - Medium
-     - Open. Stream commands and commits are to act in the order of their
-       writes.
-     - None yet
+     - Commands and commits act in the order of their writes. A command
+       written before a commit uses the start flags of the bank that was
+       active then.
+     - ``unit_sched`` (order)
    * - R1-14, R1-15
      - A second SET or STEP written while the first waits for released
        absolute-time frames, and a transmit reset during that wait.
      - Medium
-     - Open, as R1-1. No wait exists until absolute-time mode is built.
-     - None yet
+     - The scheduler allows a waiting command once no gated frame is
+       between release and launch and no placed frame 0 is still to come,
+       and always in reset, so a transmit reset ends the wait.
+     - ``unit_sched`` (absolute), ``top_sched_abs_tod_wait.1``
    * - R1-16
      - A write to the mix table during the bank copy after a commit could be
        lost.

@@ -214,6 +214,13 @@ Lengths follow the length mode: fixed (``len_j = LEN_A``), stepped
 (``len_0 = LEN_A``, then ``len_j + LEN_STEP``, back to ``LEN_A`` once it would
 exceed ``LEN_B``), random or weighted (below). Stepping works on the
 programmed values, and each frame's length is then limited to 64 to 9,216.
+The stepped value ``s_j`` is kept in every length mode, so that a commit
+that changes the mode continues from it: ``s_0 = LEN_A``, and ``s_{j+1} =
+s_j + LEN_STEP`` if ``LEN_MODE`` is 1 and that is at most ``LEN_B``, and
+``LEN_A`` otherwise, with the fields of the configuration that frame ``j+1``
+is generated with. Fixed and stepped frames take ``len_j = s_j``. For
+example a random stream with ``LEN_A`` 64, committed into stepped lengths
+with ``LEN_A`` 64 and ``LEN_STEP`` 37, continues with 101, 138, 175.
 ``PERIOD_REM`` must be below ``PERIOD_DEN``.
 
 The time base of a stream is fixed by its start command. A commit that moves
@@ -1544,7 +1551,11 @@ one: sequence numbers, lengths and repeat counts continue from the last
 released frame, the next key is the last released key plus the spacing of the
 new configuration, and the rate remainder restarts at 0. A stream with no
 frame released yet keeps its first key. ``ENABLE`` is looked at only by start
-commands, so a commit never starts or stops a stream.
+commands, so a commit never starts or stops a stream. Stream commands and
+STREAM_COMMIT act in the order in which their writes complete: a start
+written before a commit looks at ``ENABLE``, ``MODE`` and ``START_AT`` of the
+bank that was active before the commit, even when it leaves the scheduler's
+command queue after it, and the commit then applies to the started stream.
 
 After a commit, ``STATUS.COMMIT_BUSY`` is set until no released frame holds
 the old configuration and the new active bank has been copied into the new
