@@ -76,10 +76,6 @@ module vt_regs
     input  logic        [          31:0] i_abs_skip_count  // count of that stream, 4 cycles after a change
 );
 
-  // ABS_SKIP_SELECT and ABS_SKIP_COUNT are not built yet (they answer SLVERR).
-  assign o_abs_skip_sel = '0;
-  wire unused_abs_skip_count = ^i_abs_skip_count;
-
   // CONSTANTS
   localparam int ADDR_W = 20;
   localparam int DATA_W = 32;
@@ -285,6 +281,8 @@ module vt_regs
 
   // SCHEDULER REGISTERS
   logic                     sched_mapped;
+  logic                     sched_read_only;
+  logic                     sched_wait;
   logic        [DATA_W-1:0] sched_rdata;
 
   // AXI FRONT END
@@ -396,6 +394,7 @@ module vt_regs
       REG_ID, REG_VERSION, REG_STATUS, REG_STIME_LO, REG_STIME_HI, REG_TOD_SEC, REG_TOD_NS,
           REG_TOD_FRAC, REG_TOD_STATUS, REG_PPS_SEC, REG_PPS_NS, REG_PPS_FRAC, REG_RUNNING:
       dec_ro = 1'b1;
+      REG_SCHED: dec_ro = sched_read_only;
       default: dec_ro = (dec_area == AREA_CNT) || (dec_area == AREA_RES);
     endcase
 
@@ -416,7 +415,8 @@ module vt_regs
   assign commit_wait = (reg_r == REG_CMD) && op_wdata_r[CMD_STREAM_COMMIT] && commit_busy;
   // A stream command waits while the scheduler's command queue is full.
   assign cmd_wait = (reg_r == REG_STREAM_CMD) && !i_stream_cmd_ready;
-  assign csr_go = exec && (area_r == AREA_CSR) && !(op_we_r && (commit_wait || cmd_wait));
+  assign csr_go = exec && (area_r == AREA_CSR) && !(op_we_r && (commit_wait || cmd_wait)) &&
+      !((reg_r == REG_SCHED) && sched_wait);
   assign tbl_host_en = exec && (area_r == AREA_TBL) && !commit_busy;
 
   always_comb begin
@@ -827,8 +827,12 @@ module vt_regs
       .i_wdata      (op_wdata_r[LEN_W-1:0]),
       .o_rdata      (sched_rdata),
       .o_mapped     (sched_mapped),
+      .o_read_only  (sched_read_only),
+      .o_wait       (sched_wait),
       .i_commit     (o_commit),
-      .o_mix        (o_mix)
+      .o_mix        (o_mix),
+      .o_abs_skip_sel(o_abs_skip_sel),
+      .i_abs_skip_count(i_abs_skip_count)
   );
 
   // ASSERTIONS

@@ -1,4 +1,4 @@
-// Scheduler control registers: the shadowed length mix table.
+// Scheduler control registers: the shadowed length mix table and the skip count view.
 module vt_regs_sched
   import vt_pkg::*;
 (
@@ -9,12 +9,19 @@ module vt_regs_sched
     input  logic     [LEN_W-1:0] i_wdata,
     output logic     [     31:0] o_rdata,
     output logic                 o_mapped,
+    output logic                 o_read_only,
+    output logic                 o_wait,  // the count does not yet follow the selection
     input  logic                 i_commit,
-    output mix_cfg_t             o_mix
+    output mix_cfg_t             o_mix,
+    output logic  [TX_SID_W-1:0] o_abs_skip_sel,
+    input  logic  [        31:0] i_abs_skip_count
 );
 
   localparam logic [1:0] GROUP_MIX_LEN = 2'd0;
   localparam logic [1:0] GROUP_MIX_WEIGHT = 2'd1;
+  localparam logic [4:0] WORD_SKIP_SELECT = 5'h10;
+  localparam logic [4:0] WORD_SKIP_COUNT = 5'h11;
+  localparam int SKIP_LAG = 6;  // cycles from a selection to its count
 
   // The thesis's frame-size set with equal weights
   localparam mix_cfg_t MIX_RESET = '{
@@ -22,14 +29,34 @@ module vt_regs_sched
       weight: {MIX_ENTRIES{8'd1}}
   };
 
-  mix_cfg_t       shadow_r;
-  mix_cfg_t       active_r;
-  logic     [1:0] group;
-  logic     [2:0] entry;
+  mix_cfg_t                shadow_r;
+  mix_cfg_t                active_r;
+  logic     [         1:0] group;
+  logic     [         2:0] entry;
+  logic     [TX_SID_W-1:0] skip_sel_r;
+  logic     [         2:0] skip_age_r;  // cycles since the selection changed, saturating
 
   assign group = i_word[4:3];
   assign entry = i_word[2:0];
-  assign o_mapped = (group == GROUP_MIX_LEN) || (group == GROUP_MIX_WEIGHT);
+  assign o_mapped = (group == GROUP_MIX_LEN) || (group == GROUP_MIX_WEIGHT) ||
+      (i_word == WORD_SKIP_SELECT) || (i_word == WORD_SKIP_COUNT);
+  assign o_read_only = (i_word == WORD_SKIP_COUNT);
+  assign o_wait = (i_word == WORD_SKIP_COUNT) && (skip_age_r < 3'(SKIP_LAG));
+
+  // SKIP COUNT SELECTION
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_sel_r <= '0;
+      skip_age_r <= '0;
+    end else if (i_we && (i_word == WORD_SKIP_SELECT)) begin
+      skip_sel_r <= i_wdata[TX_SID_W-1:0];
+      skip_age_r <= '0;
+    end else if (skip_age_r != '1) begin
+      skip_age_r <= skip_age_r + 1'b1;
+    end
+  end
+
+  assign o_abs_skip_sel = skip_sel_r;
 
   // WRITE AND COMMIT
   always_ff @(posedge i_clk) begin
@@ -56,6 +83,10 @@ module vt_regs_sched
       o_rdata = 32'(shadow_r.len[entry]);
     end else if (group == GROUP_MIX_WEIGHT) begin
       o_rdata = 32'(shadow_r.weight[entry]);
+    end else if (i_word == WORD_SKIP_SELECT) begin
+      o_rdata = 32'(skip_sel_r);
+    end else if (i_word == WORD_SKIP_COUNT) begin
+      o_rdata = i_abs_skip_count;
     end
   end
 
