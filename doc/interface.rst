@@ -147,13 +147,13 @@ SET and STEP also wait while the scheduler holds frames gated on the time of
 day (see time-of-day commands with absolute-time frames running). A waiting
 command keeps the ``TOD_SET_*`` or ``TOD_STEP_*`` values of its write, so
 later writes to those registers do not change it. It takes effect in one
-cycle ``m``, no later than 15 cycles after the scheduler allows it, so the
+cycle ``m``, no later than 15 cycles after the scheduler allows it, and the
 16-cycle bound above holds whenever nothing is gated. The bound with gated
 frames is given in that section. ``STATUS.TOD_WAIT`` reads 1 from the write
 response of every SET or STEP until the cycle before ``m``, and 0 from ``m``
 on. A SET or STEP written while an earlier one still waits replaces it, and
 the earlier one never acts. Once the scheduler has allowed the earlier one,
-which can happen up to 14 cycles before it takes effect, it is no longer
+which happens up to 15 cycles before it takes effect, it is no longer
 replaced, and a later command acts after it. SLEW and ``TOD_INC_*`` changes
 never wait, also while a SET or STEP waits.
 

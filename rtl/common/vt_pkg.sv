@@ -85,13 +85,18 @@ package vt_pkg;
   localparam int PPS_SYNC_LAG = 3;  // two synchronizer flops and the edge detect
 
   // Time-of-day view of the launch gate: the columns of the word TX_GATE_LEAD
-  // cycles ahead of the transmit port. A column's nanoseconds may reach 10^9
-  // without the carry into the seconds, which the gate compare allows for.
+  // cycles ahead of the transmit port. Column time is (sec, ns[carry],
+  // frac). Its nanoseconds may reach 10^9 without the carry into the
+  // seconds, which the gate compare allows for. The fraction carry selects
+  // among sums made beforehand, so the view needs no carry chain past the
+  // fraction.
   localparam int TX_GATE_LEAD = TX_STAMP_LEAD + 3;
+  localparam int GATE_CARRY_N = 4;
 
   typedef struct packed {
-    logic [NS_W:0]     ns;
-    logic [FRAC_W-1:0] frac;
+    logic [GATE_CARRY_N-1:0][NS_W:0] ns;  // nanoseconds with a carry of 0 to 3
+    logic [1:0]                      carry;
+    logic [FRAC_W-1:0]               frac;
   } gate_col_t;
 
   typedef struct packed {

@@ -13,7 +13,7 @@ module vt_tod
     output logic       o_sec_tick,
     output gate_time_t o_gate_time,
     // SET and STEP: a command applies in the first cycle f in which it waits
-    // and i_jump_go is high. o_jump is high in cycle m = f + 14, the first
+    // and i_jump_go was high in the cycle before. o_jump is high in cycle m = f + 14, the first
     // cycle whose o_stat.now, transmit column stamps (of the word at the port
     // in m) and receive stamps are on the new base. The gate view is on it
     // from cycle m - TX_GATE_LEAD. o_stime never changes. o_stat.jump_wait is
@@ -53,12 +53,6 @@ module vt_tod
     logic [QUARTER_W-1:0] quarter;
   } line_t;
 
-  function automatic logic [ADDEND_W-1:0] three_quarters(input logic [ADDEND_W-1:0] addend);
-    logic [ADDEND_W-1:0] quarter;
-    quarter = addend >> 2;
-    return quarter + (quarter << 1);
-  endfunction
-
   // Time after a number of cycles at the reset increment, for the reset values
   // of the pipeline. None of them reaches one second.
   function automatic tod_t tod_at(input int cycles);
@@ -72,70 +66,94 @@ module vt_tod
   endfunction
 
   // COMMAND INPUT
+  // The increment and the slew amount pass a register first, because their
+  // sum is too long an add to follow the input budget. SLEW and increment
+  // changes therefore act one cycle after SET and STEP would. The slewed
+  // increment keeps the carry out of its fraction apart, and the adders of
+  // the next stage take it as a carry in.
+  localparam int INC_HI_W = ADDEND_W - FRAC_W + 1;  // nanoseconds and a sign
+
   logic                       jump_pend_r;  // a SET or STEP waits for i_jump_go
   logic                       jump_set_r;  // the waiting command is a SET
+  logic                       jump_go_r;
   logic                       jump_fire_r;
   logic                       jump_fire;
-  logic                       slew_cmd_r;
   logic        [   SEC_W-1:0] set_sec_r;
   logic        [    NS_W-1:0] set_ns_r;
   logic        [   SEC_W-1:0] step_sec_r;
   logic        [    NS_W-1:0] step_ns_r;
-  logic        [      NS_W:0] step_ns_wrap_r;  // step_ns - 10^9
-  logic        [        31:0] slew_cycles_r;
+  logic        [   INC_W-1:0] inc_r;
+  logic                       slew_in_r;
+  logic        [        31:0] slew_cycles_in_r;
   logic        [        31:0] slew_frac_r;  // latched by the SLEW command
   logic        [        31:0] slew_frac;
+  logic        [    FRAC_W:0] slew_frac_sum;
+  logic                       slew_cmd_r;
+  logic        [        31:0] slew_cycles_r;
   logic        [ADDEND_W-1:0] addend_plain_r;
-  logic        [ADDEND_W-1:0] addend_slew_r;
-  logic signed [  ADDEND_W:0] addend_slew_full;
+  logic        [  FRAC_W-1:0] slew_frac_sum_r;  // fraction of the slewed increment
+  logic                       slew_carry_r;  // its carry, not yet in slew_ns_r
+  logic signed [INC_HI_W-1:0] slew_ns_r;
 
   // The increment follows TOD_INC_* at all times, the slew amount only at a
   // SLEW command.
   assign slew_frac = i_ctrl.slew ? i_ctrl.slew_frac : slew_frac_r;
-  assign addend_slew_full = $signed(
-      {2'b00, i_ctrl.inc_ns, i_ctrl.inc_frac}
-  ) + $signed(
-      (ADDEND_W + 1)'($signed(slew_frac))
-  );
+  assign slew_frac_sum = {1'b0, inc_r[FRAC_W-1:0]} + {1'b0, slew_frac_r};
 
   // A SET or STEP is held with its values until i_jump_go allows it, and a
   // newer one replaces it. Two applies are a cycle apart at least, because
   // the master counter cannot take two STEPs in consecutive cycles.
-  assign jump_fire = jump_pend_r && i_jump_go && !jump_fire_r;
+  assign jump_fire = jump_pend_r && jump_go_r && !jump_fire_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      jump_pend_r    <= 1'b0;
-      jump_set_r     <= 1'b0;
-      jump_fire_r    <= 1'b0;
-      slew_cmd_r     <= 1'b0;
-      set_sec_r      <= '0;
-      set_ns_r       <= '0;
-      step_sec_r     <= '0;
-      step_ns_r      <= '0;
-      step_ns_wrap_r <= NEG_NS_WRAP;
-      slew_cycles_r  <= '0;
-      slew_frac_r    <= '0;
-      addend_plain_r <= ADDEND_DEFAULT;
-      addend_slew_r  <= ADDEND_DEFAULT;
+      jump_pend_r <= 1'b0;
+      jump_set_r  <= 1'b0;
+      jump_go_r   <= 1'b1;
+      jump_fire_r <= 1'b0;
+      set_sec_r   <= '0;
+      set_ns_r    <= '0;
+      step_sec_r  <= '0;
+      step_ns_r   <= '0;
     end else begin
+      jump_go_r   <= i_jump_go;
       jump_fire_r <= jump_fire;
       if (i_ctrl.set || i_ctrl.step) begin
-        jump_pend_r    <= 1'b1;
-        jump_set_r     <= i_ctrl.set;
-        set_sec_r      <= i_ctrl.set_sec;
-        set_ns_r       <= i_ctrl.set_ns;
-        step_sec_r     <= i_ctrl.step_sec;
-        step_ns_r      <= i_ctrl.step_ns;
-        step_ns_wrap_r <= {1'b0, i_ctrl.step_ns} - NS_WRAP;
+        jump_pend_r <= 1'b1;
+        jump_set_r  <= i_ctrl.set;
+        set_sec_r   <= i_ctrl.set_sec;
+        set_ns_r    <= i_ctrl.set_ns;
+        step_sec_r  <= i_ctrl.step_sec;
+        step_ns_r   <= i_ctrl.step_ns;
       end else if (jump_fire) begin
         jump_pend_r <= 1'b0;
       end
-      slew_cmd_r     <= i_ctrl.slew;
-      slew_cycles_r  <= i_ctrl.slew_cycles;
-      slew_frac_r    <= slew_frac;
-      addend_plain_r <= ADDEND_W'({i_ctrl.inc_ns, i_ctrl.inc_frac});
-      addend_slew_r  <= addend_slew_full[ADDEND_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inc_r            <= INC_DEFAULT;
+      slew_in_r        <= 1'b0;
+      slew_cycles_in_r <= '0;
+      slew_frac_r      <= '0;
+      slew_cmd_r       <= 1'b0;
+      slew_cycles_r    <= '0;
+      addend_plain_r   <= ADDEND_DEFAULT;
+      slew_frac_sum_r  <= INC_FRAC_DEFAULT;
+      slew_carry_r     <= 1'b0;
+      slew_ns_r        <= INC_HI_W'(INC_NS_DEFAULT);
+    end else begin
+      inc_r            <= {i_ctrl.inc_ns, i_ctrl.inc_frac};
+      slew_in_r        <= i_ctrl.slew;
+      slew_cycles_in_r <= i_ctrl.slew_cycles;
+      slew_frac_r      <= slew_frac;
+      slew_cmd_r       <= slew_in_r;
+      slew_cycles_r    <= slew_cycles_in_r;
+      addend_plain_r   <= ADDEND_W'(inc_r);
+      slew_frac_sum_r  <= slew_frac_sum[FRAC_W-1:0];
+      slew_carry_r     <= slew_frac_sum[FRAC_W];
+      slew_ns_r        <= $signed({2'b00, inc_r[INC_W-1:FRAC_W]}) - INC_HI_W'(slew_frac_r[31]);
     end
   end
 
@@ -143,25 +161,26 @@ module vt_tod
   // The slew count and the operands of the nanosecond adders are settled one
   // stage ahead, so the master loop holds one add and a select per field.
   // A SET in the same cycle as a STEP wins and the STEP is dropped.
-  logic [        31:0] slew_count_r;
-  logic [        31:0] slew_count_nxt;
-  logic                slew_active_r;
-  logic                slew_active_nxt;
-  logic [ADDEND_W-1:0] addend_r;
-  logic [ADDEND_W-1:0] addend_nxt;
-  logic [ADDEND_W-1:0] quarter3_r;  // three quarter increments of addend_r
-  logic [ADDEND_W-1:0] quarter3_nxt;
-  logic [    NS_W-1:0] ns_op_r;  // added to ns
-  logic [    NS_W-1:0] ns_op_nxt;
-  logic [      NS_W:0] ns_op_wrap_r;  // added to ns when it wraps
-  logic [      NS_W:0] ns_op_wrap_nxt;
-  logic [   SEC_W-1:0] sec_op_r;
-  logic [   SEC_W-1:0] sec_op_nxt;
-  logic                load_r;
-  logic [   SEC_W-1:0] load_sec_r;
-  logic [    NS_W-1:0] load_ns_r;
-  logic                step_now;
-  logic [    NS_W-1:0] addend_ns;
+  logic        [        31:0] slew_count_r;
+  logic        [        31:0] slew_count_nxt;
+  logic                       slew_active_r;
+  logic                       slew_active_nxt;
+  logic        [ADDEND_W-1:0] addend_r;
+  logic        [ADDEND_W-1:0] addend_nxt;
+  logic        [    NS_W-1:0] ns_op_r;  // added to ns
+  logic        [    NS_W-1:0] ns_op_nxt;
+  logic        [      NS_W:0] ns_op_wrap_r;  // added to ns when it wraps
+  logic        [      NS_W:0] ns_op_wrap_nxt;
+  logic        [   SEC_W-1:0] sec_op_r;
+  logic        [   SEC_W-1:0] sec_op_nxt;
+  logic                       load_r;
+  logic        [   SEC_W-1:0] load_sec_r;
+  logic        [    NS_W-1:0] load_ns_r;
+  logic                       step_now;
+  logic signed [INC_HI_W-1:0] slew_hi;
+  logic        [    NS_W-1:0] base_ns;
+  logic                       base_carry;
+  logic        [    NS_W-1:0] step_op;
 
   always_comb begin
     if (slew_cmd_r) begin
@@ -172,13 +191,21 @@ module vt_tod
       slew_active_nxt = (slew_count_r[31:1] != '0);
     end
 
-    addend_nxt = slew_active_nxt ? addend_slew_r : addend_plain_r;
-    quarter3_nxt = slew_active_nxt ? three_quarters(addend_slew_r) : three_quarters(addend_plain_r);
-    addend_ns = NS_W'(addend_nxt[ADDEND_W-1:FRAC_W]);
-    step_now = jump_fire && !jump_set_r;
+    slew_hi = slew_ns_r + INC_HI_W'(slew_carry_r);
+    if (slew_active_nxt) begin
+      addend_nxt = {slew_hi[INC_HI_W-2:0], slew_frac_sum_r};
+      base_ns    = NS_W'(slew_ns_r[INC_HI_W-2:0]);
+      base_carry = slew_carry_r;
+    end else begin
+      addend_nxt = addend_plain_r;
+      base_ns    = NS_W'(addend_plain_r[ADDEND_W-1:FRAC_W]);
+      base_carry = 1'b0;
+    end
 
-    ns_op_nxt = addend_ns + (step_now ? step_ns_r : '0);
-    ns_op_wrap_nxt = {1'b0, addend_ns} + (step_now ? step_ns_wrap_r : NEG_NS_WRAP);
+    step_now = jump_fire && !jump_set_r;
+    step_op = step_now ? step_ns_r : '0;
+    ns_op_nxt = base_ns + step_op + NS_W'(base_carry);
+    ns_op_wrap_nxt = {1'b0, base_ns} + {1'b0, step_op} + NEG_NS_WRAP + (NS_W + 1)'(base_carry);
     sec_op_nxt = step_now ? step_sec_r : '0;
   end
 
@@ -187,7 +214,6 @@ module vt_tod
       slew_count_r  <= '0;
       slew_active_r <= 1'b0;
       addend_r      <= ADDEND_DEFAULT;
-      quarter3_r    <= three_quarters(ADDEND_DEFAULT);
       ns_op_r       <= NS_W'(INC_NS_DEFAULT);
       ns_op_wrap_r  <= (NS_W + 1)'(INC_NS_DEFAULT) - NS_WRAP;
       sec_op_r      <= '0;
@@ -198,7 +224,6 @@ module vt_tod
       slew_count_r  <= slew_count_nxt;
       slew_active_r <= slew_active_nxt;
       addend_r      <= addend_nxt;
-      quarter3_r    <= quarter3_nxt;
       ns_op_r       <= ns_op_nxt;
       ns_op_wrap_r  <= ns_op_wrap_nxt;
       sec_op_r      <= sec_op_nxt;
@@ -264,46 +289,55 @@ module vt_tod
   // The launch gate compares one cycle before its decision, against the word
   // TX_GATE_LEAD cycles ahead, which is the master value of the previous
   // cycle. Its columns are formed straight from the master registers and left
-  // unnormalized, because no stage is left for the nanosecond wrap.
-  localparam int NF_W = NS_W + 1 + FRAC_W;
+  // unnormalized, because no stage is left for the nanosecond wrap. Each
+  // nanosecond sum is made for every fraction carry beside the fraction sum,
+  // so no carry runs from the fraction into the nanoseconds.
+  localparam int QNS_W = QUARTER_W - FRAC_W;
+  localparam int ADD_W = QNS_W + 3;  // three quarters' nanoseconds and a carry
 
-  function automatic gate_time_t gate_at(input int cycles);
-    tod_t       base;
-    gate_time_t value;
-    base = tod_at(cycles);
-    value.sec = base.sec;
-    value.sec_next = base.sec + 1'b1;
+  function automatic gate_time_t gate_view(input logic [SEC_W-1:0] sec, input logic [NS_W-1:0] ns,
+                                           input logic carry_in, input logic [FRAC_W-1:0] frac,
+                                           input logic [QUARTER_W-1:0] quarter);
+    gate_time_t              view;
+    logic       [FRAC_W+1:0] frac_sum;
+    logic       [ ADD_W-1:0] ns_add;
+    logic       [FRAC_W-1:0] quarter_frac;
+    logic       [ QNS_W-1:0] quarter_ns;
+
+    quarter_frac = quarter[FRAC_W-1:0];
+    quarter_ns = quarter[QUARTER_W-1:FRAC_W];
+    view.sec = sec;
+    view.sec_next = sec + 1'b1;
     for (int col = 0; col < COL_N; col++) begin
-      value.col[col] = NF_W'({base.ns, base.frac}) + NF_W'(col) * NF_W'(QUARTER_DEFAULT);
+      frac_sum = {2'b00, frac};
+      if (col[0]) begin
+        frac_sum = frac_sum + {2'b00, quarter_frac};
+      end
+      if (col[1]) begin
+        frac_sum = frac_sum + {1'b0, quarter_frac, 1'b0};
+      end
+      view.col[col].frac  = frac_sum[FRAC_W-1:0];
+      view.col[col].carry = frac_sum[FRAC_W+1:FRAC_W];
+      for (int carry = 0; carry < GATE_CARRY_N; carry++) begin
+        ns_add = ADD_W'(col) * ADD_W'(quarter_ns) + ADD_W'(carry);
+        view.col[col].ns[carry] = {1'b0, ns} + (NS_W + 1)'(ns_add) + (NS_W + 1)'(carry_in);
+      end
     end
-    return value;
+    return view;
   endfunction
 
   gate_time_t gate_r;
   gate_time_t gate_nxt;
+  tod_t       gate_reset;
 
-  always_comb begin
-    logic [QUARTER_W-1:0] quarter;
-    logic [     NF_W-1:0] base;
-    logic [     NF_W-1:0] step    [COL_N];
-
-    quarter = QUARTER_W'(addend_r >> 2);
-    base = {1'b0, ns_r, frac_r} + {NS_W'(cy_r), FRAC_W'(0)};
-    step[0] = '0;
-    step[1] = NF_W'(quarter);
-    step[2] = NF_W'({quarter, 1'b0});
-    step[3] = NF_W'(quarter3_r);
-
-    gate_nxt.sec = sec_r + SEC_W'(wrap_r);
-    gate_nxt.sec_next = sec_r + SEC_W'(wrap_r) + 1'b1;
-    for (int col = 0; col < COL_N; col++) begin
-      gate_nxt.col[col] = base + step[col];
-    end
-  end
+  assign gate_reset = tod_at(MASTER_LEAD - 1);
+  assign gate_nxt = gate_view(
+      sec_r + SEC_W'(wrap_r), ns_r, cy_r, frac_r, QUARTER_W'(addend_r >> 2)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gate_r <= gate_at(MASTER_LEAD - 1);
+      gate_r <= gate_view(gate_reset.sec, gate_reset.ns, 1'b0, gate_reset.frac, QUARTER_DEFAULT);
     end else begin
       gate_r <= gate_nxt;
     end
@@ -513,7 +547,7 @@ module vt_tod
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ctrl.set || i_ctrl.step) |=>
       jump_wait)
   else $error("vt_tod: SET or STEP without the wait");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slew_active_r |-> !addend_slew_full[ADDEND_W])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slew_active_nxt |-> !slew_hi[INC_HI_W-1])
   else $error("vt_tod: slewed increment below zero");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) norm_r.time_.ns < NS_PER_SEC)
   else $error("vt_tod: normalized nanoseconds out of range");

@@ -234,10 +234,20 @@ module vt_tx_enc_fifo
 
   // FRAME INFO QUEUE
   // The gate also compares the time-of-day key as counted from the second
-  // before, which is added here so that the compare stage has no adder.
-  logic [NS_W-1:0] push_ns_prev;
+  // before, which is added here so that the compare stage has no adder. The
+  // head sits in its own register, so that the key compares of the launch
+  // stage start at a register rather than behind the queue's read mux.
+  logic      [NS_W-1:0] push_ns_prev;
+  logic                 queue_valid;
+  enc_info_t            queue_info;
+  logic      [NS_W-1:0] queue_ns_prev;
+  logic                 queue_pop;
+  logic                 head_valid_r;
+  enc_info_t            head_info_r;
+  logic      [NS_W-1:0] head_ns_prev_r;
 
   assign push_ns_prev = read2_row_r.meta.info.tod_key.ns + NS_PER_SEC;
+  assign queue_pop = queue_valid && (!head_valid_r || i_info_pop);
 
   vt_fifo #(
       .WIDTH(INFO_W + NS_W),
@@ -248,11 +258,30 @@ module vt_tx_enc_fifo
       .i_valid(read2_valid_r && read2_row_r.meta.sop),
       .o_ready(info_push_ready),
       .i_data ({read2_row_r.meta.info, push_ns_prev}),
-      .o_valid(o_info_valid),
-      .i_ready(i_info_pop),
-      .o_data ({o_info, o_info_ns_prev}),
+      .o_valid(queue_valid),
+      .i_ready(queue_pop),
+      .o_data ({queue_info, queue_ns_prev}),
       .o_count(info_count)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else if (!head_valid_r || i_info_pop) begin
+      head_valid_r <= queue_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      head_info_r    <= queue_info;
+      head_ns_prev_r <= queue_ns_prev;
+    end
+  end
+
+  assign o_info_valid   = head_valid_r;
+  assign o_info         = head_info_r;
+  assign o_info_ns_prev = head_ns_prev_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

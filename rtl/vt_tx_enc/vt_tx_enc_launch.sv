@@ -219,19 +219,27 @@ module vt_tx_enc_launch
   // A column of the gate view can carry up to 10^9 + 450 ns in the seconds of
   // column 0, so it is also compared with the key as counted from the second
   // before. The three cases below are exact for any column below 2 * 10^9 ns.
+  // Nanoseconds and fraction are compared apart, so that no compare chain
+  // runs the whole width.
   always_comb begin
-    logic sec_after;
-    logic sec_same;
-    logic sec_before;
-    logic ge_same;
-    logic ge_before;
+    logic          sec_after;
+    logic          sec_same;
+    logic          sec_before;
+    logic [NS_W:0] col_ns;
+    logic          frac_ge;
+    logic          ge_same;
+    logic          ge_before;
 
     sec_after  = (i_gate_time.sec > i_info.tod_key.sec);
     sec_same   = (i_gate_time.sec == i_info.tod_key.sec);
     sec_before = (i_gate_time.sec_next == i_info.tod_key.sec);
     for (int col = 0; col < COL_N; col++) begin
-      ge_same = (i_gate_time.col[col] >= {1'b0, i_info.tod_key.ns, i_info.tod_key.frac});
-      ge_before = (i_gate_time.col[col] >= {1'b0, i_info_ns_prev, i_info.tod_key.frac});
+      col_ns = i_gate_time.col[col].ns[i_gate_time.col[col].carry];
+      frac_ge = (i_gate_time.col[col].frac >= i_info.tod_key.frac);
+      ge_same = (col_ns > {1'b0, i_info.tod_key.ns}) ||
+          ((col_ns == {1'b0, i_info.tod_key.ns}) && frac_ge);
+      ge_before = (col_ns > {1'b0, i_info_ns_prev}) ||
+          ((col_ns == {1'b0, i_info_ns_prev}) && frac_ge);
       gate_ge[col] = sec_after || (sec_same && ge_same) || (sec_before && ge_before);
     end
 

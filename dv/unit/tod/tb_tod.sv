@@ -110,8 +110,9 @@ module tb_tod;
 
   pend_t pend[4];
 
-  // SET and STEP mirror: a command waits until jump_go, applies in cycle f
-  // and reaches the host view in cycle f + JUMP_LAG.
+  // SET and STEP mirror: a command waits until jump_go of the cycle before
+  // allows it, applies in cycle f and reaches the host view in cycle
+  // f + JUMP_LAG.
   localparam int JUMP_LAG = 14;
 
   typedef struct {
@@ -126,6 +127,7 @@ module tb_tod;
   bit    jm_pend;
   jump_t jm_cmd;
   bit    jm_fire_prev;
+  bit    jm_go_prev;  // jump_go of the cycle before, which the unit registers
   jump_t jm_flight[$];
   int    jumps_applied;
   int    jumps_replaced;
@@ -161,6 +163,7 @@ module tb_tod;
       foreach (pend[cmd]) pend[cmd].active = 1'b0;
       jm_pend = 1'b0;
       jm_fire_prev = 1'b0;
+      jm_go_prev = 1'b1;
       jm_flight.delete();
       if (jump) fail("jump marked in the reset cycle");
       t_hist[0] = '{sec: 0, nf: 0};
@@ -233,8 +236,8 @@ module tb_tod;
     if (stat.jump_wait !== (jm_pend || (jm_flight.size() != 0))) begin
       fail($sformatf("TOD_WAIT %0b, expected %0b", stat.jump_wait, jm_pend || (jm_flight.size() != 0)));
     end
-    if (jm_pend && !jump_go) jump_wait_cycles++;
-    if (jm_pend && jump_go && !jm_fire_prev) begin
+    if (jm_pend && !jm_go_prev) jump_wait_cycles++;
+    if (jm_pend && jm_go_prev && !jm_fire_prev) begin
       jm_cmd.apply_at = cur + JUMP_LAG;
       if (cur == jm_cmd.issued + 1) begin
         if (jm_cmd.apply_at - jm_cmd.issued > CMD_WINDOW) fail("SET or STEP later than its window");
@@ -246,6 +249,7 @@ module tb_tod;
     end else begin
       jm_fire_prev = 1'b0;
     end
+    jm_go_prev = jump_go;
     if (ctrl.set || ctrl.step) begin
       if (jm_pend) jumps_replaced++;
       jm_pend = 1'b1;
@@ -326,9 +330,15 @@ module tb_tod;
       view = gate_seen[view_cycle%HISTORY];
       want = column(view_cycle + TX_GATE_LEAD, col);
       got.sec = view.sec;
-      got.nf = {view.col[col].ns, view.col[col].frac};
-      if (view.col[col].ns >= 33'(NS_PER_SEC)) gate_unwrapped++;
+      got.nf = {view.col[col].ns[view.col[col].carry], view.col[col].frac};
+      if (view.col[col].ns[view.col[col].carry] >= 33'(NS_PER_SEC)) gate_unwrapped++;
       got = add_nf(got, 0);
+      for (int carry = 1; carry < GATE_CARRY_N; carry++) begin
+        if (view.col[col].ns[carry] != view.col[col].ns[0] + carry) begin
+          fail($sformatf("gate column %0d of cycle %0d: sum for carry %0d", col, view_cycle, carry));
+        end
+      end
+      if (col == 0 && view.col[col].carry != 0) fail("gate column 0 with a fraction carry");
       if (!same(got, want) || view.sec_next != view.sec + 1) begin
         fail($sformatf(
              "gate column %0d of cycle %0d: %s (seconds %0d and %0d), expected %s",

@@ -181,8 +181,17 @@ module tb_tx_enc;
     end
     gate_time.sec = base.sec;
     gate_time.sec_next = base.sec + 1;
+    // The fraction carry is left out of the nanoseconds at random.
     for (int col = 0; col < COL_N; col++) begin
-      {gate_time.col[col].ns, gate_time.col[col].frac} = 65'(base.nf) + 65'(col) * 65'(quarter);
+      logic [NS_W:0] ns;
+      logic [1:0] carry;
+      {ns, gate_time.col[col].frac} = 65'(base.nf) + 65'(col) * 65'(quarter);
+      carry = 2'($urandom_range(3));
+      if (ns < 33'(carry)) carry = 2'(ns);
+      gate_time.col[col].carry = carry;
+      for (int index = 0; index < GATE_CARRY_N; index++) begin
+        gate_time.col[col].ns[index] = ns - carry + index;
+      end
     end
   end
 
