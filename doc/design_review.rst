@@ -413,9 +413,10 @@ in the README's known issues.
        28.9 s. The builder restarts its modifiers on frame number 0, so the
        frame number's wrap re-seeds them.
      - Medium
-     - Open. The fix is a first-frame flag set by the start in the
-       descriptor, so that the builder re-seeds only on it.
-     - None yet
+     - The descriptor carries a first-frame flag, set by the scheduler on
+       frame 0 of each start, and the builder re-seeds the modifiers only on
+       it. The frame number wraps without effect.
+     - ``unit_fbld`` (streams whose frame numbers run through the wrap)
    * - R1-11
      - An AN_COMMIT that changes an edge was applied to the histogram three
        cycles after the other analyzer settings.

@@ -8,7 +8,7 @@ module vt_fbld_mod
     input  logic                      i_valid,
     input  logic      [ TX_SID_W-1:0] i_stream,
     input  logic      [         31:0] i_index,
-    input  logic                      i_first,  // frame 0 of a start: seed the values
+    input  logic                      i_first,      // frame 0 of a start: seed the values
     input  mod_cfg_t  [MOD_COUNT-1:0] i_mods,
     input  logic                      i_ip_en,
     input  logic      [          5:0] i_ip_offset,
