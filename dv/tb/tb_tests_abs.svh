@@ -277,7 +277,7 @@
     c.set_lengths(2, 64, 1518, 32'h2468_ACE0);
     env.program_stream(0, c);
     c = env.model.cfg[4].copy();
-    c.set_start_time(start - 128'(3) * period[4] + ns_units(25_000));
+    c.set_start_time(start + ns_units(12_000));  // keys 12, 32 and 52 us after start have passed
     env.program_stream(4, c);
 
     // the commit right after the launch of frame 3 of stream 0
