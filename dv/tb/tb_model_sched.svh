@@ -123,6 +123,7 @@
     g.key = first_key;
     g.lfsr = g.cfg.len_seed();
     g.raw_len = g.cfg.len_a();
+    g.first_seq = g.cfg.word[W_FIRST_SEQ];
     g.k = first_index;
     g.plan_cycle = now_cycle;
     g.absolute = g.cfg.mode() == 3;
@@ -152,7 +153,7 @@
     d = new();
     d.stream = g.stream;
     d.index = g.j;
-    d.seq = c.word[W_FIRST_SEQ] + 32'(g.j);
+    d.seq = g.first_seq + 32'(g.j);
     d.cfg = c;
     d.plan_cycle = g.plan_cycle;
     g.lfsr = len_advance(g.lfsr);
@@ -229,6 +230,11 @@
   function void sched_recommit(tb_sched_gen g, tb_stream_cfg c);
     g.cfg = c.copy();
     g.acc = 0;
+    if (g.j == 0) begin
+      g.first_seq = c.word[W_FIRST_SEQ];
+      g.lfsr = c.len_seed();
+      g.raw_len = c.len_a();
+    end
     if (g.absolute) begin
       g.abs_next = g.abs_has_last ? g.abs_last + c.abs_period() : c.start_time();
       return;

@@ -3,6 +3,7 @@ class tb_sched_gen;
   int stream;
   tb_stream_cfg cfg;
   int unsigned j;  // next frame number
+  bit [31:0] first_seq;  // sequence of frame 0
   longint unsigned key;  // next schedule-time key
   longint unsigned acc;  // rate remainder
   int raw_len;  // stepped length before the limit

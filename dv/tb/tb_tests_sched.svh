@@ -663,6 +663,7 @@
       switch_at.push_back(launching.index + 1);
       g = env.model.sched_start(0, key, vif.cyc);
       g.cfg = configs[0].copy();
+      g.first_seq = g.cfg.word[W_FIRST_SEQ];
       g.lfsr = g.cfg.len_seed();
       g.raw_len = g.cfg.len_a();
       for (int part = 0; part <= switch_at.size(); part++) begin
@@ -699,23 +700,30 @@
 
   // LAUNCH ACCURACY OVER ABSOLUTE-TIME FRAMES
   // Start times a million periods back, so every key is START + k * period with k past 10^6,
-  // then again on a port clock 20 ppm fast: every frame starts at the first column at or after
-  // its key, less than one column late
+  // then again on a port clock 20 ppm fast, and 10^12 periods back, where the skip count wraps:
+  // every frame starts at the first column at or after its key, less than one column late
   task test_sched_abs_accuracy();
     int n_streams = 8;
     int frames = 25;
-    longint unsigned jump[2] = '{1_000_000, 3_000_017};
+    longint unsigned jump[3] = '{1_000_000, 3_000_017, 1_000_000_000_037};
     env.loop_on = 0;
     setup_traffic();
     env.regs.write(REG_TOD_SET_SEC, 1000);
     env.regs.write(REG_TOD_SET_NS, 0);
     tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 1000, 0);
     settle_tod();
-    for (int phase = 0; phase < 2; phase++) begin
+    for (int phase = 0; phase < 3; phase++) begin
       tb_tx_desc plan[$];
       bit [127:0] base;
       longint unsigned first;
       longint unsigned last;
+      // 10^12 periods back needs a time of day past 10^7 s
+      if (phase == 2) begin
+        env.regs.write(REG_TOD_SET_SEC, 20_000_000);
+        env.regs.write(REG_TOD_SET_NS, 0);
+        tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 20_000_000, 0);
+        settle_tod();
+      end
       if (phase == 1) begin
         env.regs.write(REG_TOD_INC_FRAC, 32'h8F5C_CDF7);
         env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
