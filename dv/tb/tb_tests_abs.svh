@@ -27,7 +27,7 @@
   // TOD_WAIT read at once, and the cycle it applied in once a stamp has placed it
   task abs_tod_write(tb_tod_model::command_e kind, longint signed a, longint signed b,
                      output bit wait_seen, output longint unsigned applied,
-                     output longint unsigned response);
+                     output longint unsigned response, input bit overwrite = 0);
     bit [31:0] status;
     if (kind == tb_tod_model::CMD_SET) begin
       env.regs.write(REG_TOD_SET_SEC, 32'(a));
@@ -41,6 +41,13 @@
     env.tod.pend(kind, env.bus.last_write_addr_cycle, response + TOD_WAIT_CYCLES, a, b);
     env.regs.read(REG_STATUS, status, RESP_OKAY, 1);
     wait_seen = status[STATUS_TOD_WAIT];
+    // a waiting command keeps the values of its write
+    if (overwrite) begin
+      env.regs.write(REG_TOD_SET_SEC, 32'd1);
+      env.regs.write(REG_TOD_SET_NS, 32'd2);
+      env.regs.write(REG_TOD_STEP_SEC, 32'd3);
+      env.regs.write(REG_TOD_STEP_NS, 32'd4);
+    end
     wait_tod_placed();
     applied = env.tod.epochs[$].cycle;
     $display("[sched] %s %0d %0d written (response in cycle %0d), applied in cycle %0d",
@@ -419,7 +426,7 @@
 
   // A SECOND COMMAND AND A TRANSMIT RESET DURING THE WAIT
   // A STEP back 1 s waits for a released absolute-time frame and a SET written during the wait
-  // replaces it. Then a TX_RESET during the wait of a STEP forward flushes the released frame,
+  // replaces it, keeping its values while the registers are written again. Then a TX_RESET during the wait of a STEP forward flushes the released frame,
   // the STEP applies at once, the skip count is cleared, and a new start goes on from the new time.
   task test_sched_abs_tod_wait();
     tb_tx_desc plan[$];
@@ -476,7 +483,7 @@
     target = start + ns_units(NS_PER_SEC + 120_000);
     target_ns = 96'(target >> 32);
     abs_tod_write(tb_tod_model::CMD_SET, longint'(target_ns / NS_PER_SEC),
-                  longint'(target_ns % NS_PER_SEC), wait_seen, applied, response);
+                  longint'(target_ns % NS_PER_SEC), wait_seen, applied, response, 1);
     tb_report::check(wait_seen, "STATUS.TOD_WAIT clear after the second command");
     tb_report::check(env.tx_sb.gated_last_cycle >= key_cycle && applied > env.tx_sb.gated_last_cycle,
                      "[sched] the SET applied before the released frame launched");
@@ -512,7 +519,7 @@
     env.regs.write(REG_CTRL, 1, RESP_OKAY, 1);
     env.tx_sb.expected = {};
     env.model.abs_skips[1] = 0;
-    env.wait_cycles(20);
+    env.wait_cycles(32);
     env.regs.check_read(REG_STATUS, 32'h2, 32'h12, "STATUS in the transmit reset after the STEP");
     check_tod_reads();
     check_skip_count(1, 0);
