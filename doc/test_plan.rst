@@ -298,6 +298,10 @@ Top-level tests
        slews of +50 and -50 ppm: every frame starts where the model puts it,
        the order free only within two columns of an absolute-time frame
        (R1-1)
+   * - ``sched_cmd_order``
+     - Starts queued behind stop commands (one to every stream), written just
+       before or just after a STREAM_COMMIT that flips ``ENABLE``: each start
+       reads the bank of its place in the write order (R1-13)
    * - ``sched_mixed``
      - All 256 streams in the four modes with fixed, stepped, random and
        weighted lengths, timed starts and stops, looped back through the

@@ -89,6 +89,7 @@ class tb_tests;
       "sched_timed_tod": test_sched_timed_tod();
       "sched_abs_tod_wait": test_sched_abs_tod_wait();
       "sched_abs_order": test_sched_abs_order();
+      "sched_cmd_order": test_sched_cmd_order();
       default: begin
         tb_tests_an analyzer_tests = new(this);
         bit known;

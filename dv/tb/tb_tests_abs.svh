@@ -617,3 +617,65 @@
                      "frames missing or extra");
     env.check_port_counters();
   endtask
+
+  // STREAM COMMANDS AND COMMITS IN WRITE ORDER
+  // Starts queued behind stop commands, written right before or after a STREAM_COMMIT that flips
+  // ENABLE: a start written before the commit reads the old bank, one written after it the new
+  // bank, so streams 1 and 3 run and streams 0 and 2 stay idle
+  task test_sched_cmd_order();
+    tb_tx_desc plan[$];
+    tb_stream_cfg c;
+    longint unsigned key;
+    bit enable_old[4] = '{0, 1, 0, 1};
+    bit start_first[4] = '{1, 1, 0, 0};
+    bit runs[4];
+    env.loop_on = 0;
+    setup_traffic();
+    for (int s = 0; s < 4; s++) begin
+      c = fixed_gap_cfg(64 + 64 * s, 3000, 20, 32'(s << 12), s % 4);
+      c.word[W_GEN_CTRL][8] = enable_old[s];
+      env.program_stream(s, c);
+    end
+    commit_sched();
+    for (int s = 0; s < 4; s++) begin
+      c = env.model.cfg[s].copy();
+      c.word[W_GEN_CTRL][8] = !enable_old[s];
+      env.program_stream(s, c);
+    end
+    key = env.safe_start_key(2000);
+    env.regs.set_start_key(key);
+    for (int round = 0; round < 2; round++) begin
+      // streams 2 * round and 2 * round + 1, behind six stop commands, the first of them to
+      // every stream in round 0
+      for (int i = 0; i < 6; i++)
+        env.regs.write(REG_STREAM_CMD, {15'd0, round == 0 && i == 0, 6'd0, 2'(STREAM_OP_STOP),
+                                        8'(100 + i)}, RESP_OKAY, 1);
+      if (!start_first[2*round]) begin
+        env.regs.write(REG_CMD, CMD_STREAM_COMMIT, RESP_OKAY, 1);
+        env.model.mix_len = mix_shadow_len;
+        env.model.mix_weight = mix_shadow_weight;
+      end
+      for (int s = 2 * round; s < 2 * round + 2; s++)
+        env.regs.write(REG_STREAM_CMD, {22'd0, 2'(STREAM_OP_START), 8'(s)}, RESP_OKAY, 1);
+      if (start_first[2*round]) env.regs.write(REG_CMD, CMD_STREAM_COMMIT, RESP_OKAY, 1);
+      env.regs.wait_commit_idle();
+      if (round == 0)
+        for (int s = 0; s < 4; s++) begin
+          c = env.model.cfg[s].copy();
+          c.word[W_GEN_CTRL][8] = !c.word[W_GEN_CTRL][8];
+          env.program_stream(s, c);
+        end
+    end
+    // each round's commit flips ENABLE, and a start in write order always reads the bank it met
+    for (int s = 0; s < 4; s++) begin
+      runs[s] = enable_old[s];
+      if (runs[s]) plan_frames(s, key, 20, plan);
+    end
+    expect_more(plan);
+    env.regs.check_read(REG_STREAM_RUNNING, {28'd0, runs[3], runs[2], runs[1], runs[0]}, 32'hF,
+                        "STREAM_RUNNING after the starts");
+    env.drain(100000);
+    print_sched_summary();
+    tb_report::check(env.tx_sb.unexpected == 0, "a start acted with ENABLE from the wrong bank");
+    env.check_port_counters();
+  endtask
