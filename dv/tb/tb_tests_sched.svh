@@ -305,7 +305,7 @@
     commit_sched();
     first = vif.cyc;
     start_timed(6);
-    last = env.bus.last_write_resp_cycle + 16;
+    last = env.bus.last_write_resp_cycle + 16 + ABS_START_LOAD_CYCLES;
     skip_low = tb_model::abs_index_at(env.model.cfg[6], env.tod.at(first) +
                                       ns_units(ABS_START_SKIP_NS));
     skip_high = tb_model::abs_index_at(env.model.cfg[6], env.tod.at(last) +
@@ -459,7 +459,7 @@
     env.regs.write(REG_TOD_STEP_NS, 32'(step_ns));
     env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
     env.tod.pend(tb_tod_model::CMD_STEP, env.bus.last_write_addr_cycle,
-                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES + 16, step_sec, longint'(step_ns));
+                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, step_sec, longint'(step_ns));
     wait_tod_placed();
     applied = env.tod.epochs[$].cycle;
     $display("[sched] STEP %0d s %0d ns applied in cycle %0d", step_sec, step_ns, applied);
@@ -509,7 +509,7 @@
     env.regs.write(REG_TOD_STEP_NS, 0);
     env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
     env.tod.pend(tb_tod_model::CMD_STEP, env.bus.last_write_addr_cycle,
-                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES + 16, -1, 0);
+                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, -1, 0);
     env.regs.read(REG_STATUS, status);
     if (vif.cyc + 20 < key_cycle)
       tb_report::check(status[STATUS_TOD_WAIT], "STATUS.TOD_WAIT clear while a released frame waits");
@@ -531,6 +531,8 @@
     abs_step(1, 0, applied);
     abs_sent = 2;
     next_k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
+    tb_report::check(tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(4000))
+                     == next_k, "[sched] test setup: a key less than 4 us after the step");
     skips = 32'(next_k - abs_sent);
     plan = {};
     resume_abs(1, abs_sent, next_k, 1, plan);
@@ -542,6 +544,8 @@
     abs_step(0, 1_000_000, applied);
     abs_sent = 3;
     next_k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
+    tb_report::check(tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(4000))
+                     == next_k, "[sched] test setup: a key less than 4 us after the step");
     skips = 32'(next_k - abs_sent);
     plan = {};
     resume_abs(1, abs_sent, next_k, 1, plan);
@@ -557,7 +561,7 @@
     check_skip_count(1, skips);
     tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
                      "frames missing or extra after the steps");
-    env.check_port_counters();
+    env.check_port_counters(0);  // the seconds moved
   endtask
 
   // SHADOW COMMIT IN THE CYCLE OF A LAUNCH
@@ -659,6 +663,7 @@
       switch_at.push_back(launching.index + 1);
       g = env.model.sched_start(0, key, vif.cyc);
       g.cfg = configs[0].copy();
+      g.first_seq = g.cfg.word[W_FIRST_SEQ];
       g.lfsr = g.cfg.len_seed();
       g.raw_len = g.cfg.len_a();
       for (int part = 0; part <= switch_at.size(); part++) begin
@@ -695,23 +700,30 @@
 
   // LAUNCH ACCURACY OVER ABSOLUTE-TIME FRAMES
   // Start times a million periods back, so every key is START + k * period with k past 10^6,
-  // then again on a port clock 20 ppm fast: every frame starts at the first column at or after
-  // its key, less than one column late
+  // then again on a port clock 20 ppm fast, and 10^12 periods back, where the skip count wraps:
+  // every frame starts at the first column at or after its key, less than one column late
   task test_sched_abs_accuracy();
     int n_streams = 8;
     int frames = 25;
-    longint unsigned jump[2] = '{1_000_000, 3_000_017};
+    longint unsigned jump[3] = '{1_000_000, 3_000_017, 1_000_000_000_037};
     env.loop_on = 0;
     setup_traffic();
     env.regs.write(REG_TOD_SET_SEC, 1000);
     env.regs.write(REG_TOD_SET_NS, 0);
     tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 1000, 0);
     settle_tod();
-    for (int phase = 0; phase < 2; phase++) begin
+    for (int phase = 0; phase < 3; phase++) begin
       tb_tx_desc plan[$];
       bit [127:0] base;
       longint unsigned first;
       longint unsigned last;
+      // 10^12 periods back needs a time of day past 10^7 s
+      if (phase == 2) begin
+        env.regs.write(REG_TOD_SET_SEC, 20_000_000);
+        env.regs.write(REG_TOD_SET_NS, 0);
+        tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 20_000_000, 0);
+        settle_tod();
+      end
       if (phase == 1) begin
         env.regs.write(REG_TOD_INC_FRAC, 32'h8F5C_CDF7);
         env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
@@ -742,7 +754,7 @@
       commit_sched();
       first = vif.cyc;
       for (int s = 0; s < n_streams; s++) start_timed(s);
-      last = env.bus.last_write_resp_cycle + 16;
+      last = env.bus.last_write_resp_cycle + 16 + ABS_START_LOAD_CYCLES;
       tb_report::check(env.tod.at(last) + ns_units(ABS_START_SKIP_NS) < base,
                        "[sched] test setup: start commands too late for the first key");
       for (int s = 0; s < n_streams; s++) begin
@@ -868,7 +880,8 @@
   endtask
 
   // A timed start while a slew of -1000 ppm runs across the sweep visit and the launch: frame 0
-  // still starts at the first column at or after its start time, never earlier
+  // still starts at the first column at or after its start time, never earlier. The later
+  // frames follow key_0, which at this slew may miss the column of START by whole columns.
   task test_sched_timed_slew();
     tb_tx_desc plan[$];
     bit [127:0] start;
@@ -889,6 +902,7 @@
     pps_pulse();
     for (int s = 0; s < 2; s++) plan_frames(s, 0, 10, plan);
     expect_more(plan);
+    for (int s = 0; s < 2; s++) env.tx_sb.column_float[s] = 1;
     for (int s = 0; s < 2; s++) start_timed(s);
     env.drain(200000);
     print_sched_summary();
