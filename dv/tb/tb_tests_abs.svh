@@ -27,7 +27,7 @@
   // TOD_WAIT read at once, and the cycle it applied in once a stamp has placed it
   task abs_tod_write(tb_tod_model::command_e kind, longint signed a, longint signed b,
                      output bit wait_seen, output longint unsigned applied,
-                     output longint unsigned response);
+                     output longint unsigned response, input bit overwrite = 0);
     bit [31:0] status;
     if (kind == tb_tod_model::CMD_SET) begin
       env.regs.write(REG_TOD_SET_SEC, 32'(a));
@@ -41,6 +41,13 @@
     env.tod.pend(kind, env.bus.last_write_addr_cycle, response + TOD_WAIT_CYCLES, a, b);
     env.regs.read(REG_STATUS, status, RESP_OKAY, 1);
     wait_seen = status[STATUS_TOD_WAIT];
+    // a waiting command keeps the values of its write
+    if (overwrite) begin
+      env.regs.write(REG_TOD_SET_SEC, 32'd1);
+      env.regs.write(REG_TOD_SET_NS, 32'd2);
+      env.regs.write(REG_TOD_STEP_SEC, 32'd3);
+      env.regs.write(REG_TOD_STEP_NS, 32'd4);
+    end
     wait_tod_placed();
     applied = env.tod.epochs[$].cycle;
     $display("[sched] %s %0d %0d written (response in cycle %0d), applied in cycle %0d",
@@ -277,7 +284,7 @@
     c.set_lengths(2, 64, 1518, 32'h2468_ACE0);
     env.program_stream(0, c);
     c = env.model.cfg[4].copy();
-    c.set_start_time(start - 128'(3) * period[4] + ns_units(25_000));
+    c.set_start_time(start + ns_units(12_000));  // keys 12, 32 and 52 us after start have passed
     env.program_stream(4, c);
 
     // the commit right after the launch of frame 3 of stream 0
@@ -419,7 +426,7 @@
 
   // A SECOND COMMAND AND A TRANSMIT RESET DURING THE WAIT
   // A STEP back 1 s waits for a released absolute-time frame and a SET written during the wait
-  // replaces it. Then a TX_RESET during the wait of a STEP forward flushes the released frame,
+  // replaces it, keeping its values while the registers are written again. Then a TX_RESET during the wait of a STEP forward flushes the released frame,
   // the STEP applies at once, the skip count is cleared, and a new start goes on from the new time.
   task test_sched_abs_tod_wait();
     tb_tx_desc plan[$];
@@ -476,7 +483,7 @@
     target = start + ns_units(NS_PER_SEC + 120_000);
     target_ns = 96'(target >> 32);
     abs_tod_write(tb_tod_model::CMD_SET, longint'(target_ns / NS_PER_SEC),
-                  longint'(target_ns % NS_PER_SEC), wait_seen, applied, response);
+                  longint'(target_ns % NS_PER_SEC), wait_seen, applied, response, 1);
     tb_report::check(wait_seen, "STATUS.TOD_WAIT clear after the second command");
     tb_report::check(env.tx_sb.gated_last_cycle >= key_cycle && applied > env.tx_sb.gated_last_cycle,
                      "[sched] the SET applied before the released frame launched");
@@ -512,7 +519,7 @@
     env.regs.write(REG_CTRL, 1, RESP_OKAY, 1);
     env.tx_sb.expected = {};
     env.model.abs_skips[1] = 0;
-    env.wait_cycles(20);
+    env.wait_cycles(32);
     env.regs.check_read(REG_STATUS, 32'h2, 32'h12, "STATUS in the transmit reset after the STEP");
     check_tod_reads();
     check_skip_count(1, 0);
@@ -608,5 +615,67 @@
     end
     tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
                      "frames missing or extra");
+    env.check_port_counters();
+  endtask
+
+  // STREAM COMMANDS AND COMMITS IN WRITE ORDER
+  // Starts queued behind stop commands, written right before or after a STREAM_COMMIT that flips
+  // ENABLE: a start written before the commit reads the old bank, one written after it the new
+  // bank, so streams 1 and 3 run and streams 0 and 2 stay idle
+  task test_sched_cmd_order();
+    tb_tx_desc plan[$];
+    tb_stream_cfg c;
+    longint unsigned key;
+    bit enable_old[4] = '{0, 1, 0, 1};
+    bit start_first[4] = '{1, 1, 0, 0};
+    bit runs[4];
+    env.loop_on = 0;
+    setup_traffic();
+    for (int s = 0; s < 4; s++) begin
+      c = fixed_gap_cfg(64 + 64 * s, 3000, 20, 32'(s << 12), s % 4);
+      c.word[W_GEN_CTRL][8] = enable_old[s];
+      env.program_stream(s, c);
+    end
+    commit_sched();
+    for (int s = 0; s < 4; s++) begin
+      c = env.model.cfg[s].copy();
+      c.word[W_GEN_CTRL][8] = !enable_old[s];
+      env.program_stream(s, c);
+    end
+    key = env.safe_start_key(2000);
+    env.regs.set_start_key(key);
+    for (int round = 0; round < 2; round++) begin
+      // streams 2 * round and 2 * round + 1, behind six stop commands, the first of them to
+      // every stream in round 0
+      for (int i = 0; i < 6; i++)
+        env.regs.write(REG_STREAM_CMD, {15'd0, round == 0 && i == 0, 6'd0, 2'(STREAM_OP_STOP),
+                                        8'(100 + i)}, RESP_OKAY, 1);
+      if (!start_first[2*round]) begin
+        env.regs.write(REG_CMD, CMD_STREAM_COMMIT, RESP_OKAY, 1);
+        env.model.mix_len = mix_shadow_len;
+        env.model.mix_weight = mix_shadow_weight;
+      end
+      for (int s = 2 * round; s < 2 * round + 2; s++)
+        env.regs.write(REG_STREAM_CMD, {22'd0, 2'(STREAM_OP_START), 8'(s)}, RESP_OKAY, 1);
+      if (start_first[2*round]) env.regs.write(REG_CMD, CMD_STREAM_COMMIT, RESP_OKAY, 1);
+      env.regs.wait_commit_idle();
+      if (round == 0)
+        for (int s = 0; s < 4; s++) begin
+          c = env.model.cfg[s].copy();
+          c.word[W_GEN_CTRL][8] = !c.word[W_GEN_CTRL][8];
+          env.program_stream(s, c);
+        end
+    end
+    // each round's commit flips ENABLE, and a start in write order always reads the bank it met
+    for (int s = 0; s < 4; s++) begin
+      runs[s] = enable_old[s];
+      if (runs[s]) plan_frames(s, key, 20, plan);
+    end
+    expect_more(plan);
+    env.regs.check_read(REG_STREAM_RUNNING, {28'd0, runs[3], runs[2], runs[1], runs[0]}, 32'hF,
+                        "STREAM_RUNNING after the starts");
+    env.drain(100000);
+    print_sched_summary();
+    tb_report::check(env.tx_sb.unexpected == 0, "a start acted with ENABLE from the wrong bank");
     env.check_port_counters();
   endtask
