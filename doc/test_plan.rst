@@ -390,8 +390,8 @@ Cases for parts not built yet
 Absolute-time mode is specified but not built. Its tests (``sched_abs``,
 ``sched_abs_step``, ``sched_abs_accuracy``, ``sched_abs_long_period``,
 ``sched_abs_set``, ``sched_abs_commit``, ``sched_abs_tod_wait``,
-``sched_abs_order`` and the absolute-time streams of ``sched_mixed.1``) are in the
-suite and listed as known failures until it lands. Among them is the
+``sched_abs_order`` and the absolute-time streams of ``sched_mixed.1``) are in
+the suite and listed as known failures until it lands. Among them is the
 backward step of 1 s with an absolute-time frame released and a fixed-gap
 stream behind it, in which the fixed-gap stream keeps its spacing and the step
 applies once the released frame has launched. ``sched_timed_slew`` and
