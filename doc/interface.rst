@@ -1931,19 +1931,6 @@ word in the first cycle of the reset carries the error character in every byte
 (``ctrl`` all ones, every data byte 0xFE), and idle words follow.
 ``STATUS.TX_IN_RESET`` and ``RX_IN_RESET`` show the path resets.
 
-Features not in this release
-----------------------------
-
-The following are specified by the requirements and are not built yet. The
-register map leaves room for them. Where a rule is already settled, it is
-stated here so that the design and the tests follow it when they land.
-
-* Absolute-time mode (mode 3) with the skipped-frame count and the rule for
-  SET and STEP with absolute-time frames running, as specified above. Until
-  it is built, a start of a stream in mode 3 is ignored, ``ABS_SKIP_SELECT``
-  and ``ABS_SKIP_COUNT`` answer SLVERR, and SET and STEP act as without
-  absolute-time frames.
-
 References
 ----------
 
