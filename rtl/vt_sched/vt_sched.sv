@@ -80,10 +80,14 @@ module vt_sched
   logic [TX_STREAMS-1:0] abs_kind;
   logic [TX_STREAMS-1:0] timed_kind;
   logic [TX_STREAMS-1:0] abs_gen_ok;
-  logic [TX_STREAMS-1:0] abs_ready;
+  logic [TX_STREAMS-1:0] abs_block_none;
+  logic [TX_STREAMS-1:0] abs_block_com;
+  logic                  last_valid;
+  stime_t                last_key;
   logic [TX_STREAMS-1:0] abs_done;
   logic [TX_STREAMS-1:0] cfg_absolute;
   logic                  abs_place;
+  logic                  abs_placing;
   logic [  TX_SID_W-1:0] abs_place_stream;
   stime_t                abs_place_key;
   tod_t                  g1_tod_key;  // time-of-day key of the stream in the first stage
@@ -406,15 +410,15 @@ module vt_sched
   com_row_t                 com_row;
   logic                     release_hold;
 
-  assign release_hold = kill_valid || start_wait;
+  assign release_hold = kill_valid || start_wait || abs_placing;
 
   vt_sched_release u_release (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_stime     (i_stime),
       .i_gen_bank  (i_gen_bank),
-      .i_running   (running_r & ~parked_r & abs_ready),
-      .i_stale     (stale_r),
+      .i_running   (running_r & ~parked_r & ~abs_block_none),
+      .i_stale     (stale_r | abs_block_com),
       .i_gen_done  (gen_done_r),
       .i_queued    (queued_r),
       .i_gen_key   (gen_key_r),
@@ -436,6 +440,8 @@ module vt_sched
       .o_rel_gated (rel_gated),
       .o_rel_absolute(rel_absolute),
       .o_rel_tod_key(rel_tod_key),
+      .o_last_valid(last_valid),
+      .o_last_key  (last_key),
       .o_rel_bank  (o_release_bank),
       .o_rel_row   (com_row),
       .o_desc_valid(o_desc_valid),
@@ -547,11 +553,15 @@ module vt_sched
       .o_absolute       (abs_kind),
       .o_timed          (timed_kind),
       .o_gen_ok         (abs_gen_ok),
-      .o_ready          (abs_ready),
+      .o_block_none     (abs_block_none),
+      .o_block_com      (abs_block_com),
       .o_done           (abs_done),
+      .o_placing        (abs_placing),
       .o_place          (abs_place),
       .o_place_stream   (abs_place_stream),
       .o_place_key      (abs_place_key),
+      .i_last_valid     (last_valid),
+      .i_last_key       (last_key),
       .i_rel_valid      (rel_valid),
       .i_rel_stream     (rel_stream),
       .i_rel_absolute   (rel_absolute),

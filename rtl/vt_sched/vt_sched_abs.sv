@@ -40,11 +40,15 @@ module vt_sched_abs
     output logic        [TX_STREAMS-1:0]   o_absolute,
     output logic        [TX_STREAMS-1:0]   o_timed,
     output logic        [TX_STREAMS-1:0]   o_gen_ok,
-    output logic        [TX_STREAMS-1:0]   o_ready,
+    output logic        [TX_STREAMS-1:0]   o_block_none,  // no bound on the next key
+    output logic        [TX_STREAMS-1:0]   o_block_com,  // next key bounded by the last released one
     output logic        [TX_STREAMS-1:0]   o_done,
+    output logic                           o_placing,  // a key is placed: hold the release
     output logic                           o_place,
     output logic        [  TX_SID_W-1:0]   o_place_stream,
     output stime_t                         o_place_key,
+    input  logic                           i_last_valid,
+    input  stime_t                         i_last_key,
     // Release
     input  logic                           i_rel_valid,
     input  logic        [  TX_SID_W-1:0]   i_rel_stream,
@@ -58,9 +62,8 @@ module vt_sched_abs
   localparam int GROUP_W = 16;
   localparam int GROUPS = TX_STREAMS / GROUP_W;
   localparam int MEMBER_W = $clog2(GROUP_W);
+  localparam int GROUP_IDX_W = $clog2(GROUPS);
   localparam logic [NS_W-1:0] START_SKIP_NS = 32'd2400;
-  // A frame placed late goes behind every frame already released.
-  localparam stime_t PLACE_FLOOR = STIME_W'(LOOKAHEAD_BYTES + 2 * WORD_BYTES);
   localparam stime_t COLUMN = STIME_W'(COL_BYTES);
 
   typedef enum logic [1:0] {
@@ -76,6 +79,7 @@ module vt_sched_abs
     KEY_ADVANCE, // add ABS_PERIOD
     KEY_CONVERT,
     KEY_FAR,     // more than 4,096 ns ahead, converted again at the next scan
+    KEY_RETRY,   // a far key converted again
     KEY_SKIP,    // indices to skip, waiting for the divider
     KEY_READY,   // the schedule-time key is placed
     KEY_LOADED,  // START loaded for frame 0 of a timed start
@@ -215,31 +219,44 @@ module vt_sched_abs
 
   // OPERATION PICK
   // The lowest stream with work of each group of 16 is registered, then the
-  // lowest group wins. A winner that has since gone busy is passed over.
+  // groups take turns, starting after the last one served. A winner that has
+  // since gone busy is passed over.
   logic [TX_STREAMS-1:0] want;
   logic [    GROUPS-1:0] group_any_r;
   logic [  MEMBER_W-1:0] group_member_r [GROUPS];
   logic [    GROUPS-1:0] group_take;
   logic [  TX_SID_W-1:0] group_stream   [GROUPS];
   logic                  divider_free;
+  logic [GROUP_IDX_W-1:0] turn_r;  // group served first
+  logic [GROUP_IDX_W-1:0] issue_group;
 
   always_comb begin
     for (int s = 0; s < TX_STREAMS; s++) begin
       want[s] = i_running[s] && !busy_r[s] && !flush_r &&
           ((state_r[s] == KEY_INIT) || (state_r[s] == KEY_ADVANCE) ||
-           (state_r[s] == KEY_CONVERT) || ((state_r[s] == KEY_SKIP) && divider_free));
+           (state_r[s] == KEY_CONVERT) || (state_r[s] == KEY_RETRY) ||
+           ((state_r[s] == KEY_SKIP) && divider_free));
     end
     for (int group = 0; group < GROUPS; group++) begin
       group_stream[group] = {TX_SID_W'(group) << MEMBER_W} | TX_SID_W'(group_member_r[group]);
       group_take[group]   = group_any_r[group] && want[group_stream[group]];
     end
     issue = 1'b0;
-    issue_stream = '0;
-    for (int group = GROUPS - 1; group >= 0; group--) begin
-      if (group_take[group]) begin
+    issue_group = '0;
+    for (int offset = GROUPS - 1; offset >= 0; offset--) begin
+      if (group_take[GROUP_IDX_W'(turn_r + GROUP_IDX_W'(offset))]) begin
         issue = 1'b1;
-        issue_stream = group_stream[group];
+        issue_group = GROUP_IDX_W'(turn_r + GROUP_IDX_W'(offset));
       end
+    end
+    issue_stream = group_stream[issue_group];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_r <= '0;
+    end else if (issue) begin
+      turn_r <= issue_group + 1'b1;
     end
   end
 
@@ -270,31 +287,43 @@ module vt_sched_abs
   end
 
   // KEY PIPELINE
-  // Stage 1 reads the stream, stage 2 forms the sum, stage 3 picks the new
-  // key, stage 4 compares it with STOP and the skip limit, and stage 5
-  // sends it to the converter, the divider or back to the stream.
+  // Stage 0 holds the pick, stage 1 reads the stream, stage 2 forms the sum,
+  // stage 3 picks the new key, stage 4 compares it with STOP and the skip
+  // limit, and stage 5 sends it to the converter, the divider or back to the
+  // stream.
+  logic                  s0_valid_r;
+  logic [TX_SID_W-1:0]   s0_stream_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_valid_r <= 1'b0;
+    end else begin
+      s0_valid_r <= issue;
+    end
+    s0_stream_r <= issue_stream;
+  end
+
   logic                  s1_valid_r;
   logic [TX_SID_W-1:0]   s1_stream_r;
   key_state_e            s1_op_r;
   tod_t                  s1_tkey_r;
   skip_ref_e             s1_ref_r;
   kind_e                 s1_kind_r;
-  abs_cfg_t              s1_cfg;
+  abs_cfg_t              s1_cfg_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= issue;
+      s1_valid_r <= s0_valid_r;
     end
-    s1_stream_r <= issue_stream;
-    s1_op_r     <= state_r[issue_stream];
-    s1_tkey_r   <= tkey_r[issue_stream];
-    s1_ref_r    <= skip_ref_r[issue_stream];
-    s1_kind_r   <= kind_r[issue_stream];
+    s1_stream_r <= s0_stream_r;
+    s1_op_r     <= state_r[s0_stream_r];
+    s1_tkey_r   <= tkey_r[s0_stream_r];
+    s1_ref_r    <= skip_ref_r[s0_stream_r];
+    s1_kind_r   <= kind_r[s0_stream_r];
+    s1_cfg_r      <= abs_cfg_t'(cfg_rdata);
   end
-
-  assign s1_cfg = abs_cfg_t'(cfg_rdata);
 
   logic                  s2_valid_r;
   logic [TX_SID_W-1:0]   s2_stream_r;
@@ -316,8 +345,8 @@ module vt_sched_abs
     s2_tkey_r   <= s1_tkey_r;
     s2_ref_r    <= s1_ref_r;
     s2_kind_r   <= s1_kind_r;
-    s2_cfg_r    <= s1_cfg;
-    s2_sum_r    <= tod_sum_terms(s1_tkey_r, s1_cfg.period);
+    s2_cfg_r    <= s1_cfg_r;
+    s2_sum_r    <= tod_sum_terms(s1_tkey_r, s1_cfg_r.period);
   end
 
   wire unused_s2_mode = s2_cfg_r.absolute ^ s2_cfg_r.start_at;
@@ -403,7 +432,8 @@ module vt_sched_abs
   // skip is on its way to it.
   logic skip_in_flight;
 
-  assign skip_in_flight = (s1_valid_r && (s1_op_r == KEY_SKIP)) ||
+  assign skip_in_flight = (s0_valid_r && (state_r[s0_stream_r] == KEY_SKIP)) ||
+      (s1_valid_r && (s1_op_r == KEY_SKIP)) ||
       (s2_valid_r && (s2_op_r == KEY_SKIP)) || (s3_valid_r && (s3_op_r == KEY_SKIP)) ||
       (s4_valid_r && (s4_op_r == KEY_SKIP));
   assign divider_free = div_idle && !skip_in_flight;
@@ -450,7 +480,6 @@ module vt_sched_abs
   logic [TX_SID_W-1:0] place_stream_r;
   logic                place_near_r;
   stime_t              place_column_r;  // one column before the predicted one
-  stime_t              place_floor_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -461,14 +490,19 @@ module vt_sched_abs
     place_stream_r <= conv_stream;
     place_near_r   <= conv_near;
     place_column_r <= conv_key - COLUMN;
-    place_floor_r  <= i_stime + PLACE_FLOOR;
   end
+
+  // A frame whose column is before a frame already released goes right
+  // behind it. The release holds in the cycle of the placement, so that the
+  // last released key cannot move past the key being placed.
+  assign o_placing = place_valid_r && place_near_r;
 
   always_comb begin
     o_place_stream = place_stream_r;
-    o_place_key    = key_earlier(place_column_r, place_floor_r) ? place_floor_r : place_column_r;
+    o_place_key    = (i_last_valid && key_earlier(place_column_r, i_last_key)) ? i_last_key :
+        place_column_r;
     o_place = place_valid_r && place_near_r && !void_r[place_stream_r] &&
-        (state_r[place_stream_r] == KEY_CONVERT);
+        ((state_r[place_stream_r] == KEY_CONVERT) || (state_r[place_stream_r] == KEY_RETRY));
   end
 
   // DIVIDER
@@ -578,6 +612,7 @@ module vt_sched_abs
   // Operation results first, then generator and scan events, then commands,
   // commits and SET or STEP, which win in that order.
   logic [TX_SID_W-1:0] scan_r;
+  logic                scan_even_r;
 
   always_comb begin
     kind_nxt        = kind_r;
@@ -611,16 +646,20 @@ module vt_sched_abs
       end else if (s5_skip) begin
         state_nxt[s4_stream_r] = KEY_SKIP;
       end else begin
-        state_nxt[s4_stream_r]     = KEY_CONVERT;
+        state_nxt[s4_stream_r]    = (s4_op_r == KEY_RETRY) ? KEY_RETRY : KEY_CONVERT;
+        skip_ref_nxt[s4_stream_r] = SKIP_NONE;
+      end
+      if (s5_stop) begin
         jump_pend_nxt[s4_stream_r] = 1'b0;
-        skip_ref_nxt[s4_stream_r]  = SKIP_NONE;
       end
     end
 
     if (place_valid_r) begin
       busy_nxt[place_stream_r] = 1'b0;
-      if (!void_r[place_stream_r] && (state_r[place_stream_r] == KEY_CONVERT)) begin
-        state_nxt[place_stream_r] = place_near_r ? KEY_READY : KEY_FAR;
+      if (!void_r[place_stream_r] &&
+          ((state_r[place_stream_r] == KEY_CONVERT) || (state_r[place_stream_r] == KEY_RETRY))) begin
+        state_nxt[place_stream_r]     = place_near_r ? KEY_READY : KEY_FAR;
+        jump_pend_nxt[place_stream_r] = 1'b0;
       end
     end
 
@@ -628,7 +667,6 @@ module vt_sched_abs
       tkey_nxt[div_stream]        = div_last;
       state_nxt[div_stream]       = KEY_ADVANCE;
       skip_ref_nxt[div_stream]    = SKIP_NONE;
-      jump_pend_nxt[div_stream]   = 1'b0;
       used_nxt[div_stream]        = 1'b1;
       count_clear_nxt[div_stream] = 1'b0;
     end
@@ -636,8 +674,10 @@ module vt_sched_abs
       busy_nxt[div_stream] = 1'b0;
     end
 
-    if ((state_r[scan_r] == KEY_FAR) && !busy_r[scan_r]) begin
-      state_nxt[scan_r] = KEY_CONVERT;
+    // Far keys are tried again every 512 cycles, which leaves the pick free
+    // for half of the cycles at least.
+    if (scan_even_r && (state_r[scan_r] == KEY_FAR) && !busy_r[scan_r]) begin
+      state_nxt[scan_r] = KEY_RETRY;
     end
 
     if (i_take) begin
@@ -722,6 +762,7 @@ module vt_sched_abs
       used_r        <= '0;
       count_clear_r <= '1;
       scan_r        <= '0;
+      scan_even_r   <= 1'b0;
       flush_r       <= 1'b0;
     end else begin
       kind_r        <= kind_nxt;
@@ -733,7 +774,10 @@ module vt_sched_abs
       taken_r       <= taken_nxt;
       used_r        <= used_nxt;
       count_clear_r <= count_clear_nxt;
-      scan_r        <= scan_r + 1'b1;
+      scan_even_r   <= !scan_even_r;
+      if (scan_even_r) begin
+        scan_r <= scan_r + 1'b1;
+      end
       flush_r       <= i_flush;
     end
   end
@@ -747,7 +791,14 @@ module vt_sched_abs
     for (int s = 0; s < TX_STREAMS; s++) begin
       o_absolute[s] = (kind_r[s] == KIND_ABSOLUTE);
       o_timed[s]    = (kind_r[s] == KIND_TIMED);
-      o_ready[s]    = (kind_r[s] != KIND_ABSOLUTE) || (state_r[s] == KEY_READY);
+      // While its next key is being worked out, a stream bounds it by its last
+      // released key, except after a SET or STEP, when the keys may have
+      // moved anywhere. A far key needs no bound.
+      o_block_none[s] = (kind_r[s] == KIND_ABSOLUTE) &&
+          ((state_r[s] == KEY_FAR) || (state_r[s] == KEY_RETRY) || (state_r[s] == KEY_DONE) ||
+           (state_r[s] == KEY_IDLE) || flush_r || jump_pend_r[s]);
+      o_block_com[s] = (kind_r[s] == KIND_ABSOLUTE) && !o_block_none[s] &&
+          (state_r[s] != KEY_READY);
       o_done[s]     = (kind_r[s] == KIND_ABSOLUTE) && (state_r[s] == KEY_DONE);
       case (kind_r[s])
         KIND_ABSOLUTE: o_gen_ok[s] = (state_r[s] == KEY_READY) && !taken_r[s];

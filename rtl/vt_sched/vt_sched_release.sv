@@ -30,6 +30,8 @@ module vt_sched_release
     output logic                      o_rel_gated,
     output logic                      o_rel_absolute,
     output tod_t                      o_rel_tod_key,
+    output logic                      o_last_valid,
+    output stime_t                    o_last_key,  // key of the last frame released
     output logic                      o_rel_bank,
     output com_row_t                  o_rel_row,
     output logic                      o_desc_valid,
@@ -89,13 +91,26 @@ module vt_sched_release
   end
 
   // RELEASE STAGE
+  logic   last_valid_r;
+  stime_t last_key_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rel_valid_r <= 1'b0;
+      rel_valid_r  <= 1'b0;
+      last_valid_r <= 1'b0;
     end else begin
       rel_valid_r <= o_pop;
+      if (o_pop) begin
+        last_valid_r <= 1'b1;
+      end
+    end
+    if (o_pop) begin
+      last_key_r <= i_head.key;
     end
   end
+
+  assign o_last_valid = last_valid_r;
+  assign o_last_key   = last_key_r;
 
   always_ff @(posedge i_clk) begin
     rel_key_r    <= i_head.key;

@@ -1589,11 +1589,14 @@ module tb_sched;
       sb.fail($sformatf("absolute: stream %0d key %0d at or after its stop time", s, key));
 
     // The schedule-time key is one column before the key's column, or later
-    // when the frame was placed less than the lookahead ahead.
+    // when the frame was placed behind frames already released. A key that
+    // has passed by now was placed on a column that has passed too.
     column = column_key(stime, tod_units, key, increment);
     expected = (column - 8) & KEY_MASK;
     if (d.key != STIME_W'(expected)) begin
       if (key_earlier(expected, d.key) && !key_earlier((stime + LOOKAHEAD + 96) & KEY_MASK, d.key)) begin
+        abs_late++;
+      end else if ((key <= tod_units) && key_earlier(d.key, stime)) begin
         abs_late++;
       end else begin
         sb.fail($sformatf("absolute: stream %0d frame %0d schedule key %0d expected %0d", s,
@@ -1708,12 +1711,28 @@ module tb_sched;
       shadow_cfg[s].len_a = 64 + 100 * s;
       shadow_cfg[s].gap = 400 + 64 * s;
     end
+    // Forty streams whose keys lie far ahead at first must not hold back the
+    // fixed-gap frames while their keys are converted again and again.
+    for (int s = 120; s < 160; s++) begin
+      abs_setup(s, 64 + s, base + ns_units(12_000 + 250 * (s - 120)) + 64'(s) * 64'h0F0F_0F0F,
+                ns_units(7_000 + 3 * s) | 64'h5555_5555);
+      shadow_cfg[s].repeat_count = 3;
+    end
     do_commit();
     wait_refresh();
     for (int s = 100; s < 105; s++) abs_start_cmd(s);
     send_cmd(SCMD_START, 0, 5, 0);
     send_cmd(SCMD_START, 0, 6, 0);
+    for (int s = 120; s < 160; s++) abs_start_cmd(s);
+    sb.check_margin = 1;
+    sb.min_margin = 64'hFFFF_FFFF;
     wait_cycles(20000);
+    sb.check_margin = 0;
+    $display("absolute: least lead of the fixed-gap frames at release %0d bytes", sb.min_margin);
+    if (sb.min_margin < BUILD_LEAD) sb.fail("absolute: fixed-gap frames released too late");
+    for (int s = 120; s < 160; s++) begin
+      if (abs_sent[s] != 3) sb.fail($sformatf("absolute: stream %0d sent %0d of 3 frames", s, abs_sent[s]));
+    end
     for (int s = 100; s < 105; s++) begin
       if (abs_sent[s] < 10) sb.fail($sformatf("absolute: stream %0d sent %0d frames", s, abs_sent[s]));
       check_skip_count(s, "absolute");
@@ -1745,6 +1764,26 @@ module tb_sched;
     if (sb.frames == frames_at) sb.fail("backward step: the fixed-gap streams stopped");
     wait_cycles(8000);
     for (int s = 100; s < 104; s++) check_skip_count(s, "backward step");
+
+    // A period over one second, whose nanoseconds carry into the seconds:
+    // the start skips three indices, and a forward step of about 1.1 s takes
+    // the time of day just before the next key while the other streams skip
+    // about a million indices each.
+    abs_setup(111, 96, ns_units(500_000_000) | 64'd3, ns_units(1_200_000_000) | 64'h8000_0000);
+    do_commit();
+    wait_refresh();
+    abs_start_cmd(111);
+    abs_known[111] = 1;
+    abs_skips[111] = 3;
+    abs_next[111]  = abs_start[111] + 3 * abs_period[111];
+    wait_cycles(2000);
+    check_skip_count(111, "long period");
+    tod_step(abs_next[111] - tod_units - ns_units(9_000), "step to the next second");
+    wait_cycles(8000);
+    if (abs_sent[111] != 1) sb.fail($sformatf("long period: stream 111 sent %0d frames", abs_sent[111]));
+    for (int s = 100; s < 104; s++) check_skip_count(s, "step to the next second");
+    check_skip_count(110, "step to the next second");
+    check_skip_count(111, "step to the next second");
 
     stop_all();
     for (int s = 0; s < STREAMS; s++) abs_on[s] = 0;
