@@ -338,19 +338,20 @@ frame is placed in the order only once its key is at most 4,096 ns ahead, so a
 key further ahead (a period of hours, say) waits and holds nothing else. Its
 key in the launch order is
 
-``key = max(C - 8, S + 24,640)``
+``key = max(C - 8, R)``
 
 where ``C`` is the column of ``tkey_k`` predicted as for start times (see
-timed start and stop below) and ``S`` is the schedule time at which the frame
-is placed. For this prediction a slew that speeds the time of day up is taken
-into ``INC`` and a slowing one is left out, so ``C`` is never later than the
-real column while the increment stays within 100 ppm of 2.56 ns. The order of
-an absolute-time frame and another frame whose launch times are less than 16
-bytes (two columns) apart is therefore free. The second term only acts on a
-frame placed less than the lookahead before its key (after a start, a SET or
-STEP, or when the port is overbooked), which then goes behind every frame
-already released. In every other case frames start in the order of their
-launch times.
+timed start and stop below) and ``R`` is the key of the last frame released
+before the placement. For this prediction a slew that speeds the time of day
+up is taken into ``INC`` and a slowing one is left out, so ``C`` is never
+later than the real column while the increment stays within 100 ppm of 2.56
+ns. The order of an absolute-time frame and another frame whose launch times
+are less than 16 bytes (two columns) apart is therefore free. While the next
+key of a stream is being worked out, frames keyed after its last released
+frame wait, so the second term acts only when the port is overbooked and
+after a SET or STEP, when a frame keyed less than the lookahead after the
+command goes right behind the frames already released. In every other case
+frames start in the order of their launch times.
 
 The next key of a stream is placed after its previous frame is generated, in
 about 16 cycles, so one stream keeps up with periods down to about 100 ns.
@@ -367,11 +368,12 @@ stream's skip count (``ABS_SKIP_COUNT``, 32 bits, wrapping, cleared by a start
 command and by a reset of the transmit path). ``ABS_SKIP_COUNT`` shows the
 count of the stream selected by ``ABS_SKIP_SELECT``. A read returns the count
 as of no more than 8 cycles before the read's response. Frames keyed less
-than the release lead after a start or a step may start late by the port
+than the lookahead after a start or a step may start late by the port
 rule, and never early.
 
 The first index that is not skipped is found without stepping through the
-skipped ones, one stream at a time, in at most 200 cycles per stream. A skip
+skipped ones, one stream at a time, in 6 cycles per bit of the number of
+indices skipped plus 12 (about 160 cycles for 10^7 indices, at most 600). A skip
 is committed state: the last skipped index counts as the last key of the
 stream, as a released one does.
 
@@ -400,8 +402,8 @@ follows:
 4. Pending absolute-time frames are generated again from the committed state
    of their streams: the next frame keeps its sequence number, length and key
    index, and indices keyed before ``T(m)`` are skipped. The streams are taken
-   by the table sweep in stream order, all of them within 256 cycles plus 200
-   cycles for each stream that skips.
+   by the table sweep in stream order, all of them within 256 cycles plus the
+   time of the skips, which are found one stream at a time.
 
 A backward step therefore never sends a frame twice and holds no
 schedule-time frame, because nothing released waits on the old time. After
@@ -488,7 +490,9 @@ Order and launch
 ~~~~~~~~~~~~~~~~
 
 Frames of all streams are sent in increasing key order, ties going to the lower
-stream number. Each frame is placed on the wire by the port rule below and is
+stream number. A frame is released to the frame builder once its key is at
+most 24,576 bytes (the lookahead, 1,966 ns) past the schedule time, and not
+before every frame keyed ahead of it has been released. Each frame is placed on the wire by the port rule below and is
 never launched before its key.
 
 The port keeps ``E``, the schedule time of the previous frame's terminate
