@@ -91,8 +91,6 @@ module vt_sched
   logic [  TX_SID_W-1:0] abs_place_stream;
   stime_t                abs_place_key;
   tod_t                  g1_tod_key;  // time-of-day key of the stream in the first stage
-  logic                  g1_absolute;
-  logic                  g1_gated;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -376,27 +374,14 @@ module vt_sched
       .o_head       (head)
   );
 
-  // GENERATOR STAGE REGISTERS
-  logic                     g2_valid_r;
-  logic      [TX_SID_W-1:0] g2_stream_r;
-  stime_t                   g2_key_r;
-  logic      [   LEN_W-1:0] g2_len_raw_r;
-  logic      [   LEN_W-1:0] g2_len_pick_r;
-  logic      [  LFSR_W-1:0] g2_lfsr_r;
-  logic                     g2_burst_end_r;
-  logic [BURST_POS_W-1:0]   g2_pos_next_r;
-  logic      [ COUNT_W-1:0] g2_bursts_next_r;
-  logic      [   SEQ_W-1:0] g2_seq_r;
-  logic                     g2_carry_r;
-  logic      [   ACC_W-1:0] g2_acc_r;
-  logic      [ COUNT_W-1:0] g2_index_r;
-  logic                     g2_last_r;
-  step_cfg_t                g2_cfg_r;
-  logic                     g2_seen_r;  // the stream was in the first stage, kept or not
-  logic                     g2_first_r;
-  logic                     g2_gated_r;
-  logic                     g2_absolute_r;
-  tod_t                     g2_tod_key_r;
+  // GENERATOR STAGES
+  logic       g2_seen;
+  logic [TX_SID_W-1:0] g2_stream;
+  logic       g2_apply;
+  logic       g2_absolute;
+  logic       g2_next_fresh;
+  stime_t     g2_next_key;
+  gen_row_t   g2_row;
 
   // RELEASE
   logic                     rel_valid;
@@ -546,8 +531,8 @@ module vt_sched
       .i_jump           (jump_event),
       .i_take           (pick_valid),
       .i_take_stream    (pick_stream),
-      .i_gen            (g2_seen_r),
-      .i_gen_stream     (g2_stream_r),
+      .i_gen            (g2_seen),
+      .i_gen_stream     (g2_stream),
       .i_read_stream    (g1_stream),
       .o_read_tkey      (g1_tod_key),
       .o_absolute       (abs_kind),
@@ -603,160 +588,43 @@ module vt_sched
       .o_g1_stream   (g1_stream)
   );
 
-  // GENERATE, FIRST STAGE
-  // Clamp, length, sequence, burst position and rate remainder
-  cfg_t                     g1_cfg;
-  logic                     g1_fresh;
-  stime_t                   g1_key_raw;
-  stime_t                   g1_key;
-  logic   [    COUNT_W-1:0] g1_index;
-  logic   [      LEN_W-1:0] g1_len_raw;
-  logic   [      LEN_W-1:0] g1_len_pick;
-  logic   [     LFSR_W-1:0] g1_lfsr;
-  logic   [    ACC_W:0]     g1_rate;
-  logic   [BURST_POS_W-1:0] g1_pos;
-  logic   [    COUNT_W-1:0] g1_bursts;
-  logic                     g1_burst_end;
-  logic   [BURST_POS_W-1:0] g1_pos_next;
-  logic   [    COUNT_W-1:0] g1_bursts_next;
-  logic   [    COUNT_W-1:0] g1_count;
-  logic                     g1_exhausted;
-  logic                     g1_last;
-
-  always_comb begin
-    g1_cfg       = cfg_t'(cfg_rdata);
-    g1_fresh     = gen_fresh_r[g1_stream];
-    g1_key_raw   = gen_key_r[g1_stream];
-    g1_key       = key_earlier(g1_key_raw, i_stime) ? i_stime : g1_key_raw;
-    g1_len_raw   = g1_fresh ? g1_cfg.len_a : g1_row.len_raw;
-    g1_lfsr      = g1_fresh ? lfsr_step(g1_cfg.len_seed) : g1_row.lfsr;
-    g1_rate      = rate_step(g1_fresh ? '0 : g1_row.acc, g1_cfg.period_rem, g1_cfg.period_den);
-    g1_index     = g1_fresh ? '0 : g1_row.index;
-
-    g1_pos         = g1_fresh ? '0 : g1_row.pos;
-    g1_bursts      = g1_fresh ? '0 : g1_row.bursts;
-    g1_burst_end   = g1_cfg.burst && ((32'(g1_pos) + 1) >= 32'(g1_cfg.burst_len));
-    g1_pos_next    = (g1_cfg.burst && !g1_burst_end) ? g1_pos + 1'b1 : '0;
-    g1_bursts_next = g1_burst_end ? g1_bursts + 1'b1 : g1_bursts;
-
-    // Repeat counts bursts in burst mode and frames otherwise
-    g1_count     = g1_cfg.burst ? g1_bursts : g1_index;
-    g1_exhausted = (g1_cfg.repeat_count != '0) && (g1_count >= g1_cfg.repeat_count);
-    g1_last      = (g1_cfg.repeat_count != '0) && ((g1_count + 1'b1) == g1_cfg.repeat_count) &&
-        (!g1_cfg.burst || g1_burst_end);
-    g1_absolute  = abs_kind[g1_stream];
-    g1_gated     = g1_absolute || (timed_kind[g1_stream] && g1_fresh);
-  end
-
-
-  vt_sched_len u_len (
-      .i_clk     (i_clk),
-      .i_mix     (i_mix),
-      .i_len_mode(g1_cfg.len_mode),
-      .i_len_a   (g1_cfg.len_a),
-      .i_len_b   (g1_cfg.len_b),
-      .i_len_raw (g1_len_raw),
-      .i_draw    (g1_lfsr[DRAW_W-1:0]),
-      .o_len     (g1_len_pick)
+  // GENERATE
+  vt_sched_gen u_gen (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_stime      (i_stime),
+      .i_mix        (i_mix),
+      .i_valid      (g1_valid),
+      .i_stream     (g1_stream),
+      .i_cfg        (cfg_t'(cfg_rdata)),
+      .i_fresh      (gen_fresh_r[g1_stream]),
+      .i_key        (gen_key_r[g1_stream]),
+      .i_row        (g1_row),
+      .i_absolute   (abs_kind[g1_stream]),
+      .i_timed      (timed_kind[g1_stream]),
+      .i_tod_key    (g1_tod_key),
+      .i_kill_valid (kill_valid),
+      .i_kill_all   (kill_all),
+      .i_kill_stream(kill_stream),
+      .i_flush      (abs_flush),
+      .o_seen       (g2_seen),
+      .o_stream     (g2_stream),
+      .o_apply      (g2_apply),
+      .o_absolute   (g2_absolute),
+      .o_next_fresh (g2_next_fresh),
+      .o_next_key   (g2_next_key),
+      .o_row        (g2_row),
+      .o_cand       (queue_cand),
+      .o_ins_valid  (ins_valid_r),
+      .o_ins_entry  (ins_entry_r),
+      .o_ins_pend   (ins_pend_r)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      g2_valid_r <= 1'b0;
-    end else begin
-      g2_valid_r <= g1_valid && !g1_exhausted && !(kill_valid && (kill_all || (g1_stream == kill_stream))) &&
-          !(abs_flush && g1_absolute);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      g2_seen_r <= 1'b0;
-    end else begin
-      g2_seen_r <= g1_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    g2_stream_r  <= g1_stream;
-    g2_key_r     <= g1_key;
-    g2_len_raw_r <= g1_len_raw;
-    g2_len_pick_r <= g1_len_pick;
-    g2_lfsr_r    <= g1_lfsr;
-    g2_burst_end_r <= g1_burst_end;
-    g2_pos_next_r <= g1_pos_next;
-    g2_bursts_next_r <= g1_bursts_next;
-    g2_seq_r     <= g1_fresh ? g1_cfg.first_seq : g1_row.seq;
-    g2_carry_r   <= g1_rate[ACC_W];
-    g2_acc_r     <= g1_rate[ACC_W-1:0];
-    g2_index_r   <= g1_index;
-    g2_last_r    <= g1_last;
-    g2_cfg_r     <= step_cfg(g1_cfg);
-    g2_first_r   <= g1_fresh;
-    g2_gated_r   <= g1_gated;
-    g2_absolute_r <= g1_absolute;
-    g2_tod_key_r <= g1_gated ? g1_tod_key : '0;
-  end
-
-  // GENERATE, SECOND STAGE
-  // Next key and length, broadcast compare
-  logic       [LEN_W-1:0] g2_len;
-  logic                   g2_apply;
-  gen_state_t             g2_next;
-  pend_t                  g2_pend;
-
-  always_comb begin
-    g2_len = clamp_len(g2_len_pick_r);
-    g2_apply = g2_valid_r && !(kill_valid && (kill_all || (g2_stream_r == kill_stream))) &&
-        !(abs_flush && g2_absolute_r);
-    g2_next = advance(g2_cfg_r, g2_key_r, g2_len, g2_len_raw_r, g2_seq_r, g2_carry_r, g2_acc_r,
-                      g2_index_r, g2_lfsr_r, g2_burst_end_r, g2_pos_next_r, g2_bursts_next_r);
-
-    queue_cand.key = g2_key_r;
-    queue_cand.stream = g2_stream_r;
-    queue_cand.slot = g2_index_r[0];
-    queue_cand.absolute = g2_absolute_r;
-
-    g2_pend.first = g2_first_r;
-    g2_pend.gated = g2_gated_r;
-    g2_pend.absolute = g2_absolute_r;
-    g2_pend.tod_key = g2_tod_key_r;
-    g2_pend.seq = g2_seq_r;
-    g2_pend.len = g2_len;
-    g2_pend.len_raw = g2_len_raw_r;
-    g2_pend.index = g2_index_r;
-    g2_pend.last = g2_last_r;
-    g2_pend.lfsr = g2_lfsr_r;
-    g2_pend.pos = g2_pos_next_r;
-    g2_pend.bursts = g2_bursts_next_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ins_valid_r <= 1'b0;
-    end else begin
-      ins_valid_r <= g2_apply;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ins_entry_r <= queue_cand;
-    ins_pend_r  <= g2_pend;
-  end
-
   // GENERATION STATE
-  gen_row_t g2_row;
   gen_row_t regen_row;
   logic     regen_write;
 
   always_comb begin
-    g2_row.len_raw    = g2_next.len_raw;
-    g2_row.seq        = g2_next.seq;
-    g2_row.acc        = g2_next.acc;
-    g2_row.index      = g2_next.index;
-    g2_row.lfsr       = g2_next.lfsr;
-    g2_row.pos        = g2_next.pos;
-    g2_row.bursts     = g2_next.bursts;
     regen_row.len_raw = regen_gen.len_raw;
     regen_row.seq     = regen_gen.seq;
     regen_row.acc     = regen_gen.acc;
@@ -775,7 +643,7 @@ module vt_sched
       .i_read_stream (g1_stream),
       .o_read_row    (g1_row),
       .i_gen_write   (g2_apply),
-      .i_gen_stream  (g2_stream_r),
+      .i_gen_stream  (g2_stream),
       .i_gen_row     (g2_row),
       .i_regen_write (regen_write),
       .i_regen_stream(regen_row_r),
@@ -830,9 +698,9 @@ module vt_sched
     // An absolute-time stream keeps the key of this frame until its next one
     // is placed.
     if (g2_apply) begin
-      gen_fresh_nxt[g2_stream_r] = g2_next.fresh;
-      if (!g2_absolute_r) begin
-        gen_key_nxt[g2_stream_r] = g2_next.key;
+      gen_fresh_nxt[g2_stream] = g2_next_fresh;
+      if (!g2_absolute) begin
+        gen_key_nxt[g2_stream] = g2_next_key;
       end
     end
 
@@ -984,7 +852,7 @@ module vt_sched
       (queued_r[ins_entry_r.stream] < 2'd2) || (pop && (head.stream == ins_entry_r.stream)))
   else $error("vt_sched: third entry for one stream");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) g2_apply |-> !stale_r[g2_stream_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) g2_apply |-> !stale_r[g2_stream])
   else $error("vt_sched: generated frame of a stale stream");
 
   for (genvar s = 0; s < TX_STREAMS; s++) begin : g_stream
