@@ -21,6 +21,7 @@ rtl/vt_sched/vt_sched_queue.sv
 rtl/vt_sched/vt_sched_pick.sv
 rtl/vt_sched/vt_sched_len.sv
 rtl/vt_sched/vt_sched_gen.sv
+rtl/vt_sched/vt_sched_regen.sv
 rtl/vt_sched/vt_sched_tconv.sv
 rtl/vt_sched/vt_sched_timed.sv
 rtl/vt_sched/vt_sched_gen_state.sv

@@ -39,13 +39,6 @@ module vt_sched
   localparam int GATED_W = 12;  // gated frames between release and launch
   localparam logic [TX_SID_W-1:0] LAST_STREAM = TX_SID_W'(TX_STREAMS - 1);
 
-  typedef enum logic [1:0] {
-    REFRESH_NONE,
-    REFRESH_IDLE,
-    REFRESH_FRESH,
-    REFRESH_ADVANCE
-  } refresh_e;
-
   // PER-STREAM STATE
   logic [TX_STREAMS-1:0] running_r;
   logic [TX_STREAMS-1:0] running_nxt;
@@ -225,10 +218,6 @@ module vt_sched
   logic                    rsp_accept;
   cfg_t                    rsp_cfg;
   com_row_t                rsp_com;
-  logic                    rsp_any;
-  logic     [ COUNT_W-1:0] rsp_released;
-  refresh_e                rsp_action;
-  logic     [     ACC_W:0] rsp_rate;
   logic                    rsp_valid;
 
   vt_sched_sweep u_sweep (
@@ -248,87 +237,35 @@ module vt_sched
     rsp_accept = rsp_valid && (i_tbl_rsp.bank == i_gen_bank) && stale_r[rsp_row] && !i_commit &&
         !(i_jump_wait && abs_kind[rsp_row]);
     rsp_cfg    = cfg_from_row(i_tbl_rsp.rdata);
-    rsp_any    = com_any_r[rsp_row];
-    rsp_released = rsp_any ? (rsp_cfg.burst ? rsp_com.bursts : rsp_com.released) : '0;
-    rsp_rate   = rate_step('0, rsp_cfg.period_rem, rsp_cfg.period_den);
-    if (!running_r[rsp_row]) begin
-      rsp_action = REFRESH_NONE;
-    end else if ((rsp_cfg.repeat_count != '0) && (rsp_released >= rsp_cfg.repeat_count)) begin
-      rsp_action = REFRESH_IDLE;
-    end else if (!rsp_any) begin
-      rsp_action = REFRESH_FRESH;
-    end else begin
-      rsp_action = REFRESH_ADVANCE;
-    end
   end
 
-  // Regeneration stage
-  logic                      regen_valid_r;
-  logic       [TX_SID_W-1:0] regen_row_r;
-  refresh_e                  regen_action_r;
-  stime_t                    regen_key_r;
-  logic       [   LEN_W-1:0] regen_len_r;
-  logic       [   LEN_W-1:0] regen_len_raw_r;
-  logic       [  LFSR_W-1:0] regen_lfsr_r;
-  logic [BURST_POS_W-1:0]    regen_pos_r;
-  logic       [ COUNT_W-1:0] regen_bursts_r;
-  logic                      regen_burst_r;
-  logic       [   SEQ_W-1:0] regen_seq_r;
-  logic       [ COUNT_W-1:0] regen_released_r;
-  step_cfg_t                 regen_cfg_r;
-  logic                      regen_carry_r;
-  logic       [   ACC_W-1:0] regen_acc_r;
-  logic                      regen_apply;
-  gen_state_t                regen_gen;
+  logic                  regen_apply;
+  logic [TX_SID_W-1:0]   regen_row_r;
+  refresh_e              regen_action_r;
+  logic                  regen_fresh;
+  stime_t                regen_key;
+  logic                  regen_write;
+  gen_row_t              regen_row;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      regen_valid_r <= 1'b0;
-    end else begin
-      regen_valid_r <= rsp_accept;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    regen_row_r      <= rsp_row;
-    regen_action_r   <= rsp_action;
-    regen_key_r      <= com_key_r[rsp_row];
-    regen_len_r      <= rsp_com.len;
-    regen_len_raw_r  <= rsp_com.len_raw;
-    regen_lfsr_r     <= rsp_com.lfsr;
-    regen_pos_r      <= rsp_com.pos;
-    regen_bursts_r   <= rsp_com.bursts;
-    regen_burst_r    <= rsp_cfg.burst;
-    regen_seq_r      <= rsp_com.seq;
-    regen_released_r <= rsp_com.released;
-    regen_cfg_r      <= step_cfg(rsp_cfg);
-    regen_carry_r    <= rsp_rate[ACC_W];
-    regen_acc_r      <= rsp_rate[ACC_W-1:0];
-  end
-
-  always_comb begin
-    regen_apply = regen_valid_r && !i_commit;
-    if (regen_action_r == REFRESH_FRESH) begin
-      regen_gen       = '0;
-      regen_gen.fresh = 1'b1;
-      regen_gen.key   = regen_key_r;
-    end else begin
-      regen_gen = advance(
-        regen_cfg_r,
-        regen_key_r,
-        regen_len_r,
-        regen_len_raw_r,
-        regen_seq_r,
-        regen_carry_r,
-        regen_acc_r,
-        regen_released_r - 1'b1,
-        regen_lfsr_r,
-        regen_burst_r && (regen_pos_r == '0),
-        regen_pos_r,
-        regen_bursts_r
-      );
-    end
-  end
+  vt_sched_regen u_regen (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_commit   (i_commit),
+      .i_valid    (rsp_accept),
+      .i_stream   (rsp_row),
+      .i_cfg      (rsp_cfg),
+      .i_com      (rsp_com),
+      .i_running  (running_r[rsp_row]),
+      .i_any      (com_any_r[rsp_row]),
+      .i_key      (com_key_r[rsp_row]),
+      .o_valid    (regen_apply),
+      .o_stream   (regen_row_r),
+      .o_action   (regen_action_r),
+      .o_fresh    (regen_fresh),
+      .o_key      (regen_key),
+      .o_row_write(regen_write),
+      .o_row      (regen_row)
+  );
 
   // CONFIGURATION CACHE
   logic [    TX_SID_W-1:0] pick_stream;
@@ -621,20 +558,6 @@ module vt_sched
   );
 
   // GENERATION STATE
-  gen_row_t regen_row;
-  logic     regen_write;
-
-  always_comb begin
-    regen_row.len_raw = regen_gen.len_raw;
-    regen_row.seq     = regen_gen.seq;
-    regen_row.acc     = regen_gen.acc;
-    regen_row.index   = regen_gen.index;
-    regen_row.lfsr    = regen_gen.lfsr;
-    regen_row.pos     = regen_gen.pos;
-    regen_row.bursts  = regen_gen.bursts;
-    regen_write       = i_rst_n && regen_apply && (regen_action_r == REFRESH_ADVANCE);
-  end
-
   vt_sched_gen_state u_gen_state (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -733,8 +656,8 @@ module vt_sched
         running_nxt[regen_row_r] = 1'b0;
       end
       if ((regen_action_r == REFRESH_FRESH) || (regen_action_r == REFRESH_ADVANCE)) begin
-        gen_fresh_nxt[regen_row_r] = regen_gen.fresh;
-        gen_key_nxt[regen_row_r]   = regen_gen.key;
+        gen_fresh_nxt[regen_row_r] = regen_fresh;
+        gen_key_nxt[regen_row_r]   = regen_key;
       end
     end
 
@@ -830,6 +753,7 @@ module vt_sched
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+
   logic   order_seen_r;
   stime_t order_key_r;
 

@@ -311,6 +311,14 @@ package vt_sched_pkg;
     return gen_ctrl[ENABLE_BIT];
   endfunction
 
+  // What a refreshed row does to its stream
+  typedef enum logic [1:0] {
+    REFRESH_NONE,
+    REFRESH_IDLE,
+    REFRESH_FRESH,
+    REFRESH_ADVANCE
+  } refresh_e;
+
   // ABSOLUTE TIME
   localparam int WORD_TIME_CTRL = 14;
   localparam int EXT_START = 16;  // extension words X0 to X2

@@ -1785,6 +1785,31 @@ module tb_sched;
     check_skip_count(110, "step to the next second");
     check_skip_count(111, "step to the next second");
 
+    // A transmit reset while a SET or STEP waits: the command applies in the
+    // reset, and a start after it runs on the new time from its START.
+    jump_step = ns_units(1_000_000);
+    jump_wait = 1'b1;
+    wait_cycles(3);
+    apply_reset(0, 40);
+    for (int s = 0; s < STREAMS; s++) abs_on[s] = 0;
+    any_key_valid = 0;
+    hold_reset = 0;
+    tick();
+    if (jump_wait) sb.fail("transmit reset: the waiting command did not apply");
+    wait_refresh();
+    for (int s = 0; s < STREAMS; s++) begin
+      if (running[s]) sb.fail($sformatf("transmit reset: stream %0d runs", s));
+    end
+    abs_start_cmd(110);
+    abs_start_cmd(101);
+    wait_cycles(6000);
+    for (int s = 100; s < 112; s++) begin
+      if ((s == 101) || (s == 110)) begin
+        if (abs_sent[s] < 2) sb.fail($sformatf("transmit reset: stream %0d sent %0d frames", s, abs_sent[s]));
+        check_skip_count(s, "after a transmit reset");
+      end
+    end
+
     stop_all();
     for (int s = 0; s < STREAMS; s++) abs_on[s] = 0;
     $display("absolute: %0d frames in all, %0d placed late", abs_frames, abs_late);
