@@ -348,9 +348,8 @@ The specification of burst and absolute-time modes, timed start and stop,
 random and weighted lengths, the header modifiers, the latency histogram, the
 per-stream snapshot, the port histograms and capture was reviewed the same
 way, by a reviewer who had no part in it and read only the requirements and
-``doc/interface.rst``. Each row below was shown by a failing case. Rows for
-absolute-time mode stay open until that mode is built, and every open row is
-in the README's known issues.
+``doc/interface.rst``. Each row below was shown by a failing case, and every
+row still open is in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -370,7 +369,7 @@ in the README's known issues.
      - A frame is placed only once its key is at most 4,096 ns ahead, one
        column before the column predicted with the increment in force and a
        speeding slew, and its launch is gated on the time of day.
-     - ``unit_sched`` (absolute), ``top_sched_abs.1``
+     - ``unit_sched`` (absolute), ``top_sched_abs.1``, ``top_sched_abs_order.1``
    * - R1-2
      - An absolute-time period of 4 h puts frame 1 more than 2^47 bytes
        ahead, so the modular key compare sees it in the past and it blocks
@@ -405,7 +404,8 @@ in the README's known issues.
        new START. START_AT has no effect in mode 3. Skips are found by a
        divider in time-of-day units, one stream at a time, and are committed
        state. STOP is compared with the time-of-day key.
-     - ``unit_sched`` (absolute), ``top_sched_abs_commit.1``
+     - ``unit_sched`` (absolute), ``top_sched_abs_commit.1``,
+       ``top_sched_abs_accuracy.1``
      - A commit that lowers REPEAT below the frames (or bursts) already
        released never makes the stream idle.
      - Medium
@@ -443,7 +443,7 @@ in the README's known issues.
      - Commands and commits act in the order of their writes. A command
        written before a commit uses the start flags of the bank that was
        active then.
-     - ``unit_sched`` (order)
+     - ``unit_sched`` (order), ``top_sched_cmd_order.1``
    * - R1-14, R1-15
      - A second SET or STEP written while the first waits for released
        absolute-time frames, and a transmit reset during that wait.
