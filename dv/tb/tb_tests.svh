@@ -83,6 +83,17 @@ class tb_tests;
       "sched_commit_launch": test_sched_commit_launch();
       "sched_abs_accuracy": test_sched_abs_accuracy();
       "sched_mixed": test_sched_mixed();
+      "mix_traffic", "mix_commit_launch": begin
+        tb_tests_mix mix_tests = new(this);
+        mix_tests.run(name);
+      end
+      "sched_abs_long_period": test_sched_abs_long_period();
+      "sched_abs_set": test_sched_abs_set();
+      "sched_abs_commit": test_sched_abs_commit();
+      "sched_timed_tod": test_sched_timed_tod();
+      "sched_abs_tod_wait": test_sched_abs_tod_wait();
+      "sched_abs_order": test_sched_abs_order();
+      "sched_cmd_order": test_sched_cmd_order();
       default: begin
         tb_tests_an analyzer_tests = new(this);
         bit known;
@@ -94,6 +105,7 @@ class tb_tests;
   endtask
 
   `include "tb_tests_sched.svh"
+  `include "tb_tests_abs.svh"
 
   // COMMON SETUP
   task setup_traffic(int sig_offset = 0, bit [31:0] first_seq = 0);

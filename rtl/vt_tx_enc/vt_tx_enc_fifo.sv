@@ -15,6 +15,7 @@ module vt_tx_enc_fifo
     input  logic        [       1:0] i_half_pop,
     output logic                     o_info_valid,
     output enc_info_t                o_info,
+    output logic        [  NS_W-1:0] o_info_ns_prev,  // key nanoseconds plus 10^9
     input  logic                     i_info_pop,
     output logic                     o_frame_ready
 );
@@ -37,6 +38,8 @@ module vt_tx_enc_fifo
     in_row.meta.eop               = i_beat.eop;
     in_row.meta.nbytes            = i_beat.nbytes;
     in_row.meta.info.key          = i_info.desc.key;
+    in_row.meta.info.tod_gate     = i_info.desc.tod_gate;
+    in_row.meta.info.tod_key      = i_info.desc.tod_key;
     in_row.meta.info.len          = i_info.desc.len;
     in_row.meta.info.fcs_err      = i_info.fcs_err;
     in_row.meta.info.sig_valid    = i_info.sig_valid;
@@ -230,20 +233,55 @@ module vt_tx_enc_fifo
   assign o_half_second = half_mem[half_head_r+1'b1];
 
   // FRAME INFO QUEUE
+  // The gate also compares the time-of-day key as counted from the second
+  // before, which is added here so that the compare stage has no adder. The
+  // head sits in its own register, so that the key compares of the launch
+  // stage start at a register rather than behind the queue's read mux.
+  logic      [NS_W-1:0] push_ns_prev;
+  logic                 queue_valid;
+  enc_info_t            queue_info;
+  logic      [NS_W-1:0] queue_ns_prev;
+  logic                 queue_pop;
+  logic                 head_valid_r;
+  enc_info_t            head_info_r;
+  logic      [NS_W-1:0] head_ns_prev_r;
+
+  assign push_ns_prev = read2_row_r.meta.info.tod_key.ns + NS_PER_SEC;
+  assign queue_pop = queue_valid && (!head_valid_r || i_info_pop);
+
   vt_fifo #(
-      .WIDTH(INFO_W),
+      .WIDTH(INFO_W + NS_W),
       .DEPTH(INFO_QUEUE_N)
   ) u_info_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(read2_valid_r && read2_row_r.meta.sop),
       .o_ready(info_push_ready),
-      .i_data (read2_row_r.meta.info),
-      .o_valid(o_info_valid),
-      .i_ready(i_info_pop),
-      .o_data (o_info),
+      .i_data ({read2_row_r.meta.info, push_ns_prev}),
+      .o_valid(queue_valid),
+      .i_ready(queue_pop),
+      .o_data ({queue_info, queue_ns_prev}),
       .o_count(info_count)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else if (!head_valid_r || i_info_pop) begin
+      head_valid_r <= queue_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      head_info_r    <= queue_info;
+      head_ns_prev_r <= queue_ns_prev;
+    end
+  end
+
+  assign o_info_valid   = head_valid_r;
+  assign o_info         = head_info_r;
+  assign o_info_ns_prev = head_ns_prev_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
