@@ -13,11 +13,12 @@ module vt_tod
     output logic       o_sec_tick,
     output gate_time_t o_gate_time,
     // SET and STEP: a command applies in the first cycle f in which it waits
-    // and i_jump_go was high in the cycle before. o_jump is high in cycle m = f + 14, the first
-    // cycle whose o_stat.now, transmit column stamps (of the word at the port
-    // in m) and receive stamps are on the new base. The gate view is on it
-    // from cycle m - TX_GATE_LEAD. o_stime never changes. o_stat.jump_wait is
-    // high from the cycle after the command until m - 1.
+    // and i_jump_go was high in the cycle before. o_jump is high in cycle
+    // m = f + 14, the first cycle whose o_stat.now, transmit column stamps
+    // (of the word at the port in m) and receive stamps are on the new base.
+    // The gate view is on it from cycle m - TX_GATE_LEAD. o_stime never
+    // changes. o_stat.jump_wait is high from the cycle after the command
+    // until m - 1.
     input  logic       i_jump_go,
     output logic       o_jump
 );
@@ -443,8 +444,9 @@ module vt_tod
   assign o_sec_tick = sec_tick_r;
 
   // JUMP
-  // A SET or STEP applied in cycle f reaches the host view in cycle
-  // f + JUMP_LAG, which o_jump marks. The wait shows until then.
+  // A SET or STEP applied in cycle f is in the master counter from f + 2,
+  // which leads the host view by MASTER_LEAD cycles. o_jump marks the cycle
+  // f + JUMP_LAG, and the wait shows until then.
   localparam int JUMP_LAG = MASTER_LEAD + 2;
 
   logic [JUMP_LAG-1:0] jump_line_r;
