@@ -531,6 +531,10 @@ does not change ``k``. A frame removed by a commit or a stop before its release
 is generated again with the same ``k``, so it carries the same value, and no
 value is skipped or repeated. A restart begins again at ``k = 0``.
 
+Only the first frame after a start takes ``r_0``. The descriptor's 32-bit
+frame number wraps after 2^32 frames (28.9 s of 64-byte frames at line rate),
+and the frames after the wrap continue the sequence below as ``k > 0``.
+
 Each modifier keeps a 32-bit state ``r``. Every frame uses the configuration
 it was generated with (the bank of its own frame, as for every stream field),
 and a commit leaves ``r`` as it is. With ``M = 2^w - 1``, and ``s = START & M``,
