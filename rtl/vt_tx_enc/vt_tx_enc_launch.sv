@@ -28,6 +28,7 @@ module vt_tx_enc_launch
   localparam logic signed [END_CNT_W-1:0] END_WORD_SKIP = END_CNT_W'(2);
   localparam int KEY_LEAD_BYTES = WORD_BYTES * (LAUNCH_LEAD + 2);
   localparam stime_t KEY_LEAD = stime_t'(KEY_LEAD_BYTES);
+  localparam int KEY_HI_W = STIME_W - 5;  // words of schedule time
   localparam int PREAMBLE_LAST = PREAMBLE_BYTES - 1;
   localparam int HALF_SHIFT = $clog2(HALF_BYTES);
   localparam logic signed [SIG_OFF_W-1:0] SIG_GONE = -SIG_OFF_W'(SIG_BYTES);
@@ -79,7 +80,11 @@ module vt_tx_enc_launch
 
   // Key status of the head frame for the next word
   stime_t                        key_base_r;
-  stime_t                        key_diff;
+  logic        [   KEY_HI_W-1:0] key_hi;
+  logic        [   KEY_HI_W-1:0] base_hi;
+  logic        [   KEY_HI_W-1:0] base_half;  // half the key space behind base_hi
+  logic                          key_same;
+  logic                          key_past;
   logic                          key_valid_r;
   logic                          key_valid_nxt;
   logic                          key_future_r;
@@ -190,17 +195,26 @@ module vt_tx_enc_launch
 
   // KEY STATUS
   // The head's key is compared one cycle early against the time of the next
-  // word, so the decision itself only looks at registered flags.
-  assign key_diff = i_info.key - key_base_r;
-  assign key_ceil = 3'((6'(key_diff[4:0]) + 6'd7) >> 3);
+  // word, so the decision itself only looks at registered flags. The word's
+  // schedule time is a multiple of 32, so the modular compare splits into
+  // the key's byte in the word and a compare of whole words. A key is behind
+  // the word when it lies in the half of the word space below it, which two
+  // magnitude compares find without a subtraction.
+  assign key_hi = i_info.key[STIME_W-1:5];
+  assign base_hi = key_base_r[STIME_W-1:5];
+  assign base_half = base_hi ^ {1'b1, (KEY_HI_W - 1)'(0)};
+  assign key_same = (key_hi == base_hi);
+  assign key_past = base_hi[KEY_HI_W-1] ? ((key_hi >= base_half) && (key_hi < base_hi)) :
+      ((key_hi >= base_half) || (key_hi < base_hi));
+  assign key_ceil = 3'((6'(i_info.key[4:0]) + 6'd7) >> 3);
 
   always_comb begin
     key_valid_nxt  = i_info_valid && !launch;
     key_future_nxt = 1'b0;
     key_col_nxt    = 2'd0;
-    if (key_diff[STIME_W-1] || (key_diff == '0)) begin
+    if (key_past || (key_same && (i_info.key[4:0] == '0))) begin
       key_col_nxt = 2'd0;
-    end else if ((key_diff[STIME_W-1:5] != '0) || key_ceil[2]) begin
+    end else if (!key_same || key_ceil[2]) begin
       key_future_nxt = 1'b1;
     end else begin
       key_col_nxt = key_ceil[1:0];
