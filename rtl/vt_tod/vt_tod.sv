@@ -54,6 +54,23 @@ module vt_tod
     logic [QUARTER_W-1:0] quarter;
   } line_t;
 
+  // Nanoseconds that the gate view adds to column k for a fraction carry c:
+  // k whole-nanosecond quarters and c.
+  localparam int QNS_W = QUARTER_W - FRAC_W;
+  localparam int ADD_W = QNS_W + 3;
+
+  typedef logic [COL_N-1:0][GATE_CARRY_N-1:0][ADD_W-1:0] gate_add_t;
+
+  function automatic gate_add_t gate_adds(input logic [QNS_W-1:0] quarter_ns);
+    gate_add_t adds;
+    for (int col = 0; col < COL_N; col++) begin
+      for (int carry = 0; carry < GATE_CARRY_N; carry++) begin
+        adds[col][carry] = ADD_W'(col) * ADD_W'(quarter_ns) + ADD_W'(carry);
+      end
+    end
+    return adds;
+  endfunction
+
   // Time after a number of cycles at the reset increment, for the reset values
   // of the pipeline. None of them reaches one second.
   function automatic tod_t tod_at(input int cycles);
@@ -166,6 +183,8 @@ module vt_tod
   logic        [        31:0] slew_count_nxt;
   logic                       slew_active_r;
   logic                       slew_active_nxt;
+  logic                       slew_ahead_r;  // slew_active_nxt of the next cycle
+  logic                       slew_ahead_nxt;
   logic        [ADDEND_W-1:0] addend_r;
   logic        [ADDEND_W-1:0] addend_nxt;
   logic        [    NS_W-1:0] ns_op_r;  // added to ns
@@ -182,15 +201,15 @@ module vt_tod
   logic        [    NS_W-1:0] base_ns;
   logic                       base_carry;
   logic        [    NS_W-1:0] step_op;
+  gate_add_t                  gate_add_r;  // the gate view's nanosecond addends
+  gate_add_t                  gate_add_nxt;
 
+  // The slew state of the next cycle is settled a cycle early, so the
+  // selects below come straight from a register.
   always_comb begin
-    if (slew_cmd_r) begin
-      slew_count_nxt  = slew_cycles_r;
-      slew_active_nxt = (slew_cycles_r != '0);
-    end else begin
-      slew_count_nxt  = (slew_count_r != '0) ? slew_count_r - 1'b1 : '0;
-      slew_active_nxt = (slew_count_r[31:1] != '0);
-    end
+    slew_count_nxt = slew_cmd_r ? slew_cycles_r : (slew_count_r != '0) ? slew_count_r - 1'b1 : '0;
+    slew_active_nxt = slew_ahead_r;
+    slew_ahead_nxt = slew_in_r ? (slew_cycles_in_r != '0) : (slew_count_nxt[31:1] != '0);
 
     slew_hi = slew_ns_r + INC_HI_W'(slew_carry_r);
     if (slew_active_nxt) begin
@@ -208,15 +227,18 @@ module vt_tod
     ns_op_nxt = base_ns + step_op + NS_W'(base_carry);
     ns_op_wrap_nxt = {1'b0, base_ns} + {1'b0, step_op} + NEG_NS_WRAP + (NS_W + 1)'(base_carry);
     sec_op_nxt = step_now ? step_sec_r : '0;
+    gate_add_nxt = gate_adds(addend_nxt[ADDEND_W-1:FRAC_W+2]);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slew_count_r  <= '0;
       slew_active_r <= 1'b0;
+      slew_ahead_r  <= 1'b0;
       addend_r      <= ADDEND_DEFAULT;
       ns_op_r       <= NS_W'(INC_NS_DEFAULT);
       ns_op_wrap_r  <= (NS_W + 1)'(INC_NS_DEFAULT) - NS_WRAP;
+      gate_add_r    <= gate_adds(QUARTER_DEFAULT[QUARTER_W-1:FRAC_W]);
       sec_op_r      <= '0;
       load_r        <= 1'b0;
       load_sec_r    <= '0;
@@ -224,9 +246,11 @@ module vt_tod
     end else begin
       slew_count_r  <= slew_count_nxt;
       slew_active_r <= slew_active_nxt;
+      slew_ahead_r  <= slew_ahead_nxt;
       addend_r      <= addend_nxt;
       ns_op_r       <= ns_op_nxt;
       ns_op_wrap_r  <= ns_op_wrap_nxt;
+      gate_add_r    <= gate_add_nxt;
       sec_op_r      <= sec_op_nxt;
       load_r        <= jump_fire && jump_set_r;
       load_sec_r    <= set_sec_r;
@@ -293,20 +317,12 @@ module vt_tod
   // unnormalized, because no stage is left for the nanosecond wrap. Each
   // nanosecond sum is made for every fraction carry beside the fraction sum,
   // so no carry runs from the fraction into the nanoseconds.
-  localparam int QNS_W = QUARTER_W - FRAC_W;
-  localparam int ADD_W = QNS_W + 3;  // three quarters' nanoseconds and a carry
-
-  function automatic gate_time_t gate_view(input logic [SEC_W-1:0] sec, input logic [NS_W-1:0] ns,
-                                           input logic carry_in, input logic [FRAC_W-1:0] frac,
-                                           input logic [QUARTER_W-1:0] quarter);
+  function automatic gate_time_t gate_view(
+      input logic [SEC_W-1:0] sec, input logic [NS_W-1:0] ns, input logic carry_in,
+      input logic [FRAC_W-1:0] frac, input logic [FRAC_W-1:0] quarter_frac, input gate_add_t adds);
     gate_time_t              view;
     logic       [FRAC_W+1:0] frac_sum;
-    logic       [ ADD_W-1:0] ns_add;
-    logic       [FRAC_W-1:0] quarter_frac;
-    logic       [ QNS_W-1:0] quarter_ns;
 
-    quarter_frac = quarter[FRAC_W-1:0];
-    quarter_ns = quarter[QUARTER_W-1:FRAC_W];
     view.sec = sec;
     view.sec_next = sec + 1'b1;
     for (int col = 0; col < COL_N; col++) begin
@@ -320,8 +336,8 @@ module vt_tod
       view.col[col].frac  = frac_sum[FRAC_W-1:0];
       view.col[col].carry = frac_sum[FRAC_W+1:FRAC_W];
       for (int carry = 0; carry < GATE_CARRY_N; carry++) begin
-        ns_add = ADD_W'(col) * ADD_W'(quarter_ns) + ADD_W'(carry);
-        view.col[col].ns[carry] = {1'b0, ns} + (NS_W + 1)'(ns_add) + (NS_W + 1)'(carry_in);
+        view.col[col].ns[carry] = {1'b0, ns} + (NS_W + 1)'(adds[col][carry]) +
+            (NS_W + 1)'(carry_in);
       end
     end
     return view;
@@ -333,12 +349,20 @@ module vt_tod
 
   assign gate_reset = tod_at(MASTER_LEAD - 1);
   assign gate_nxt = gate_view(
-      sec_r + SEC_W'(wrap_r), ns_r, cy_r, frac_r, QUARTER_W'(addend_r >> 2)
+      sec_r + SEC_W'(wrap_r), ns_r, cy_r, frac_r, addend_r[FRAC_W+1:2], gate_add_r
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gate_r <= gate_view(gate_reset.sec, gate_reset.ns, 1'b0, gate_reset.frac, QUARTER_DEFAULT);
+      gate_r <= gate_view(
+          gate_reset.sec,
+          gate_reset.ns,
+          1'b0,
+          gate_reset.frac,
+          QUARTER_DEFAULT[FRAC_W-1:0],
+          gate_adds(
+              QUARTER_DEFAULT[QUARTER_W-1:FRAC_W])
+      );
     end else begin
       gate_r <= gate_nxt;
     end
