@@ -383,10 +383,14 @@ in the README's known issues.
        increment at the sweep visit. A slew that slows the time of day, or a
        SET or STEP before START, makes it start before START.
      - High
-     - Partly fixed: a slowing slew is taken into the prediction, which is
-       exact within 100 ppm of 2.56 ns. Frame 0 is not yet gated on the time
-       of day at the port, so a -1000 ppm slew still starts it 32 bytes early.
-     - ``top_sched_timed_slew.1`` (known failure)
+     - Frame 0 is released gated on the time of day with START as its
+       time-of-day key, and the encoder starts it at the first legal column
+       whose time is at or after START, compared exactly. A SET or STEP waits
+       until a released frame 0 has launched. A slowing slew is still taken
+       into the prediction, so frame 0 keeps its column within 100 ppm of
+       2.56 ns.
+     - ``unit_tx_enc`` (gated frames), ``unit_tod`` (the wait),
+       ``top_sched_timed_slew.1``, ``top_sched_timed_tod.1``
    * - R1-4
      - A commit of an unrelated stream shortly before a timed START could
        re-park a placed frame 0 and make it late.
