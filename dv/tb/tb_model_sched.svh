@@ -158,6 +158,7 @@
     d.plan_cycle = g.plan_cycle;
     g.lfsr = len_advance(g.lfsr);
     u = g.lfsr[15:0];
+    if (g.j > 0) g.raw_len = next_stepped(c, g.raw_len);
     d.len = draw_len(c, u, g.raw_len);
     if (g.absolute) begin
       d.gated = 1;
@@ -185,13 +186,25 @@
         end else g.position++;
       end
     end
-    if (c.len_mode() == 1) begin
-      if (g.raw_len + c.len_step() > c.len_b()) g.raw_len = c.len_a();
-      else g.raw_len = g.raw_len + c.len_step();
-    end
     if (g.stopped) return null;
     g.j++;
     return d;
+  endfunction
+
+  // Stepped value of the next frame, kept in every length mode with that frame's fields
+  static function int next_stepped(tb_stream_cfg c, int stepped);
+    if (c.len_mode() == 1 && stepped + c.len_step() <= c.len_b()) return stepped + c.len_step();
+    return c.len_a();
+  endfunction
+
+  // Frames 0 to count-1 of a generator taken as released without planning them: the sequence,
+  // the length generator and the stepped value move on
+  static function void sched_skip_frames(tb_sched_gen g, int unsigned count);
+    for (int unsigned i = 0; i < count; i++) begin
+      g.lfsr = len_advance(g.lfsr);
+      if (g.j > 0) g.raw_len = next_stepped(g.cfg, g.raw_len);
+      g.j++;
+    end
   endfunction
 
   // Distance to the next key of a schedule-time stream after a frame of the given length

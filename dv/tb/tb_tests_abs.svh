@@ -533,18 +533,22 @@
     // a new start on the stepped time
     plan = {};
     key = env.safe_start_key();
-    plan_frames(0, key, 200, plan);
+    plan_frames(0, key, 3000, plan);
     first = vif.cyc;
     start_abs_counted(1, first, k);
     resume_abs(1, 0, k, 2, plan);
     expect_more(plan);
     env.start_stream(0, key);
-    env.drain(200000);
+    wait_gated(6, 200000);
+    env.regs.stream_cmd(0, STREAM_OP_STOP);
     env.regs.stream_cmd(1, STREAM_OP_STOP);
-    env.wait_cycles(500);
+    env.tx_sb.stop_stream(0);
+    env.wait_cycles(1500);
+    env.tx_sb.trim_stream(0);
     print_sched_summary();
     check_skip_count(1, env.model.abs_skips[1]);
-    tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
+    tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
+                     "frames missing or extra after the restart");
     env.check_port_counters(0);  // the seconds moved
   endtask
 

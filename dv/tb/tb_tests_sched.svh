@@ -448,8 +448,7 @@
   function void resume_abs(int stream, int unsigned j, longint unsigned k, int count,
                            ref tb_tx_desc plan[$]);
     tb_sched_gen g = env.model.sched_start(stream, 0, vif.cyc, k);
-    g.j = j;
-    for (int i = 0; i < j; i++) g.lfsr = tb_model::len_advance(g.lfsr);
+    tb_model::sched_skip_frames(g, j);
     void'(env.model.sched_plan(g, count, plan));
   endfunction
 
@@ -772,7 +771,7 @@
     $display("[sched] launch accuracy over %0d absolute-time frames: largest error %0.4f ns",
              env.tx_sb.gated_free, real'(env.tx_sb.gated_max_error) / 4294967296.0);
     tb_report::check(env.tx_sb.gated_free > n_streams * frames, "too few free-port launches");
-    env.check_port_counters();
+    env.check_port_counters(0);  // the seconds moved
   endtask
 
   // ALL MODES MIXED

@@ -9,6 +9,7 @@ class tb_tod_model;
   localparam bit [63:0] RESET_INC = {32'd2, 32'h8F5C28F6};
 
   epoch_t epochs[$];
+  bit [63:0] base_inc;  // TOD_INC, which a slew adds to
 
   typedef enum int {
     CMD_SET,
@@ -36,6 +37,7 @@ class tb_tod_model;
     first.inc = RESET_INC;
     epochs = {};
     epochs.push_back(first);
+    base_inc = RESET_INC;
     pending = 0;
   endfunction
 
@@ -128,11 +130,14 @@ class tb_tod_model;
     case (kind)
       CMD_SET:  add_epoch(e, to_units(a, b, 0), inc_at(e));
       CMD_STEP: apply_step(e, a, longint'(b));
-      CMD_INC:  add_epoch(e, at(e), 64'(a));
+      CMD_INC: begin
+        base_inc = 64'(a);
+        add_epoch(e, at(e), base_inc);
+      end
+      // a new slew restarts from TOD_INC, also while an earlier one runs
       default: begin
-        bit [63:0] inc = inc_at(e);
-        add_epoch(e, at(e), inc + 64'(a));
-        add_epoch(e + longint'(b), at(e + longint'(b)), inc);
+        add_epoch(e, at(e), base_inc + 64'(a));
+        add_epoch(e + longint'(b), at(e + longint'(b)), base_inc);
       end
     endcase
   endfunction
