@@ -42,12 +42,18 @@ written to pcap and dissected by tshark.
 
 For the scheduler modes the model keeps each stream's generation state as the
 scheduler commits it (key, rate remainder, burst position, length generator,
-key index), so a commit or a ToD step regenerates the expected frames from the
+stepped value, last absolute-time key released or skipped), so a commit or a ToD step regenerates the expected frames from the
 same state. An absolute-time frame, and frame 0 of a timed start, is expected
 at the first column whose ToD is at or after its key, and its launch error is
 measured in ToD. Where the specification leaves the order free (frames less
 than two columns from an absolute-time frame), the scoreboard accepts either
-order and no other. Frames of a stopped stream that were not yet released may
+order and no other. Every SET or STEP is expected to act within 2,616 cycles of
+its write response. A test whose next absolute-time key after a SET or STEP would lie less
+than 4 us ahead reports a setup error, because such a frame may be placed
+behind the frames already released and start late by an amount the
+specification leaves open. The last-second port counters are not modelled, so
+tests that move the seconds of the time of day leave them out of the final
+counter check. Frames of a stopped stream that were not yet released may
 be missing, but only from the end of the stream. A ToD command is placed in its
 cycle by the first transmit stamp that shows it.
 
@@ -342,27 +348,6 @@ Unit testbenches
        against zlib, the FIFO, the RAM wrappers in behavioural and
        macro-mapped form
 
-Cases for parts not built yet
------------------------------
-
-Absolute-time mode is specified but not built. Its tests (``sched_abs``,
-``sched_abs_step``, ``sched_abs_accuracy``, ``sched_abs_long_period``,
-``sched_abs_set``, ``sched_abs_commit``, ``sched_abs_tod_wait``,
-``sched_abs_order`` and the absolute-time streams of ``sched_mixed.1``) are in
-the suite and listed as known failures until it lands. Among them is the
-backward step of 1 s with an absolute-time frame released and a fixed-gap
-stream behind it, in which the fixed-gap stream keeps its spacing and the step
-applies once the released frame has launched. ``sched_timed_slew`` and
-``sched_timed_tod`` wait for frame 0 of a timed start to be gated on the time
-of day.
-
-Every SET or STEP in these tests is expected to act within 2,616 cycles of its
-write response, and the stamps place it in one cycle. A test whose next
-absolute-time key after a SET or a STEP would lie less than 4 us ahead reports
-a setup error, because such a frame may be placed behind the frames already
-released and start late by an amount the specification leaves open. The last-second port counters are not modelled, so tests that move the
-seconds of the time of day leave them out of the final counter check.
-
 Mutation runs
 -------------
 
@@ -440,8 +425,8 @@ checks it.
      - ``line_rate.1``
    * - Launch accuracy
      - ``launch.1``, ``launch.2`` on schedule-time keys; ``sched_timed_start``
-       on start times; ``sched_abs_accuracy`` on absolute-time keys (a known
-       failure until absolute-time mode is built)
+       and ``sched_timed_slew`` on start times; ``sched_abs_accuracy`` and
+       ``sched_abs_order`` on absolute-time keys
    * - Latency accuracy with all 1,024 receive streams active
      - ``latency.1``, ``latency.2``, ``an_latency_hist``
    * - Analyzer rate, one record per cycle
