@@ -425,8 +425,8 @@
   endtask
 
   // A SECOND COMMAND AND A TRANSMIT RESET DURING THE WAIT
-  // A STEP back 1 s waits for a released absolute-time frame and a SET written during the wait
-  // replaces it, keeping its values while the registers are written again. Then a TX_RESET during the wait of a STEP forward flushes the released frame,
+  // A SET to 10 s waits for a released absolute-time frame and a STEP forward 1 s written during
+  // the wait replaces it, keeping its values while the registers are written again. Then a TX_RESET during the wait of a STEP forward flushes the released frame,
   // the STEP applies at once, the skip count is cleared, and a new start goes on from the new time.
   task test_sched_abs_tod_wait();
     tb_tx_desc plan[$];
@@ -434,8 +434,6 @@
     tb_stream_cfg c;
     bit [127:0] start;
     bit [127:0] period;
-    bit [127:0] target;
-    bit [95:0] target_ns;
     bit [31:0] status;
     bit wait_seen;
     longint unsigned key;
@@ -467,7 +465,7 @@
     env.start_stream(0, key);
     start_timed(1);
 
-    // STEP back 1 s, replaced during the wait by a SET 1 s and 120 us after START
+    // SET to 10 s, replaced during the wait by a STEP forward 1 s
     released = expected_frame(1, 1);
     if (released == null) begin
       tb_report::error("[sched] frame 1 of stream 1 is not pending, the test stops");
@@ -475,21 +473,18 @@
     end
     key_cycle = released.key / WORD_BYTES;
     while (vif.cyc + 250 < key_cycle) env.wait_cycles(1);
-    env.regs.write(REG_TOD_STEP_SEC, 32'hFFFF_FFFF);
-    env.regs.write(REG_TOD_STEP_NS, 0);
-    env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
-    env.tod.pend(tb_tod_model::CMD_STEP, env.bus.last_write_addr_cycle,
-                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, -1, 0);
-    target = start + ns_units(NS_PER_SEC + 120_000);
-    target_ns = 96'(target >> 32);
-    abs_tod_write(tb_tod_model::CMD_SET, longint'(target_ns / NS_PER_SEC),
-                  longint'(target_ns % NS_PER_SEC), wait_seen, applied, response, 1);
+    env.regs.write(REG_TOD_SET_SEC, 10);
+    env.regs.write(REG_TOD_SET_NS, 0);
+    env.regs.write(REG_TOD_CMD, TOD_CMD_SET);
+    env.tod.pend(tb_tod_model::CMD_SET, env.bus.last_write_addr_cycle,
+                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, 10, 0);
+    abs_tod_write(tb_tod_model::CMD_STEP, 1, 0, wait_seen, applied, response, 1);
     tb_report::check(wait_seen, "STATUS.TOD_WAIT clear after the second command");
     tb_report::check(env.tx_sb.gated_last_cycle >= key_cycle && applied > env.tx_sb.gated_last_cycle,
-                     "[sched] the SET applied before the released frame launched");
+                     "[sched] the STEP applied before the released frame launched");
     k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
     tb_report::check(tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(4000))
-                     == k, "[sched] test setup: a key right after the SET");
+                     == k, "[sched] test setup: a key right after the STEP");
     plan = {};
     resume_abs(1, 2, k, 3, plan);
     replace_stream(1, plan);
