@@ -90,17 +90,17 @@ module vt_sched_abs
     SKIP_NONE,
     SKIP_START,
     SKIP_JUMP
-  } skip_ref_e;
+  } skip_limit_e;
 
   // PER-STREAM STATE
   kind_e                          kind_r         [TX_STREAMS];
   kind_e                          kind_nxt       [TX_STREAMS];
   key_state_e                     state_r        [TX_STREAMS];
   key_state_e                     state_nxt      [TX_STREAMS];
-  skip_ref_e                      skip_ref_r     [TX_STREAMS];
-  skip_ref_e                      skip_ref_nxt   [TX_STREAMS];
-  logic        [TX_STREAMS-1:0]   jump_pend_r;  // regenerate with the skip of a SET or STEP
-  logic        [TX_STREAMS-1:0]   jump_pend_nxt;
+  skip_limit_e                      skip_limit_r     [TX_STREAMS];
+  skip_limit_e                      skip_limit_nxt   [TX_STREAMS];
+  logic        [TX_STREAMS-1:0]   jump_pending_r;  // regenerate with the skip of a SET or STEP
+  logic        [TX_STREAMS-1:0]   jump_pending_nxt;
   logic        [TX_STREAMS-1:0]   busy_r;  // an operation is in the pipeline or the divider
   logic        [TX_STREAMS-1:0]   busy_nxt;
   logic        [TX_STREAMS-1:0]   void_r;  // the operation in flight is out of date
@@ -117,29 +117,29 @@ module vt_sched_abs
   tod_t                           tkey_nxt       [TX_STREAMS];
   logic                           flush_r;
 
-  // REFERENCE TIMES
-  tod_t            start_ref_r;  // T + 2,400 ns
-  tod_t            jump_ref_r;  // T(m)
-  logic [  NS_W-1:0] ref_ns_r;
-  logic [  NS_W+1:0] ref_wrap_r;
-  logic [ SEC_W-1:0] ref_sec_r;
-  logic [FRAC_W-1:0] ref_frac_r;
+  // SKIP LIMITS
+  tod_t            start_limit_r;  // T + 2,400 ns
+  tod_t            jump_limit_r;  // T(m)
+  logic [  NS_W-1:0] limit_ns_r;
+  logic [  NS_W+1:0] limit_wrap_r;
+  logic [ SEC_W-1:0] limit_sec_r;
+  logic [FRAC_W-1:0] limit_frac_r;
 
   always_ff @(posedge i_clk) begin
-    ref_sec_r  <= i_tod.sec;
-    ref_frac_r <= i_tod.frac;
-    ref_ns_r   <= i_tod.ns + START_SKIP_NS;
-    ref_wrap_r <= {2'b00, i_tod.ns} + (NS_W + 2)'(START_SKIP_NS) - {2'b00, NS_PER_SEC};
-    start_ref_r.frac <= ref_frac_r;
-    if (!ref_wrap_r[NS_W+1]) begin
-      start_ref_r.ns  <= ref_wrap_r[NS_W-1:0];
-      start_ref_r.sec <= ref_sec_r + 1'b1;
+    limit_sec_r  <= i_tod.sec;
+    limit_frac_r <= i_tod.frac;
+    limit_ns_r   <= i_tod.ns + START_SKIP_NS;
+    limit_wrap_r <= {2'b00, i_tod.ns} + (NS_W + 2)'(START_SKIP_NS) - {2'b00, NS_PER_SEC};
+    start_limit_r.frac <= limit_frac_r;
+    if (!limit_wrap_r[NS_W+1]) begin
+      start_limit_r.ns  <= limit_wrap_r[NS_W-1:0];
+      start_limit_r.sec <= limit_sec_r + 1'b1;
     end else begin
-      start_ref_r.ns  <= ref_ns_r;
-      start_ref_r.sec <= ref_sec_r;
+      start_limit_r.ns  <= limit_ns_r;
+      start_limit_r.sec <= limit_sec_r;
     end
     if (i_jump) begin
-      jump_ref_r <= i_tod;
+      jump_limit_r <= i_tod;
     end
   end
 
@@ -307,7 +307,7 @@ module vt_sched_abs
   logic [TX_SID_W-1:0]   s1_stream_r;
   key_state_e            s1_op_r;
   tod_t                  s1_tkey_r;
-  skip_ref_e             s1_ref_r;
+  skip_limit_e             s1_limit_r;
   kind_e                 s1_kind_r;
   abs_cfg_t              s1_cfg_r;
 
@@ -320,7 +320,7 @@ module vt_sched_abs
     s1_stream_r <= s0_stream_r;
     s1_op_r     <= state_r[s0_stream_r];
     s1_tkey_r   <= tkey_r[s0_stream_r];
-    s1_ref_r    <= skip_ref_r[s0_stream_r];
+    s1_limit_r    <= skip_limit_r[s0_stream_r];
     s1_kind_r   <= kind_r[s0_stream_r];
     s1_cfg_r      <= abs_cfg_t'(cfg_rdata);
   end
@@ -329,7 +329,7 @@ module vt_sched_abs
   logic [TX_SID_W-1:0]   s2_stream_r;
   key_state_e            s2_op_r;
   tod_t                  s2_tkey_r;
-  skip_ref_e             s2_ref_r;
+  skip_limit_e             s2_limit_r;
   kind_e                 s2_kind_r;
   abs_cfg_t              s2_cfg_r;
   tod_sum_t              s2_sum_r;
@@ -343,7 +343,7 @@ module vt_sched_abs
     s2_stream_r <= s1_stream_r;
     s2_op_r     <= s1_op_r;
     s2_tkey_r   <= s1_tkey_r;
-    s2_ref_r    <= s1_ref_r;
+    s2_limit_r    <= s1_limit_r;
     s2_kind_r   <= s1_kind_r;
     s2_cfg_r    <= s1_cfg_r;
     s2_sum_r    <= tod_sum_terms(s1_tkey_r, s1_cfg_r.period);
@@ -355,7 +355,7 @@ module vt_sched_abs
   logic [TX_SID_W-1:0]   s3_stream_r;
   key_state_e            s3_op_r;
   tod_t                  s3_key_r;
-  skip_ref_e             s3_ref_r;
+  skip_limit_e             s3_limit_r;
   kind_e                 s3_kind_r;
   tod_t                  s3_period_r;
   tod_t                  s3_stop_r;
@@ -369,7 +369,7 @@ module vt_sched_abs
     end
     s3_stream_r <= s2_stream_r;
     s3_op_r     <= s2_op_r;
-    s3_ref_r    <= s2_ref_r;
+    s3_limit_r    <= s2_limit_r;
     s3_kind_r   <= s2_kind_r;
     s3_period_r <= s2_cfg_r.period;
     s3_stop_r   <= s2_cfg_r.stop;
@@ -402,12 +402,12 @@ module vt_sched_abs
     s4_key_r    <= s3_key_r;
     s4_kind_r   <= s3_kind_r;
     s4_period_r <= s3_period_r;
-    s4_limit_r  <= (s3_ref_r == SKIP_JUMP) ? jump_ref_r : start_ref_r;
+    s4_limit_r  <= (s3_limit_r == SKIP_JUMP) ? jump_limit_r : start_limit_r;
     s4_stop_r   <= (s3_kind_r == KIND_ABSOLUTE) && s3_stop_at_r &&
         !tod_earlier(s3_key_r, s3_stop_r);
-    case (s3_ref_r)
-      SKIP_START: s4_skip_r <= tod_earlier(s3_key_r, start_ref_r);
-      SKIP_JUMP:  s4_skip_r <= tod_earlier(s3_key_r, jump_ref_r);
+    case (s3_limit_r)
+      SKIP_START: s4_skip_r <= tod_earlier(s3_key_r, start_limit_r);
+      SKIP_JUMP:  s4_skip_r <= tod_earlier(s3_key_r, jump_limit_r);
       default:    s4_skip_r <= 1'b0;
     endcase
   end
@@ -617,8 +617,8 @@ module vt_sched_abs
   always_comb begin
     kind_nxt        = kind_r;
     state_nxt       = state_r;
-    skip_ref_nxt    = skip_ref_r;
-    jump_pend_nxt   = jump_pend_r;
+    skip_limit_nxt    = skip_limit_r;
+    jump_pending_nxt   = jump_pending_r;
     busy_nxt        = busy_r;
     void_nxt        = void_r;
     taken_nxt       = taken_r;
@@ -647,10 +647,10 @@ module vt_sched_abs
         state_nxt[s4_stream_r] = KEY_SKIP;
       end else begin
         state_nxt[s4_stream_r]    = (s4_op_r == KEY_RETRY) ? KEY_RETRY : KEY_CONVERT;
-        skip_ref_nxt[s4_stream_r] = SKIP_NONE;
+        skip_limit_nxt[s4_stream_r] = SKIP_NONE;
       end
       if (s5_stop) begin
-        jump_pend_nxt[s4_stream_r] = 1'b0;
+        jump_pending_nxt[s4_stream_r] = 1'b0;
       end
     end
 
@@ -659,14 +659,14 @@ module vt_sched_abs
       if (!void_r[place_stream_r] &&
           ((state_r[place_stream_r] == KEY_CONVERT) || (state_r[place_stream_r] == KEY_RETRY))) begin
         state_nxt[place_stream_r]     = place_near_r ? KEY_READY : KEY_FAR;
-        jump_pend_nxt[place_stream_r] = 1'b0;
+        jump_pending_nxt[place_stream_r] = 1'b0;
       end
     end
 
     if (div_apply) begin
       tkey_nxt[div_stream]        = div_last;
       state_nxt[div_stream]       = KEY_ADVANCE;
-      skip_ref_nxt[div_stream]    = SKIP_NONE;
+      skip_limit_nxt[div_stream]    = SKIP_NONE;
       used_nxt[div_stream]        = 1'b1;
       count_clear_nxt[div_stream] = 1'b0;
     end
@@ -702,10 +702,10 @@ module vt_sched_abs
         end else begin
           state_nxt[i_regen_stream] = KEY_INIT;
         end
-        if (jump_pend_r[i_regen_stream]) begin
-          skip_ref_nxt[i_regen_stream] = SKIP_JUMP;
+        if (jump_pending_r[i_regen_stream]) begin
+          skip_limit_nxt[i_regen_stream] = SKIP_JUMP;
         end else begin
-          skip_ref_nxt[i_regen_stream] = used_r[i_regen_stream] ? SKIP_NONE : SKIP_START;
+          skip_limit_nxt[i_regen_stream] = used_r[i_regen_stream] ? SKIP_NONE : SKIP_START;
         end
       end else if (kind_r[i_regen_stream] == KIND_TIMED) begin
         state_nxt[i_regen_stream] = i_regen_fresh ? KEY_INIT : KEY_LOADED;
@@ -722,8 +722,8 @@ module vt_sched_abs
           kind_nxt[s] = KIND_NONE;
         end
         state_nxt[s]       = (i_start_absolute[s] || i_start_timed[s]) ? KEY_INIT : KEY_IDLE;
-        skip_ref_nxt[s]    = SKIP_START;
-        jump_pend_nxt[s]   = 1'b0;
+        skip_limit_nxt[s]    = SKIP_START;
+        jump_pending_nxt[s]   = 1'b0;
         void_nxt[s]        = busy_r[s];
         taken_nxt[s]       = 1'b0;
         used_nxt[s]        = 1'b0;
@@ -742,7 +742,7 @@ module vt_sched_abs
         void_nxt[s]  = busy_r[s];
         taken_nxt[s] = 1'b0;
         if (i_jump && i_running[s]) begin
-          jump_pend_nxt[s] = 1'b1;
+          jump_pending_nxt[s] = 1'b1;
         end
       end
     end
@@ -753,9 +753,9 @@ module vt_sched_abs
       for (int s = 0; s < TX_STREAMS; s++) begin
         kind_r[s]     <= KIND_NONE;
         state_r[s]    <= KEY_IDLE;
-        skip_ref_r[s] <= SKIP_NONE;
+        skip_limit_r[s] <= SKIP_NONE;
       end
-      jump_pend_r   <= '0;
+      jump_pending_r   <= '0;
       busy_r        <= '0;
       void_r        <= '0;
       taken_r       <= '0;
@@ -767,8 +767,8 @@ module vt_sched_abs
     end else begin
       kind_r        <= kind_nxt;
       state_r       <= state_nxt;
-      skip_ref_r    <= skip_ref_nxt;
-      jump_pend_r   <= jump_pend_nxt;
+      skip_limit_r    <= skip_limit_nxt;
+      jump_pending_r   <= jump_pending_nxt;
       busy_r        <= busy_nxt;
       void_r        <= void_nxt;
       taken_r       <= taken_nxt;
@@ -796,7 +796,7 @@ module vt_sched_abs
       // moved anywhere. A far key needs no bound.
       o_block_none[s] = (kind_r[s] == KIND_ABSOLUTE) &&
           ((state_r[s] == KEY_FAR) || (state_r[s] == KEY_RETRY) || (state_r[s] == KEY_DONE) ||
-           (state_r[s] == KEY_IDLE) || flush_r || jump_pend_r[s]);
+           (state_r[s] == KEY_IDLE) || flush_r || jump_pending_r[s]);
       o_block_com[s] = (kind_r[s] == KIND_ABSOLUTE) && !o_block_none[s] &&
           (state_r[s] != KEY_READY);
       o_done[s]     = (kind_r[s] == KIND_ABSOLUTE) && (state_r[s] == KEY_DONE);
