@@ -776,6 +776,11 @@ module vt_sched
       (queued_r[ins_entry_r.stream] < 2'd2) || (pop && (head.stream == ins_entry_r.stream)))
   else $error("vt_sched: third entry for one stream");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_gate_launch |-> (gated_count_r != '0) || (rel_valid && rel_gated))
+  else $error("vt_sched: gated launch with no gated frame released");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && i_jump_wait |-> !head.absolute)
+  else $error("vt_sched: absolute-time frame released while a SET or STEP waits");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) g2_apply |-> !stale_r[g2_stream])
   else $error("vt_sched: generated frame of a stale stream");
 
