@@ -28,6 +28,7 @@ module vt_sched_abs
     input  logic                           i_regen,
     input  logic        [  TX_SID_W-1:0]   i_regen_stream,
     input  logic                           i_regen_fresh,
+    input  logic                           i_regen_placed,  // frame 0 of a timed start is placed
     input  logic                           i_flush,          // SET or STEP pending
     input  logic                           i_jump,           // first cycle on the new base
     // Generator
@@ -88,8 +89,9 @@ module vt_sched_abs
 
   typedef enum logic [1:0] {
     SKIP_NONE,
-    SKIP_START,
-    SKIP_JUMP
+    SKIP_START,  // T + 2,400 ns
+    SKIP_JUMP,   // T(m)
+    SKIP_NOW     // T, at the reload after a commit
   } skip_limit_e;
 
   // PER-STREAM STATE
@@ -119,6 +121,7 @@ module vt_sched_abs
 
   // SKIP LIMITS
   tod_t            start_limit_r;  // T + 2,400 ns
+  tod_t            now_limit_r;
   tod_t            jump_limit_r;  // T(m)
   logic [  NS_W-1:0] limit_ns_r;
   logic [  NS_W+1:0] limit_wrap_r;
@@ -138,6 +141,7 @@ module vt_sched_abs
       start_limit_r.ns  <= limit_ns_r;
       start_limit_r.sec <= limit_sec_r;
     end
+    now_limit_r <= i_tod;
     if (i_jump) begin
       jump_limit_r <= i_tod;
     end
@@ -402,12 +406,17 @@ module vt_sched_abs
     s4_key_r    <= s3_key_r;
     s4_kind_r   <= s3_kind_r;
     s4_period_r <= s3_period_r;
-    s4_limit_r  <= (s3_limit_r == SKIP_JUMP) ? jump_limit_r : start_limit_r;
+    case (s3_limit_r)
+      SKIP_JUMP: s4_limit_r <= jump_limit_r;
+      SKIP_NOW:  s4_limit_r <= now_limit_r;
+      default:   s4_limit_r <= start_limit_r;
+    endcase
     s4_stop_r   <= (s3_kind_r == KIND_ABSOLUTE) && s3_stop_at_r &&
         !tod_earlier(s3_key_r, s3_stop_r);
     case (s3_limit_r)
       SKIP_START: s4_skip_r <= tod_earlier(s3_key_r, start_limit_r);
       SKIP_JUMP:  s4_skip_r <= tod_earlier(s3_key_r, jump_limit_r);
+      SKIP_NOW:   s4_skip_r <= tod_earlier(s3_key_r, now_limit_r);
       default:    s4_skip_r <= 1'b0;
     endcase
   end
@@ -705,10 +714,11 @@ module vt_sched_abs
         if (jump_pending_r[i_regen_stream]) begin
           skip_limit_nxt[i_regen_stream] = SKIP_JUMP;
         end else begin
-          skip_limit_nxt[i_regen_stream] = used_r[i_regen_stream] ? SKIP_NONE : SKIP_START;
+          skip_limit_nxt[i_regen_stream] = used_r[i_regen_stream] ? SKIP_NOW : SKIP_START;
         end
       end else if (kind_r[i_regen_stream] == KIND_TIMED) begin
-        state_nxt[i_regen_stream] = i_regen_fresh ? KEY_INIT : KEY_LOADED;
+        // A placed frame 0 keeps the START it was placed for.
+        state_nxt[i_regen_stream] = (i_regen_fresh && !i_regen_placed) ? KEY_INIT : KEY_LOADED;
       end
     end
 

@@ -48,7 +48,9 @@ module vt_sched_cmd
     push.op        = in_op_r;
     push.all       = in_all_r;
     push.stream    = in_stream_r;
-    push.first_key = key_earlier(in_key_r, in_lead_r) ? in_lead_r : in_key_r;
+    // A START_KEY of 0 asks for no key of its own. Its reset value would
+    // otherwise read as hours ahead once schedule time passes 2^47.
+    push.first_key = ((in_key_r == '0) || key_earlier(in_key_r, in_lead_r)) ? in_lead_r : in_key_r;
   end
 
   // QUEUE

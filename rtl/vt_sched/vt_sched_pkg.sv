@@ -233,7 +233,8 @@ package vt_sched_pkg;
     len_sum = {1'b0, len_raw} + {1'b0, cfg.len_step};
     next.fresh = 1'b0;
     next.key = key + addend_a + addend_b;
-    next.len_raw = (!cfg.stepped || (len_sum > {1'b0, cfg.len_b})) ? cfg.len_a : len_sum[LEN_W-1:0];
+    next.len_raw = (!cfg.stepped || (len_sum > {1'b0, cfg.len_b}) || (len_sum < {1'b0, cfg.len_a})) ?
+        cfg.len_a : len_sum[LEN_W-1:0];
     next.seq = seq + 1'b1;
     next.acc = acc_next;
     next.index = index + 1'b1;

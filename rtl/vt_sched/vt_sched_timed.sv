@@ -26,6 +26,7 @@ module vt_sched_timed
     input  logic        [TX_STREAMS-1:0]   i_park,  // a start parks the stream
     input  logic        [TX_STREAMS-1:0]   i_absolute,  // running on absolute keys
     input  logic                           i_place_hold,  // a SET or STEP waits
+    input  logic                           i_jump,  // a SET or STEP moved the time of day
     // Launch queue head
     input  logic                           i_head_valid,
     input  stime_t                         i_head_key,
@@ -77,6 +78,16 @@ module vt_sched_timed
     stop_time.frac  = '0;
   end
 
+  // A slew that speeds the time of day up is taken into the increment and a
+  // slowing one is left out, so a predicted column is never late. Frame 0 is
+  // gated on the time of day, which makes its launch exact.
+  logic [INC_NS_W+FRAC_W-1:0] fast_inc_r;
+
+  always_ff @(posedge i_clk) begin
+    fast_inc_r <= {i_inc_ns, i_inc_frac} +
+        ((i_slew_active && !i_slew_frac[FRAC_W-1]) ? (INC_NS_W + FRAC_W)'(i_slew_frac) : '0);
+  end
+
   vt_sched_tconv u_start_conv (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -86,10 +97,10 @@ module vt_sched_timed
       .i_target  (start_time),
       .i_now     (i_tod),
       .i_stime   (i_stime),
-      .i_inc_ns  (i_inc_ns),
-      .i_inc_frac(i_inc_frac),
-      .i_slew_active(i_slew_active),
-      .i_slew_frac(i_slew_frac),
+      .i_inc_ns  (fast_inc_r[INC_NS_W+FRAC_W-1:FRAC_W]),
+      .i_inc_frac(fast_inc_r[FRAC_W-1:0]),
+      .i_slew_active(1'b0),
+      .i_slew_frac('0),
       .o_valid   (start_valid),
       .o_row     (start_row),
       .o_flag    (start_at),
@@ -106,10 +117,10 @@ module vt_sched_timed
       .i_target  (stop_time),
       .i_now     (i_tod),
       .i_stime   (i_stime),
-      .i_inc_ns  (i_inc_ns),
-      .i_inc_frac(i_inc_frac),
-      .i_slew_active(i_slew_active),
-      .i_slew_frac(i_slew_frac),
+      .i_inc_ns  (fast_inc_r[INC_NS_W+FRAC_W-1:FRAC_W]),
+      .i_inc_frac(fast_inc_r[FRAC_W-1:0]),
+      .i_slew_active(1'b0),
+      .i_slew_frac('0),
       .o_valid   (stop_conv_valid),
       .o_row     (stop_row),
       .o_flag    (stop_at),
@@ -167,7 +178,7 @@ module vt_sched_timed
       stop_retake_nxt[stop_row] = 1'b0;
     end
 
-    if (i_commit) begin
+    if (i_commit || i_jump) begin
       stop_retake_nxt = '1;
     end
 
