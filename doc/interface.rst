@@ -189,7 +189,11 @@ A start command on a stream whose ``ENABLE`` bit is set in the active bank
 (re)starts it: pending frames are removed, ``j`` restarts at 0 and the first
 key is the host's ``START_KEY``, or the schedule time at which the command
 reaches the scheduler (a few cycles after its write response) plus
-``START_LEAD_BYTES`` (28,672), whichever is later. A start with ``START_AT``
+``START_LEAD_BYTES`` (28,672), whichever is later. A ``START_KEY`` of 0 (its
+reset value) asks for no key of its own, so the second term is taken. A
+nonzero ``START_KEY`` must lie less than 2^47 bytes from the command's
+schedule time, and a host that uses it rewrites it for later starts (or
+writes 0). A start with ``START_AT``
 set, or in mode 3, takes its first key from the start time instead (see
 timed start and stop below). A start of a stream without ``ENABLE`` is
 ignored. A ``STREAM_CMD``
@@ -228,12 +232,13 @@ exceed ``LEN_B``), random or weighted (below). Stepping works on the
 programmed values, and each frame's length is then limited to 64 to 9,216.
 The stepped value ``s_j`` is kept in every length mode, so that a commit
 that changes the mode continues from it: ``s_0 = LEN_A``, and ``s_{j+1} =
-s_j + LEN_STEP`` if ``LEN_MODE`` is 1 and that is at most ``LEN_B``, and
-``LEN_A`` otherwise, with the fields of the configuration that frame ``j+1``
+s_j + LEN_STEP`` if ``LEN_MODE`` is 1 and that lies from ``LEN_A`` to
+``LEN_B``, and ``LEN_A`` otherwise, with the fields of the configuration that frame ``j+1``
 is generated with. Fixed and stepped frames take ``len_j = s_j``. For
 example a random stream with ``LEN_A`` 64, committed into stepped lengths
 with ``LEN_A`` 64 and ``LEN_STEP`` 37, continues with 101, 138, 175.
-``PERIOD_REM`` must be below ``PERIOD_DEN``.
+``PERIOD_REM`` must be below ``PERIOD_DEN``, and ``PERIOD`` below 2^47 bytes
+(bit 15 of ``PERIOD_HI`` clear), because keys are compared modulo 2^48.
 
 The time base of a stream is fixed by its start command. A commit that moves
 a running stream from a schedule-time mode (0 to 2) into mode 3 makes it run
@@ -342,10 +347,8 @@ key in the launch order is
 
 where ``C`` is the column of ``tkey_k`` predicted as for start times (see
 timed start and stop below) and ``R`` is the key of the last frame released
-before the placement. For this prediction a slew that speeds the time of day
-up is taken into ``INC`` and a slowing one is left out, so ``C`` is never
-later than the real column while the increment stays within 100 ppm of 2.56
-ns. The order of an absolute-time frame and another frame whose launch times
+before the placement. ``C`` is never later than the real column while the
+increment stays within 100 ppm of 2.56 ns. The order of an absolute-time frame and another frame whose launch times
 are less than 16 bytes (two columns) apart is therefore free. While the next
 key of a stream is being worked out, frames keyed after its last released
 frame wait, so the second term acts only when the port is overbooked and
@@ -378,12 +381,19 @@ is committed state: the last skipped index counts as the last key of the
 stream, as a released one does.
 
 A commit keeps a running absolute-time stream on absolute keys. Its next key
-is its last key (released or skipped) plus the new ``ABS_PERIOD``. A stream
-with no key released or skipped yet takes ``START`` from the new
-configuration and applies the start's skip rule again at the reload. A commit
-skips nothing else, so after a commit that shortens the period the keys that
-have already passed are sent as soon as the port rule allows. ``START_AT`` has
-no effect in mode 3, since ``START`` is the first key.
+is its last key (released or skipped) plus the new ``ABS_PERIOD``, and
+indices keyed before ``T(r)`` are skipped and counted, where ``r`` is the cycle
+in which the table sweep reloads the stream (within 256 cycles of the commit).
+A commit that shortens the period therefore sends no burst of passed keys. A
+stream with no key released or skipped yet takes ``START`` from the new
+configuration and applies the start's skip rule at the reload. ``START_AT``
+has no effect in mode 3, since ``START`` is the first key.
+
+Indices keyed at or after ``STOP`` are skipped and counted like the others
+when they lie before the skip limit. A stream whose ``START`` is at or after
+``STOP`` counts none and sends nothing. A SET or STEP that applies while a
+start's skip is still being found regenerates the stream from ``START`` (or
+from its last key), with the indices keyed before ``T(m)`` skipped.
 
 Time-of-day commands with absolute-time frames running
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -432,9 +442,10 @@ For a time ``X`` that the sweep finds at most 4,096 ns ahead, the column of
 words after the visited one is predicted at ``T + m * INC + k * Q``, the same
 grid as the time of day itself, so the column is exact while the increment is
 not changed and no SET, STEP or SLEW acts between the visit and the launch.
-A slew that slows the time of day and is running at the visit is taken into
-``INC``. A slew that speeds the time of day up is left out, which can only make
-the column late. The column is found from a first estimate at 0.64 ns per
+A slew that speeds the time of day up and is running at the visit is taken
+into ``INC``, and a slowing one is left out, so the predicted column is never
+later than the real one. Frame 0 of a timed start and absolute-time frames
+are gated on the time of day, which makes their launch exact. The column is found from a first estimate at 0.64 ns per
 column and one column step either way, so it is exact only while the
 increment used stays within 100 ppm of 2.56 ns. A time already passed has the
 column of the visited word.
@@ -455,8 +466,10 @@ also gated on the time of day, like an absolute-time frame, so it never
 starts before ``START``, whatever the slew or increment. Later frames follow
 its key, not its launch. ``START`` fixes the first key only. Later keys follow ``key_0`` in
 schedule time by the mode's rule (``key_1 = key_0 + 8 + len_0 + GAP`` for
-fixed gap). A commit before frame 0 is released keeps the stream parked until
-a visit with the new configuration.
+fixed gap). A commit before frame 0 is released keeps a placed frame 0 with
+its key and with the ``START`` it was placed for. A new ``START`` or
+``START_AT`` acts at the next start command. A stream that is still parked is
+placed by a visit with the new configuration.
 
 Timed stop. With ``STOP_AT`` set, a visit that finds ``STOP`` at most 4,096 ns
 ahead (or passed) of a running stream takes the column of ``STOP`` as the
@@ -467,7 +480,9 @@ then is always sent, even if the port delays its launch past ``STOP``. The stop
 key is taken at the first visit after a start or a commit, so frames keyed less
 than 4,096 ns after the start command may still be sent when ``STOP`` has
 already passed. Clearing ``STOP_AT`` by a commit removes the stop key at the
-next visit.
+next visit. A SET or STEP drops every stop key, which is taken again on the
+new time base at the next visit, so until that visit (at most 768 cycles)
+the old key applies.
 
 An absolute-time stream compares ``STOP`` with its keys in time of day and
 takes no stop key in schedule time. No frame with ``tkey_k`` at or after
