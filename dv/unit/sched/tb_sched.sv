@@ -286,7 +286,8 @@ module tb_sched;
     endfunction
 
     function int unsigned next_len_raw(int unsigned len);
-      if ((cfg.len_mode == LEN_STEPPED) && (len + cfg.len_step <= cfg.len_b)) begin
+      if ((cfg.len_mode == LEN_STEPPED) && (len + cfg.len_step <= cfg.len_b) &&
+          (len + cfg.len_step >= cfg.len_a)) begin
         return len + cfg.len_step;
       end
       return cfg.len_a;
@@ -727,8 +728,9 @@ module tb_sched;
       for (int s = 0; s < STREAMS; s++) begin
         if (cmd_next.all || (cmd_next.stream == TX_SID_W'(s))) begin
           if (cmd_next.op == SCMD_START) begin
-            sb.on_start(s, key_earlier(cmd_next.start_key, stime + START_LEAD
-                        ) ? (stime + START_LEAD) & KEY_MASK : cmd_next.start_key);
+            // a start key of 0 asks for no key of its own
+            sb.on_start(s, ((cmd_next.start_key == '0) || key_earlier(cmd_next.start_key,
+                        stime + START_LEAD)) ? (stime + START_LEAD) & KEY_MASK : cmd_next.start_key);
           end else if (cmd_next.op == SCMD_STOP) begin
             sb.on_stop(s, stime);
           end
@@ -1240,7 +1242,7 @@ module tb_sched;
     do_commit();
     wait_refresh();
     // Every stream is idle, so the schedule time may jump. The wrap comes
-    // 3,000 cycles later. Start key 0 then lies past the lead and is taken as
+    // 3,000 cycles later. Start key 84 then lies past the lead and is taken as
     // it is, and a key just behind the schedule time gets the lead.
     wrap_cycle  = (64'd1 << STIME_W) / WORD_BYTES;
     stime_count = wrap_cycle - 3000;
@@ -1248,7 +1250,7 @@ module tb_sched;
     frames_before   = sb.frames;
     sb.check_margin = 1;
     sb.min_margin   = 64'hFFFF_FFFF;
-    send_cmd(SCMD_START, 0, 0, 0);
+    send_cmd(SCMD_START, 0, 0, 84);
     send_cmd(SCMD_START, 0, 7, (stime + 64'd120_000) & KEY_MASK);
     send_cmd(SCMD_START, 0, 200, (stime - 1000) & KEY_MASK);
     wait_cycles(9000);
