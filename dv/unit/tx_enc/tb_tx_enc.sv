@@ -1058,8 +1058,8 @@ module tb_tx_enc;
              split_sigs, ready_low_cycles);
     $display("gated frames %0d sent, %0d gate pulses, %0d held by the time-of-day key",
              gated_sent, gate_pulse_count, gate_held);
-    $display("largest lateness %0d ps, %0d ps at the nominal increment",
-             (gate_late_max * 1000) >>> 32, (gate_late_nominal * 1000) >>> 32);
+    $display("largest lateness %0d ps; at the nominal increment %0d fraction units, Q being %0d",
+             (gate_late_max * 1000) >>> 32, gate_late_nominal, INC_NOMINAL >> 2);
     $display("time-of-day keys on a column time %0d, inside the previous frame %0d",
              gate_exact_keys, gate_inside);
     $display("gate views in the second before %0d", gate_views_unwrapped);
