@@ -12,8 +12,9 @@ module vt_tod
     output rx_ts_t     o_rx_col_ts[COL_N],
     output logic       o_sec_tick,
     output gate_time_t o_gate_time,
-    // SET and STEP: a command applies in the first cycle f in which it waits
-    // and i_jump_go was high in the cycle before. o_jump is high in cycle
+    // SET and STEP: a command applies in the first cycle f in which it waits,
+    // no STEP is being added to it, and i_jump_go was high in the cycle
+    // before. o_jump is high in cycle
     // m = f + 14, the first cycle whose o_stat.now, transmit column stamps
     // (of the word at the port in m) and receive stamps are on the new base.
     // The gate view is on it from cycle m - TX_GATE_LEAD. o_stime never
@@ -96,10 +97,18 @@ module vt_tod
   logic                       jump_go_r;
   logic                       jump_fire_r;
   logic                       jump_fire;
-  logic        [   SEC_W-1:0] set_sec_r;
-  logic        [    NS_W-1:0] set_ns_r;
-  logic        [   SEC_W-1:0] step_sec_r;
-  logic        [    NS_W-1:0] step_ns_r;
+  logic        [   SEC_W-1:0] jump_sec_r;  // SET time or STEP amount
+  logic        [    NS_W-1:0] jump_ns_r;
+  logic                       jump_new;
+  logic                       jump_merge;
+  logic                       merge_r;  // a STEP to add to the waiting command
+  logic        [   SEC_W-1:0] merge_sec_r;
+  logic        [    NS_W-1:0] merge_ns_r;
+  logic                       fold_r;  // its nanoseconds added
+  logic        [   SEC_W-1:0] fold_sec_r;
+  logic        [    NS_W-1:0] fold_ns_r;
+  logic                       fold_carry_r;
+  logic        [      NS_W:0] fold_wrapped;
   logic        [   INC_W-1:0] inc_r;
   logic                       slew_in_r;
   logic        [        31:0] slew_cycles_in_r;
@@ -118,10 +127,16 @@ module vt_tod
   assign slew_frac = i_ctrl.slew ? i_ctrl.slew_frac : slew_frac_r;
   assign slew_frac_sum = {1'b0, inc_r[FRAC_W-1:0]} + {1'b0, slew_frac_r};
 
-  // A SET or STEP is held with its values until i_jump_go allows it, and a
-  // newer one replaces it. Two applies are a cycle apart at least, because
-  // the master counter cannot take two STEPs in consecutive cycles.
-  assign jump_fire = jump_pend_r && jump_go_r && !jump_fire_r;
+  // A SET or STEP is held with its values until i_jump_go allows it. A later
+  // SET replaces a waiting command, and a later STEP is added to it over the
+  // next two cycles, so the result is that of both in write order whether or
+  // not the first was allowed in between. A command that arrives in the cycle
+  // of an apply waits on its own. Two applies are a cycle apart at least,
+  // because the master counter cannot take two STEPs in consecutive cycles.
+  assign jump_new = i_ctrl.set || i_ctrl.step;
+  assign jump_merge = jump_new && !i_ctrl.set && jump_pend_r && !jump_fire;
+  assign jump_fire = jump_pend_r && jump_go_r && !jump_fire_r && !merge_r && !fold_r;
+  assign fold_wrapped = {1'b0, jump_ns_r} + {1'b0, merge_ns_r} - NS_WRAP;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -129,23 +144,39 @@ module vt_tod
       jump_set_r  <= 1'b0;
       jump_go_r   <= 1'b1;
       jump_fire_r <= 1'b0;
-      set_sec_r   <= '0;
-      set_ns_r    <= '0;
-      step_sec_r  <= '0;
-      step_ns_r   <= '0;
+      jump_sec_r  <= '0;
+      jump_ns_r   <= '0;
+      merge_r     <= 1'b0;
+      fold_r      <= 1'b0;
     end else begin
       jump_go_r   <= i_jump_go;
       jump_fire_r <= jump_fire;
-      if (i_ctrl.set || i_ctrl.step) begin
+      merge_r     <= jump_merge;
+      fold_r      <= merge_r;
+      if (jump_new && !jump_merge) begin
         jump_pend_r <= 1'b1;
         jump_set_r  <= i_ctrl.set;
-        set_sec_r   <= i_ctrl.set_sec;
-        set_ns_r    <= i_ctrl.set_ns;
-        step_sec_r  <= i_ctrl.step_sec;
-        step_ns_r   <= i_ctrl.step_ns;
+        jump_sec_r  <= i_ctrl.set ? i_ctrl.set_sec : i_ctrl.step_sec;
+        jump_ns_r   <= i_ctrl.set ? i_ctrl.set_ns : i_ctrl.step_ns;
       end else if (jump_fire) begin
         jump_pend_r <= 1'b0;
+      end else if (fold_r) begin
+        jump_sec_r <= jump_sec_r + fold_sec_r + SEC_W'(fold_carry_r);
+        jump_ns_r  <= fold_ns_r;
       end
+    end
+  end
+
+  // Merge of a STEP: nanoseconds with their wrap, then the seconds
+  always_ff @(posedge i_clk) begin
+    if (jump_merge) begin
+      merge_sec_r <= i_ctrl.step_sec;
+      merge_ns_r  <= i_ctrl.step_ns;
+    end
+    if (merge_r) begin
+      fold_sec_r   <= merge_sec_r;
+      fold_carry_r <= !fold_wrapped[NS_W];
+      fold_ns_r    <= fold_wrapped[NS_W] ? jump_ns_r + merge_ns_r : fold_wrapped[NS_W-1:0];
     end
   end
 
@@ -223,10 +254,10 @@ module vt_tod
     end
 
     step_now = jump_fire && !jump_set_r;
-    step_op = step_now ? step_ns_r : '0;
+    step_op = step_now ? jump_ns_r : '0;
     ns_op_nxt = base_ns + step_op + NS_W'(base_carry);
     ns_op_wrap_nxt = {1'b0, base_ns} + {1'b0, step_op} + NEG_NS_WRAP + (NS_W + 1)'(base_carry);
-    sec_op_nxt = step_now ? step_sec_r : '0;
+    sec_op_nxt = step_now ? jump_sec_r : '0;
     gate_add_nxt = gate_adds(addend_nxt[ADDEND_W-1:FRAC_W+2]);
   end
 
@@ -253,8 +284,8 @@ module vt_tod
       gate_add_r    <= gate_add_nxt;
       sec_op_r      <= sec_op_nxt;
       load_r        <= jump_fire && jump_set_r;
-      load_sec_r    <= set_sec_r;
-      load_ns_r     <= set_ns_r;
+      load_sec_r    <= jump_sec_r;
+      load_ns_r     <= jump_ns_r;
     end
   end
 
@@ -573,6 +604,9 @@ module vt_tod
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ctrl.set || i_ctrl.step) |=>
       jump_wait)
   else $error("vt_tod: SET or STEP without the wait");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ctrl.set || i_ctrl.step) |->
+      !merge_r && !fold_r)
+  else $error("vt_tod: SET or STEP during the merge of the one before");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slew_active_nxt |-> !slew_hi[INC_HI_W-1])
   else $error("vt_tod: slewed increment below zero");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) norm_r.time_.ns < NS_PER_SEC)

@@ -128,6 +128,8 @@ module tb_tod;
   jump_t jm_cmd;
   bit    jm_fire_prev;
   bit    jm_go_prev;  // jump_go of the cycle before, which the unit registers
+  int    jm_merge_at;  // cycle of a STEP merged into the waiting command
+  int    jumps_merged;
   jump_t jm_flight[$];
   int    jumps_applied;
   int    jumps_replaced;
@@ -164,6 +166,7 @@ module tb_tod;
       jm_pend = 1'b0;
       jm_fire_prev = 1'b0;
       jm_go_prev = 1'b1;
+      jm_merge_at = -10;
       jm_flight.delete();
       if (jump) fail("jump marked in the reset cycle");
       t_hist[0] = '{sec: 0, nf: 0};
@@ -237,7 +240,8 @@ module tb_tod;
       fail($sformatf("TOD_WAIT %0b, expected %0b", stat.jump_wait, jm_pend || (jm_flight.size() != 0)));
     end
     if (jm_pend && !jm_go_prev) jump_wait_cycles++;
-    if (jm_pend && jm_go_prev && !jm_fire_prev) begin
+    // A merge holds the apply for the two cycles after the STEP.
+    if (jm_pend && jm_go_prev && !jm_fire_prev && (cur > jm_merge_at + 2)) begin
       jm_cmd.apply_at = cur + JUMP_LAG;
       if (cur == jm_cmd.issued + 1) begin
         if (jm_cmd.apply_at - jm_cmd.issued > CMD_WINDOW) fail("SET or STEP later than its window");
@@ -250,7 +254,24 @@ module tb_tod;
       jm_fire_prev = 1'b0;
     end
     jm_go_prev = jump_go;
-    if (ctrl.set || ctrl.step) begin
+    // A SET replaces a waiting command and a STEP adds to it, which equals
+    // both in write order.
+    if (ctrl.step && !ctrl.set && jm_pend) begin
+      jumps_merged++;
+      jm_merge_at = cur;
+      jm_cmd.issued = cur;
+      if (jm_cmd.set) begin
+        jm_cmd.set_to = add_nf(jm_cmd.set_to, {ctrl.step_ns, 32'd0});
+        jm_cmd.set_to.sec += ctrl.step_sec;
+      end else begin
+        jm_cmd.step_nf += {ctrl.step_ns, 32'd0};
+        if (jm_cmd.step_nf >= SECOND) begin
+          jm_cmd.step_nf -= SECOND;
+          jm_cmd.step_sec++;
+        end
+        jm_cmd.step_sec += ctrl.step_sec;
+      end
+    end else if (ctrl.set || ctrl.step) begin
       if (jm_pend) jumps_replaced++;
       jm_pend = 1'b1;
       jm_cmd.issued = cur;
@@ -552,6 +573,7 @@ module tb_tod;
     latency_max = 0;
     jumps_applied = 0;
     jumps_replaced = 0;
+    jumps_merged = 0;
     jump_wait_cycles = 0;
     gate_checks = 0;
     gate_unwrapped = 0;
@@ -634,9 +656,9 @@ module tb_tod;
     cycles(40);
 
     if (gate_unwrapped == 0) fail("no gate column past 10^9 ns");
-    if (jumps_applied < 50 || jumps_replaced < 5 || jump_wait_cycles < 1000) begin
-      fail($sformatf("too few waits: %0d applied, %0d replaced, %0d cycles held", jumps_applied,
-                     jumps_replaced, jump_wait_cycles));
+    if (jumps_applied < 50 || jumps_replaced < 5 || jumps_merged < 5 || jump_wait_cycles < 1000) begin
+      fail($sformatf("too few waits: %0d applied, %0d replaced, %0d merged, %0d cycles held",
+                     jumps_applied, jumps_replaced, jumps_merged, jump_wait_cycles));
     end
     if (pps_checks < 5 || ticks < 20 || latency_max == 0) begin
       fail($sformatf("too little seen: %0d PPS, %0d ticks", pps_checks, ticks));
@@ -646,8 +668,8 @@ module tb_tod;
         cur, pps_checks, ticks, latency_max, errors);
     $display("tb_tod: %0d gate views checked, %0d columns past 10^9 ns", gate_checks,
              gate_unwrapped);
-    $display("tb_tod: %0d SET and STEP applied, %0d replaced while waiting, %0d cycles held",
-             jumps_applied, jumps_replaced, jump_wait_cycles);
+    $display("tb_tod: %0d SET and STEP applied, %0d replaced and %0d merged while waiting, %0d cycles held",
+             jumps_applied, jumps_replaced, jumps_merged, jump_wait_cycles);
     if (errors != 0) $fatal(1, "tb_tod FAILED");
     $display("tb_tod PASSED");
     $display("RESULT: PASS");
