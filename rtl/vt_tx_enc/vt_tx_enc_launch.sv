@@ -234,18 +234,23 @@ module vt_tx_enc_launch
   // column 0, so it is also compared with the key as counted from the second
   // before. The three cases below are exact for any column below 2 * 10^9 ns.
   // Nanoseconds and fraction are compared apart, so that no compare chain
-  // runs the whole width.
+  // runs the whole width. Seconds wrap, so the key's second is behind when
+  // it lies in the half of the seconds range below the column's.
   always_comb begin
-    logic          sec_after;
-    logic          sec_same;
-    logic          sec_before;
-    logic [NS_W:0] col_ns;
-    logic          frac_ge;
-    logic          ge_same;
-    logic          ge_before;
+    logic [SEC_W-1:0] sec_half;
+    logic             sec_after;
+    logic             sec_same;
+    logic             sec_before;
+    logic [   NS_W:0] col_ns;
+    logic             frac_ge;
+    logic             ge_same;
+    logic             ge_before;
 
-    sec_after  = (i_gate_time.sec > i_info.tod_key.sec);
-    sec_same   = (i_gate_time.sec == i_info.tod_key.sec);
+    sec_half = i_info.tod_key.sec ^ {1'b1, (SEC_W - 1)'(0)};
+    sec_after = i_info.tod_key.sec[SEC_W-1] ?
+        ((i_gate_time.sec > i_info.tod_key.sec) || (i_gate_time.sec < sec_half)) :
+        ((i_gate_time.sec > i_info.tod_key.sec) && (i_gate_time.sec < sec_half));
+    sec_same = (i_gate_time.sec == i_info.tod_key.sec);
     sec_before = (i_gate_time.sec_next == i_info.tod_key.sec);
     for (int col = 0; col < COL_N; col++) begin
       col_ns = i_gate_time.col[col].ns[i_gate_time.col[col].carry];

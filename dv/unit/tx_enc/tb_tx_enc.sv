@@ -102,13 +102,16 @@ module tb_tx_enc;
     return result;
   endfunction
 
+  // Seconds wrap, and compare by the sign of their difference.
   function automatic bit time_ge(input mtime_t a, input mtime_t b);
-    return (a.sec > b.sec) || ((a.sec == b.sec) && (a.nf >= b.nf));
+    int signed sec_diff;
+    sec_diff = int'(a.sec - b.sec);
+    return (sec_diff > 0) || ((sec_diff == 0) && (a.nf >= b.nf));
   endfunction
 
   // a - b in fraction units, for differences well below a second
   function automatic longint signed time_diff(input mtime_t a, input mtime_t b);
-    return longint'(a.nf) - longint'(b.nf) + (longint'(a.sec) - longint'(b.sec)) * longint'(SECOND);
+    return longint'(a.nf) - longint'(b.nf) + longint'(int'(a.sec - b.sec)) * longint'(SECOND);
   endfunction
 
   function automatic segment_t segment_of(input longint word);
@@ -174,7 +177,7 @@ module tb_tx_enc;
     word = longint'(stime) / WORD_BYTES + TX_GATE_LEAD;
     base = tod_of_word(word);
     quarter = quarter_of_word(word);
-    if ((base.sec > 0) && (base.nf < 64'd1000 << 32) && ($urandom_range(99) < gate_unwrap_pct)) begin
+    if ((base.nf < 64'd1000 << 32) && ($urandom_range(99) < gate_unwrap_pct)) begin
       base.sec--;
       base.nf += SECOND;
       gate_views_unwrapped++;
@@ -993,6 +996,10 @@ module tb_tx_enc;
       start_phase(400, LEN_MIX, 1, 5, LOOKAHEAD_BYTES);
       drain($sformatf("gated frames across a second, increment %0d", increments[index]));
     end
+    @(negedge clk);
+    new_segment(INC_NOMINAL, 32'hFFFF_FFFF, (64'd999_995_000 << 32) + 64'($urandom));
+    start_phase(400, LEN_MIX, 1, 5, LOOKAHEAD_BYTES);
+    drain("gated frames across the wrap of the seconds");
     gen_gate_pct = 30;
 
     // Reset in the middle of a frame, then traffic from the first cycle after
