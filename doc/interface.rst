@@ -107,7 +107,8 @@ The time of day (ToD) is 32-bit seconds, 32-bit nanoseconds (0 to
 999,999,999) and a 32-bit binary fraction of a nanosecond. Every cycle it
 advances by the increment ``INC = TOD_INC_NS + TOD_INC_FRAC / 2^32`` ns, with
 the nanoseconds carrying into the seconds at 10^9. The reset value of the
-increment is 2 ns + 0x8F5C28F6 (2.56 ns to within 2^-32 ns).
+increment is 2 ns + 0x8F5C28F6 (2.56 ns to within 2^-32 ns). The seconds wrap
+modulo 2^32.
 
 ``T(n)`` is the ToD of the word at the transmit port in cycle ``n``. After
 reset ``T(0) = 0`` and ``T(n+1) = T(n) + INC(n)``, changed only by the host
@@ -147,15 +148,20 @@ SET and STEP also wait while the scheduler holds frames gated on the time of
 day (see time-of-day commands with absolute-time frames running). A waiting
 command keeps the ``TOD_SET_*`` or ``TOD_STEP_*`` values of its write, so
 later writes to those registers do not change it. It takes effect in one
-cycle ``m``, no later than 15 cycles after the scheduler allows it, and the
-16-cycle bound above holds whenever nothing is gated. The bound with gated
-frames is given in that section. ``STATUS.TOD_WAIT`` reads 1 from the write
-response of every SET or STEP until the cycle before ``m``, and 0 from ``m``
-on. A SET or STEP written while an earlier one still waits replaces it, and
-the earlier one never acts. Once the scheduler has allowed the earlier one,
-which happens up to 15 cycles before it takes effect, it is no longer
-replaced, and a later command acts after it. SLEW and ``TOD_INC_*`` changes
-never wait, also while a SET or STEP waits.
+cycle ``m``, no later than 15 cycles after the scheduler allows it (17 when
+a STEP written just then is added to it, see below), and the 16-cycle bound
+above holds whenever nothing is gated. The bound with gated
+frames is given in that section. While the transmit path is held in reset
+nothing is gated, so a waiting command takes effect no later than 16 cycles
+after the write response of the CTRL write that sets ``TX_RESET``.
+
+A SET or STEP written before an earlier one has taken effect acts after it,
+so the result is that of both in write order: a SET then a STEP gives the SET
+time plus the step, and two STEPs add. A command that still waits absorbs the
+later one, and the pair takes effect in one cycle. ``STATUS.TOD_WAIT`` reads
+1 from the write response of a SET or STEP until the cycle before the last
+one written has taken effect, and 0 from then on. SLEW and ``TOD_INC_*``
+changes never wait, also while a SET or STEP waits.
 
 PPS capture
 ~~~~~~~~~~~
@@ -450,8 +456,9 @@ acting as 8. For the next frame:
    candidate and the key. A frame gated on the time of day (an absolute-time
    frame, or frame 0 of a timed start) also waits for the first column whose
    time ``T(n) + kQ`` is at or after its time-of-day key. The comparison is
-   exact in seconds, nanoseconds and fraction. If ``C`` is later than the
-   candidate, ``D`` becomes 0.
+   exact in seconds, nanoseconds and fraction, and the seconds compare by the
+   sign of their difference over half their range (2^31 s), so the gate works
+   across their wrap. If ``C`` is later than the candidate, ``D`` becomes 0.
 
 ``D`` therefore stays between 0 and 7 (the 100G reconciliation sublayer's
 bound; a bound of 3 would force 16-byte gaps on 64-byte frames), and the
@@ -464,8 +471,16 @@ launch error is below 8 bytes (0.64 ns) and never negative. A gated frame on a
 free port starts at the first column at or after both keys. When its
 time-of-day key decides, its error is below the time from the column before
 to its column, which is ``Q``, or ``INC - 3Q`` for column 0 (at most three
-fraction units more than ``Q``). A gated frame that waits holds every frame
-behind it. A frame that is
+fraction units more than ``Q``). At the reset increment the error is at most
+``Q + 1`` = 2,748,779,070 fraction units, which is 0.64 ns to within one
+fraction unit. A gated frame that waits holds every frame behind it.
+
+The schedule-time key of a gated frame is the scheduler's prediction of its
+column (see timed start and stop). Where the increment lies outside the
+prediction's envelope, a gated frame is still never early. A key predicted
+late delays its start by the error of the prediction, and a key predicted
+early holds the frames behind it at the port until the time-of-day key
+passes. A frame that is
 not yet complete in the transmit FIFO when it could start (the port is
 overbooked) starts at the first column at which it is complete, and ``D``
 becomes 0. A write to ``PORT_IPG`` applies to every frame that starts more
@@ -1855,7 +1870,7 @@ Resets
    * - Transmit path (CTRL.TX_RESET)
      - Transmit port sends idle words. Template window and STREAM_CMD answer
        SLVERR. Other registers, the stream table, ToD and the receive path
-       run on.
+       run on. A waiting SET or STEP takes effect (see time of day).
      - All streams idle, no frame pending, no previous frame for the port
        rule, ``D = 0``. Streams restart only on a start command.
    * - Receive path (CTRL.RX_RESET)
