@@ -104,11 +104,10 @@ module vt_tod
   logic                       merge_r;  // a STEP to add to the waiting command
   logic        [   SEC_W-1:0] merge_sec_r;
   logic        [    NS_W-1:0] merge_ns_r;
-  logic                       fold_r;  // its nanoseconds added
+  logic                       fold_r;  // its nanoseconds added, with and without the wrap
   logic        [   SEC_W-1:0] fold_sec_r;
   logic        [    NS_W-1:0] fold_ns_r;
-  logic                       fold_carry_r;
-  logic        [      NS_W:0] fold_wrapped;
+  logic        [      NS_W:0] fold_wrapped_r;
   logic        [   INC_W-1:0] inc_r;
   logic                       slew_in_r;
   logic        [        31:0] slew_cycles_in_r;
@@ -136,7 +135,6 @@ module vt_tod
   assign jump_new = i_ctrl.set || i_ctrl.step;
   assign jump_merge = jump_new && !i_ctrl.set && jump_pend_r && !jump_fire;
   assign jump_fire = jump_pend_r && jump_go_r && !jump_fire_r && !merge_r && !fold_r;
-  assign fold_wrapped = {1'b0, jump_ns_r} + {1'b0, merge_ns_r} - NS_WRAP;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -161,8 +159,8 @@ module vt_tod
       end else if (jump_fire) begin
         jump_pend_r <= 1'b0;
       end else if (fold_r) begin
-        jump_sec_r <= jump_sec_r + fold_sec_r + SEC_W'(fold_carry_r);
-        jump_ns_r  <= fold_ns_r;
+        jump_sec_r <= jump_sec_r + fold_sec_r + SEC_W'(!fold_wrapped_r[NS_W]);
+        jump_ns_r  <= fold_wrapped_r[NS_W] ? fold_ns_r : fold_wrapped_r[NS_W-1:0];
       end
     end
   end
@@ -174,9 +172,9 @@ module vt_tod
       merge_ns_r  <= i_ctrl.step_ns;
     end
     if (merge_r) begin
-      fold_sec_r   <= merge_sec_r;
-      fold_carry_r <= !fold_wrapped[NS_W];
-      fold_ns_r    <= fold_wrapped[NS_W] ? jump_ns_r + merge_ns_r : fold_wrapped[NS_W-1:0];
+      fold_sec_r     <= merge_sec_r;
+      fold_ns_r      <= jump_ns_r + merge_ns_r;
+      fold_wrapped_r <= {1'b0, jump_ns_r} + {1'b0, merge_ns_r} - NS_WRAP;
     end
   end
 
