@@ -27,7 +27,8 @@
   // TOD_WAIT read at once, and the cycle it applied in once a stamp has placed it
   task abs_tod_write(tb_tod_model::command_e kind, longint signed a, longint signed b,
                      output bit wait_seen, output longint unsigned applied,
-                     output longint unsigned response, input bit overwrite = 0);
+                     output longint unsigned response, input bit overwrite = 0,
+                     input int bound = TOD_WAIT_CYCLES);
     bit [31:0] status;
     if (kind == tb_tod_model::CMD_SET) begin
       env.regs.write(REG_TOD_SET_SEC, 32'(a));
@@ -38,7 +39,7 @@
     end
     env.regs.write(REG_TOD_CMD, (kind == tb_tod_model::CMD_SET) ? TOD_CMD_SET : TOD_CMD_STEP);
     response = env.bus.last_write_resp_cycle;
-    env.tod.pend(kind, env.bus.last_write_addr_cycle, response + TOD_WAIT_CYCLES, a, b);
+    env.tod.pend(kind, env.bus.last_write_addr_cycle, response + bound, a, b);
     env.regs.read(REG_STATUS, status, RESP_OKAY, 1);
     wait_seen = status[STATUS_TOD_WAIT];
     // a waiting command keeps the values of its write
@@ -52,9 +53,9 @@
     applied = env.tod.epochs[$].cycle;
     $display("[sched] %s %0d %0d written (response in cycle %0d), applied in cycle %0d",
              kind.name(), a, b, response, applied);
-    tb_report::check(applied <= response + TOD_WAIT_CYCLES, $sformatf(
+    tb_report::check(applied <= response + bound, $sformatf(
                      "[sched] %s applied %0d cycles after its response, bound %0d",
-                     kind.name(), applied - response, TOD_WAIT_CYCLES));
+                     kind.name(), applied - response, bound));
     env.regs.check_read(REG_STATUS, 0, 32'h10, "STATUS.TOD_WAIT once the command applied");
   endtask
 
@@ -116,7 +117,8 @@
 
   // TIME-OF-DAY SET WITH ABSOLUTE-TIME FRAMES RUNNING
   // A SET 1 s back while frame 1 is released waits for its launch, then a SET forward by about
-  // 2 ms skips the indices keyed before the new time, beside a fixed-gap stream that never waits
+  // 2 ms skips the indices keyed before the new time, beside a fixed-gap stream that never waits.
+  // A STEP back 600 ns with the next frame placed but not released acts within 16 cycles.
   task test_sched_abs_set();
     tb_tx_desc plan[$];
     tb_tx_desc released;
@@ -187,9 +189,27 @@
     next_k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
     tb_report::check(next_k == 21, $sformatf("[sched] test setup: forward SET to index %0d", next_k));
     plan = {};
-    resume_abs(1, 2, next_k, 2, plan);
+    resume_abs(1, 2, next_k, 3, plan);
     replace_stream(1, plan);
     wait_gated(4, 200000);
+
+    // back 600 ns with frame 4 placed but not released: it is removed and goes out on the new
+    // base, and the fixed-gap frames keyed before it are not held behind it
+    released = expected_frame(1, 4);
+    if (released == null) begin
+      tb_report::error("[sched] frame 4 of stream 1 is not pending, the test stops");
+      return;
+    end
+    key_cycle = released.key / WORD_BYTES;
+    while (vif.cyc + 1370 < key_cycle) env.wait_cycles(1);
+    abs_tod_write(tb_tod_model::CMD_STEP, -1, 999_999_400, wait_seen, applied, response, 0, 16);
+    tb_report::check(env.tx_sb.gated_launches == 4 && response + 16 + 800 < key_cycle, $sformatf(
+                     "[sched] STEP applied in cycle %0d, frame 4 keyed for cycle %0d", applied,
+                     key_cycle));
+    plan = {};
+    resume_abs(1, 4, next_k + 2, 1, plan);
+    replace_stream(1, plan);
+    wait_gated(5, 20000);
     env.regs.stream_cmd(0, STREAM_OP_STOP);
     env.regs.stream_cmd(1, STREAM_OP_STOP);
     env.tx_sb.stop_stream(0);
