@@ -284,7 +284,10 @@ Top-level tests
      - A SET 1 s back with an absolute-time frame released waits for its
        launch and applies within 2,616 cycles of its response, then a SET
        forward skips 19 indices, with ``STATUS.TOD_WAIT`` and
-       ``ABS_SKIP_COUNT`` read back and a fixed-gap stream running (R2-1)
+       ``ABS_SKIP_COUNT`` read back and a fixed-gap stream running (R2-1).
+       A STEP back 600 ns with the next frame placed but not released acts
+       within 16 cycles, and that frame goes out on the new base without
+       holding the fixed-gap frames keyed before it
    * - ``sched_abs_commit``
      - A commit right after a launch changes ``ABS_PERIOD`` and ``START`` of a
        running stream started with ``START_AT`` (next key is the last one
@@ -293,8 +296,9 @@ Top-level tests
        stop times just after a key and exactly on one end two streams (R1-5,
        R1-6, R1-8)
    * - ``sched_abs_tod_wait``
-     - A STEP back 1 s waiting for a released frame is replaced by a SET
-       written during the wait (R1-14), then a transmit reset during the wait
+     - A SET to 10 s waiting for a released frame is replaced by a STEP
+       forward 1 s written during the wait, which keeps its values while the
+       registers are written again (R1-14), then a transmit reset during the wait
        of a STEP forward flushes the released frame, lets the STEP act,
        clears the skip count, and a new start goes on from the stepped time
        (R1-15)
