@@ -4,10 +4,11 @@
 
 # CLOCK
 set clock_period 2560
+set setup_uncertainty 40
 set clock_port [get_ports i_clk]
 
 create_clock -name core_clk -period $clock_period $clock_port
-set_clock_uncertainty -setup 40 [get_clocks core_clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clk]
 set_clock_uncertainty -hold 10 [get_clocks core_clk]
 set_clock_transition 20 [get_clocks core_clk]
 

@@ -3,10 +3,12 @@
 # every folder of rtl/ as its own top. Both fail when a top misses the clock.
 # SYNTH_GOAL=speed finds the shortest period of each top instead of building
 # for the clock, which shows the paths that limit it, and reports below
-# $(SYNTH_DIR)/speed.
+# $(SYNTH_DIR)/speed. The clock goal reads the synthesis constraints, which
+# hold back the allowance for placement and wires, so the reported slack is
+# what remains beyond it; the speed goal reads the block's own.
 
 SYNTH_DIR = $(BUILD)/syn
-SYNTH_SDC = syn/vt_engine.sdc
+SYNTH_SDC = $(if $(filter speed,$(SYNTH_GOAL)),syn/vt_engine.sdc,syn/vt_engine_synth.sdc)
 SYNTH_SCRIPT = tools/synth/synth.tcl
 SYNTH_REPORT = python3 tools/synth/report.py
 SYNTH_THREADS = $(JOBS)
