@@ -296,12 +296,13 @@ Top-level tests
        stop times just after a key and exactly on one end two streams (R1-5,
        R1-6, R1-8)
    * - ``sched_abs_tod_wait``
-     - A SET to 10 s waiting for a released frame is replaced by a STEP
-       forward 1 s written during the wait, which keeps its values while the
-       registers are written again (R1-14), then a transmit reset during the wait
-       of a STEP forward flushes the released frame, lets the STEP act,
-       clears the skip count, and a new start goes on from the stepped time
-       (R1-15)
+     - A SET waiting for a released frame and a STEP forward 1 ms written
+       during the wait act together in write order, each with the values of
+       its own write while the registers are written again (R1-14, R3-7),
+       then a transmit reset during the wait
+       of a STEP forward flushes the released frame, lets the STEP act within
+       16 cycles of the CTRL write's response, clears the skip count, and a
+       new start goes on from the stepped time (R1-15, R3-16)
    * - ``sched_abs_order``
      - Four absolute-time streams with periods near 3 us among 64-byte
        fixed-gap traffic, with the increment 90 ppm slow and fast and with

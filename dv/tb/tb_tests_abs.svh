@@ -445,8 +445,8 @@
   endtask
 
   // A SECOND COMMAND AND A TRANSMIT RESET DURING THE WAIT
-  // A SET to 10 s waits for a released absolute-time frame and a STEP forward 1 s written during
-  // the wait replaces it, keeping its values while the registers are written again. Then a TX_RESET during the wait of a STEP forward flushes the released frame,
+  // A SET waits for a released absolute-time frame and a STEP written during the wait acts with
+  // it, in write order, each with the values of its own write. Then a TX_RESET during the wait of a STEP forward flushes the released frame,
   // the STEP applies at once, the skip count is cleared, and a new start goes on from the new time.
   task test_sched_abs_tod_wait();
     tb_tx_desc plan[$];
@@ -454,8 +454,9 @@
     tb_stream_cfg c;
     bit [127:0] start;
     bit [127:0] period;
+    bit [127:0] target;
+    bit [95:0] target_ns;
     bit [31:0] status;
-    bit wait_seen;
     longint unsigned key;
     longint unsigned key_cycle;
     longint unsigned first;
@@ -485,7 +486,8 @@
     env.start_stream(0, key);
     start_timed(1);
 
-    // SET to 10 s, replaced during the wait by a STEP forward 1 s
+    // SET to 1 s after START, and a STEP forward 1 ms written during the wait: both act in write
+    // order, in one cycle, with the values of their own writes
     released = expected_frame(1, 1);
     if (released == null) begin
       tb_report::error("[sched] frame 1 of stream 1 is not pending, the test stops");
@@ -493,15 +495,33 @@
     end
     key_cycle = released.key / WORD_BYTES;
     while (vif.cyc + 250 < key_cycle) env.wait_cycles(1);
-    env.regs.write(REG_TOD_SET_SEC, 10);
-    env.regs.write(REG_TOD_SET_NS, 0);
+    target = start + ns_units(NS_PER_SEC + 120_000);
+    target_ns = 96'(target >> 32);
+    env.regs.write(REG_TOD_SET_SEC, 32'(target_ns / NS_PER_SEC));
+    env.regs.write(REG_TOD_SET_NS, 32'(target_ns % NS_PER_SEC));
     env.regs.write(REG_TOD_CMD, TOD_CMD_SET);
-    env.tod.pend(tb_tod_model::CMD_SET, env.bus.last_write_addr_cycle,
-                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, 10, 0);
-    abs_tod_write(tb_tod_model::CMD_STEP, 1, 0, wait_seen, applied, response, 1);
-    tb_report::check(wait_seen, "STATUS.TOD_WAIT clear after the second command");
+    first = env.bus.last_write_addr_cycle;
+    env.regs.write(REG_TOD_STEP_SEC, 0);
+    env.regs.write(REG_TOD_STEP_NS, 1_000_000);
+    env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
+    response = env.bus.last_write_resp_cycle;
+    target_ns += 96'(1_000_000);
+    env.tod.pend(tb_tod_model::CMD_SET, first, response + TOD_WAIT_CYCLES,
+                 longint'(target_ns / NS_PER_SEC), longint'(target_ns % NS_PER_SEC));
+    env.regs.read(REG_STATUS, status, RESP_OKAY, 1);
+    tb_report::check(status[STATUS_TOD_WAIT], "STATUS.TOD_WAIT clear after the second command");
+    env.regs.write(REG_TOD_SET_SEC, 32'd1);
+    env.regs.write(REG_TOD_SET_NS, 32'd2);
+    env.regs.write(REG_TOD_STEP_SEC, 32'd3);
+    env.regs.write(REG_TOD_STEP_NS, 32'd4);
+    wait_tod_placed();
+    applied = env.tod.epochs[$].cycle;
+    $display("[sched] SET and STEP written (response in cycle %0d), applied together in cycle %0d",
+             response, applied);
+    tb_report::check(applied <= response + TOD_WAIT_CYCLES, "[sched] SET and STEP beyond the bound");
+    env.regs.check_read(REG_STATUS, 0, 32'h10, "STATUS.TOD_WAIT once both applied");
     tb_report::check(env.tx_sb.gated_last_cycle >= key_cycle && applied > env.tx_sb.gated_last_cycle,
-                     "[sched] the STEP applied before the released frame launched");
+                     "[sched] the SET and STEP applied before the released frame launched");
     k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
     tb_report::check(tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(4000))
                      == k, "[sched] test setup: a key right after the STEP");
@@ -531,10 +551,12 @@
                  env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, 0, 1_000_000);
     env.regs.read(REG_STATUS, status, RESP_OKAY, 1);
     tb_report::check(status[STATUS_TOD_WAIT], "STATUS.TOD_WAIT clear while frame 4 waits");
+    // the waiting STEP takes effect within 16 cycles of the response that sets TX_RESET
     env.regs.write(REG_CTRL, 1, RESP_OKAY, 1);
+    env.tod.pending_last = env.bus.last_write_resp_cycle + 16;
     env.tx_sb.expected = {};
     env.model.abs_skips[1] = 0;
-    env.wait_cycles(32);
+    env.wait_cycles(16);
     env.regs.check_read(REG_STATUS, 32'h2, 32'h12, "STATUS in the transmit reset after the STEP");
     check_tod_reads();
     check_skip_count(1, 0);
