@@ -292,9 +292,13 @@ Top-level tests
      - A commit right after a launch changes ``ABS_PERIOD`` and ``START`` of a
        running stream started with ``START_AT`` (next key is the last one
        plus the new period), the same commit moves the ``START`` of a stream
-       with no key yet into the past (3 indices skipped at the reload), and
-       stop times just after a key and exactly on one end two streams (R1-5,
-       R1-6, R1-8)
+       with no key yet into the past (3 indices skipped at the reload) and
+       shortens the period of a third from 200 us to 10 us (the 5 keys passed
+       before the reload skipped, no burst), stop times just after a key and
+       exactly on one end two streams, and of two streams whose STOP has
+       passed at the start, the one with START after STOP counts no skip and
+       the other counts every index before the limit, and neither sends a
+       frame (R1-5, R1-6, R1-8, R3-3, R3-15)
    * - ``sched_abs_tod_wait``
      - A SET waiting for a released frame and a STEP forward 1 ms written
        during the wait act together in write order, each with the values of

@@ -100,11 +100,14 @@
   endfunction
 
   // Skips the key indices of a generator keyed before a time of day, as a start (at its load
-  // plus 2,400 ns), a SET or STEP, or the reload after a commit does; returns their count
+  // plus 2,400 ns), a SET or STEP, or the reload after a commit (at the reload, plus 2,400 ns
+  // for a stream with no key yet) does; returns their count
   static function longint unsigned abs_skip(tb_sched_gen g, bit [127:0] time_units);
     bit [127:0] period = g.cfg.abs_period();
     longint unsigned skipped;
     if (g.abs_next >= time_units) return 0;
+    // a START at or after STOP counts nothing, later indices past STOP count like the others
+    if (g.cfg.stop_at() && !g.abs_has_last && g.abs_next >= g.cfg.stop_time()) return 0;
     skipped = longint'((time_units - g.abs_next + period - 1) / period);
     g.abs_next = g.abs_next + 128'(skipped) * period;
     g.abs_last = g.abs_next - period;
@@ -193,7 +196,8 @@
 
   // Stepped value of the next frame, kept in every length mode with that frame's fields
   static function int next_stepped(tb_stream_cfg c, int stepped);
-    if (c.len_mode() == 1 && stepped + c.len_step() <= c.len_b()) return stepped + c.len_step();
+    int next = stepped + c.len_step();
+    if (c.len_mode() == 1 && next >= c.len_a() && next <= c.len_b()) return next;
     return c.len_a();
   endfunction
 

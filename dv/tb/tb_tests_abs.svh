@@ -227,16 +227,18 @@
   // COMMITS AND STOP TIMES IN MODE 3
   // A commit right after a launch changes ABS_PERIOD and START of a running stream started with
   // START_AT: its next key is the last one plus the new period. The same commit gives a stream
-  // with no key yet a START in the past, skipped again at the reload. Stop times just after a
-  // key and exactly on one end two streams.
+  // with no key yet a START in the past, skipped again at the reload, and shortens the period of
+  // a third, whose keys passed before the reload are skipped. Stop times just after a key and
+  // exactly on one end two streams, and stop times already passed at a start send nothing.
   task test_sched_abs_commit();
     tb_tx_desc plan[$];
     tb_tx_desc fresh[$];
     tb_stream_cfg c;
     tb_sched_gen g0;
     tb_sched_gen g4;
+    tb_sched_gen g5;
     bit [127:0] start;
-    bit [127:0] period[5];
+    bit [127:0] period[6];
     longint unsigned more;
     longint unsigned key;
     longint unsigned first;
@@ -255,7 +257,8 @@
     period[1] = ns_units(15_000);
     period[2] = ns_units(9_999) | 128'hC000_0000;
     period[4] = ns_units(20_000);
-    for (int s = 0; s < 5; s++) begin
+    period[5] = ns_units(200_000);
+    for (int s = 0; s < 6; s++) begin
       if (s == 3) continue;
       c = new();
       c.set_absolute(96 + 100 * s, start + ns_units(1000 * s) + 128'((s % 2) * 32'h4000_0000),
@@ -276,9 +279,13 @@
           c.word[W_TIME_CTRL] = 3;
           c.set_stop_time(c.start_time() + 128'(4) * period[2]);
         end
-        default: begin
+        4: begin
           c.set_start_time(start + ns_units(400_000));
           c.word[W_REPEAT] = 3;
+        end
+        default: begin
+          c.set_start_time(start + ns_units(7_000));
+          c.word[W_REPEAT] = 4;
         end
       endcase
       env.program_stream(s, c);
@@ -289,14 +296,15 @@
                      128'(4) * period[2], "[sched] test setup: stop of stream 2 not on key 4");
     key = env.safe_start_key();
     plan_frames(3, key, 900, plan);
-    for (int s = 0; s < 5; s++) if (s != 3) plan_frames(s, 0, 20, plan);
+    for (int s = 0; s < 6; s++) if (s != 3) plan_frames(s, 0, 20, plan);
     expect_more(plan);
     env.start_stream(3, key);
-    for (int s = 0; s < 5; s++) if (s != 3) start_timed(s);
+    for (int s = 0; s < 6; s++) if (s != 3) start_timed(s);
 
     // new period and START for stream 0, a START in the past for stream 4, both in the shadow
     g0 = env.model.sched_start(0, 0, vif.cyc);
     g4 = env.model.sched_start(4, 0, vif.cyc);
+    g5 = env.model.sched_start(5, 0, vif.cyc);
     c = env.model.cfg[0].copy();
     c.set_absolute(c.len_a(), start - ns_units(5_000_000), ns_units(7_000) | 128'h8000_0001);
     c.word[W_TIME_CTRL] = 1;
@@ -306,6 +314,10 @@
     c = env.model.cfg[4].copy();
     c.set_start_time(start + ns_units(12_000));  // keys 12, 32 and 52 us after start have passed
     env.program_stream(4, c);
+    c = env.model.cfg[5].copy();
+    c.set_absolute(c.len_a(), c.start_time(), ns_units(10_000));  // keys 17 to 57 us have passed
+    c.word[W_REPEAT] = 4;
+    env.program_stream(5, c);
 
     // the commit right after the launch of frame 3 of stream 0
     launched = 0;
@@ -321,8 +333,22 @@
                      "[sched] test setup: commit not between frames 3 and 4 of stream 0");
     while (g0.j < 4) void'(env.model.sched_next(g0));
     env.model.sched_recommit(g0, env.model.cfg[0]);
+    tb_report::check(tb_model::abs_skip(g0, env.tod.at(env.bus.last_write_resp_cycle + 16 + 256)) == 0,
+                     "[sched] test setup: stream 0 skips at the reload");
     void'(env.model.sched_plan(g0, 20, fresh));
     replace_stream(0, fresh);
+    fresh = {};
+
+    // the shorter period of stream 5 skips the keys passed before the reload, with no burst
+    void'(env.model.sched_next(g5));
+    env.model.sched_recommit(g5, env.model.cfg[5]);
+    k = tb_model::abs_skip(g5, env.tod.at(first));
+    more = tb_model::abs_skip(g5, env.tod.at(env.bus.last_write_resp_cycle + 16 + 256));
+    tb_report::check(k == 5 && more == 0, $sformatf(
+                     "[sched] test setup: stream 5 skips %0d and %0d more", k, more));
+    env.model.abs_skips[5] = 32'(k);
+    void'(env.model.sched_plan(g5, 20, fresh));
+    replace_stream(5, fresh);
     fresh = {};
     env.model.sched_recommit(g4, env.model.cfg[4]);
     k = tb_model::abs_skip(g4, env.tod.at(first) + ns_units(ABS_START_SKIP_NS));
@@ -336,8 +362,29 @@
 
     env.drain(300000);
     print_sched_summary();
-    for (int s = 0; s < 5; s++) if (s != 3) check_skip_count(s, env.model.abs_skips[s]);
-    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h1F, "STREAM_RUNNING after the stops and repeats");
+    for (int s = 0; s < 6; s++) if (s != 3) check_skip_count(s, env.model.abs_skips[s]);
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h3F, "STREAM_RUNNING after the stops and repeats");
+
+    // stop times before a start: START after STOP counts nothing, START before a passed STOP
+    // counts every index before the limit, and neither stream sends a frame
+    start = tod_now();
+    for (int s = 6; s < 8; s++) begin
+      c = new();
+      c.set_absolute(128, start - ns_units((s == 6) ? 50_000 : 95_000), ns_units(10_000));
+      c.word[W_TIME_CTRL] = 2;
+      c.set_stop_time(c.start_time() + ns_units((s == 6) ? 0 : 35_000) - ns_units((s == 6) ? 1 : 0));
+      c.set_builder(1, 1, 0, 0, 42, 0, 31'h6);
+      env.program_stream(s, c);
+    end
+    commit_sched();
+    first = vif.cyc;
+    start_timed(6);
+    env.model.abs_skips[6] = 0;
+    start_abs_counted(7, first, k);
+    tb_report::check(k >= 10, $sformatf("[sched] test setup: stream 7 skips only %0d", k));
+    env.wait_cycles(20000);
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'hC0, "STREAM_RUNNING of streams stopped before START");
+    for (int s = 6; s < 8; s++) check_skip_count(s, env.model.abs_skips[s]);
     tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
     env.check_port_counters(0);  // the seconds moved
   endtask
