@@ -255,7 +255,10 @@ Top-level tests
        (``STATUS.TOD_WAIT`` read back). A STEP back 100 us written 8 us before
        START acts at once and frame 0 starts on START on the new base. A STEP
        forward past START gives a ``key_0`` that the scoreboard takes from
-       frame 0 (R1-3)
+       frame 0 (R1-3). A commit that moves START 1 s on while frame 0 is
+       placed leaves frame 0 on the old START, and the next start parks the
+       stream on the new one (R3-4). A STEP back 20 us before a stop time
+       takes the stop key again, so the stream sends 20 us longer (R3-9)
    * - ``sched_abs_step``
      - A backward ToD step of 1 s with an absolute-time frame released and a
        fixed-gap stream running, then forward steps of 1 s and 1 ms: the step

@@ -393,7 +393,8 @@
   // Frame 0 is placed at most 4,096 ns before START and gated on the time of day. A STEP or SET
   // written 1.5 us before START waits until frame 0 has launched on the old time base. One
   // written 8 us before START acts at once, and frame 0 is placed on the new base: on START 100 us
-  // later after a step back, or at once after a step forward past START.
+  // later after a step back, or at once after a step forward past START. A commit that moves
+  // START leaves a placed frame 0 as it was, and a STEP takes the stop key again.
   task test_sched_timed_tod();
     tb_tx_desc plan[$];
     tb_stream_cfg c;
@@ -485,6 +486,66 @@
       expect_more(plan);
       env.drain(100000);
     end
+
+    // a commit that moves START 1 s on with frame 0 placed: frame 0 keeps its key and its START,
+    // and the new START acts at the next start, which parks the stream again
+    plan = {};
+    start = tod_now() + ns_units(40_000) + 128'(32'h7000_0000);
+    env.model.cfg[0].set_start_time(start);
+    for (int w = X_START_SEC; w <= X_START_FRAC; w++)
+      env.regs.write(STREAM_EXT_BASE + 4 * w, env.model.cfg[0].sched_ext[w]);
+    commit_sched();
+    plan_frames(0, 0, 4, plan);
+    expect_more(plan);
+    start_timed(0);
+    env.model.cfg[0].set_start_time(start + ns_units(NS_PER_SEC));
+    for (int w = X_START_SEC; w <= X_START_FRAC; w++)
+      env.regs.write(STREAM_EXT_BASE + 4 * w, env.model.cfg[0].sched_ext[w]);
+    while (tod_now() + ns_units(1000) < start) env.wait_cycles(1);
+    commit_sched();
+    env.drain(100000);
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h1, "STREAM_RUNNING after the four frames");
+    start_timed(0);
+    env.wait_cycles(5000);
+    env.regs.check_read(REG_STREAM_RUNNING, 32'h1, 32'h1, "STREAM_RUNNING parked on the new START");
+    env.regs.stream_cmd(0, STREAM_OP_STOP);
+
+    // a STEP back 20 us before the stop time: the stop key is taken again on the new base, so
+    // the stream sends 20 us longer
+    plan = {};
+    begin
+      tb_stream_cfg c = fixed_gap_cfg(64, 2000, 0, 32'h6000, 1);
+      c.word[W_TIME_CTRL] = 2;
+      c.set_stop_time(tod_now() + ns_units(70_000));
+      env.program_stream(1, c);
+    end
+    commit_sched();
+    key = env.safe_start_key();
+    plan_frames(1, key, 2000, plan);
+    expect_more(plan);
+    env.start_stream(1, key);
+    env.wait_cycles(4000);
+    env.regs.write(REG_TOD_STEP_SEC, 32'hFFFF_FFFF);
+    env.regs.write(REG_TOD_STEP_NS, 999_980_000);
+    tod_command(tb_tod_model::CMD_STEP, TOD_CMD_STEP, -1, 999_980_000);
+    env.wait_cycles(20);
+    check_tod_reads();
+    begin
+      tb_tx_desc again[$];
+      tb_tx_desc fresh[$];
+      tb_tx_desc next = null;
+      plan_frames(1, key, 2000, again);
+      tb_report::check(again.size() > plan.size() + 100 && again.size() < 2000, $sformatf(
+                       "[sched] test setup: %0d frames before the stop time, %0d before the step",
+                       again.size(), plan.size()));
+      foreach (env.tx_sb.expected[i])
+      if (env.tx_sb.expected[i].stream == 1 && (next == null ||
+                                                  env.tx_sb.expected[i].index < next.index))
+        next = env.tx_sb.expected[i];
+      foreach (again[i]) if (next != null && again[i].index >= next.index) fresh.push_back(again[i]);
+      replace_stream(1, fresh);
+    end
+    env.drain(100000);
     print_sched_summary();
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h2F, "STREAM_RUNNING after the timed starts");
     tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
