@@ -248,7 +248,9 @@ Top-level tests
        the launch: frame 0 at the first column at or after its start time,
        never earlier. At this slew the column of START is not exact, so the
        later frames may follow ``key_0`` a whole number of columns off, which
-       the scoreboard takes from the first of them (R1-3)
+       the scoreboard takes from the first of them (R1-3). Then timed starts
+       under a slew of +50 ppm, which the prediction takes in, with every
+       frame on its exact column (R3-5)
    * - ``sched_timed_tod``
      - A STEP back 1 ms and a SET forward 1 ms written 1.5 us before a timed
        START wait until the placed frame 0 has launched on the old time base

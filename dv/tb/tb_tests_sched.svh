@@ -880,7 +880,8 @@
 
   // A timed start while a slew of -1000 ppm runs across the sweep visit and the launch: frame 0
   // still starts at the first column at or after its start time, never earlier. The later
-  // frames follow key_0, which at this slew may miss the column of START by whole columns.
+  // frames follow key_0, which at this slew may miss the column of START by whole columns. Then
+  // a slew of +50 ppm, under which every column is exact.
   task test_sched_timed_slew();
     tb_tx_desc plan[$];
     bit [127:0] start;
@@ -904,8 +905,29 @@
     for (int s = 0; s < 2; s++) env.tx_sb.column_float[s] = 1;
     for (int s = 0; s < 2; s++) start_timed(s);
     env.drain(200000);
+
+    // a slew of +50 ppm, inside the prediction's envelope, is taken into the prediction: frame 0
+    // and the frames after it start on the exact columns
+    plan = {};
+    start = tod_now() + ns_units(60_000);
+    for (int s = 2; s < 4; s++) begin
+      tb_stream_cfg c = fixed_gap_cfg(64 + 64 * s, 2000, 10, 32'(s), 2);
+      c.word[W_TIME_CTRL] = 1;
+      c.set_start_time(start + ns_units(1000 * s) + 128'(s * 32'h3000_0000));
+      env.program_stream(s, c);
+    end
+    commit_sched();
+    env.regs.write(REG_TOD_SLEW_FRAC, 32'sd549_756);
+    env.regs.write(REG_TOD_SLEW_CYCLES, 80_000);
+    tod_command(tb_tod_model::CMD_SLEW, TOD_CMD_SLEW, 64'sd549_756, 80_000);
+    env.wait_cycles(20);
+    pps_pulse();
+    for (int s = 2; s < 4; s++) plan_frames(s, 0, 10, plan);
+    expect_more(plan);
+    for (int s = 2; s < 4; s++) start_timed(s);
+    env.drain(200000);
     print_sched_summary();
-    tb_report::check(env.tx_sb.gated_launches == 2, "frame 0 of a timed start was not checked");
+    tb_report::check(env.tx_sb.gated_launches == 4, "frame 0 of a timed start was not checked");
     env.check_port_counters();
   endtask
 
