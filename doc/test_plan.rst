@@ -318,6 +318,11 @@ Top-level tests
        slews of +50 and -50 ppm: every frame starts where the model puts it,
        the order free only within two columns of an absolute-time frame
        (R1-1)
+   * - ``sched_abs_start_step``
+     - A start about 10^12 periods late, whose skip takes some 250 cycles,
+       with a STEP forward 1 ms written right behind it: the stream goes on
+       from the first index keyed after the new time, with the skip count
+       read back and no burst of passed keys (R3-17)
    * - ``sched_cmd_order``
      - Starts queued behind stop commands (one to every stream), written just
        before or just after a STREAM_COMMIT that flips ``ENABLE``: each start

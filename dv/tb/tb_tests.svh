@@ -94,6 +94,7 @@ class tb_tests;
       "sched_abs_tod_wait": test_sched_abs_tod_wait();
       "sched_abs_order": test_sched_abs_order();
       "sched_cmd_order": test_sched_cmd_order();
+      "sched_abs_start_step": test_sched_abs_start_step();
       default: begin
         tb_tests_an analyzer_tests = new(this);
         bit known;

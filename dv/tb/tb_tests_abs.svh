@@ -828,3 +828,64 @@
     tb_report::check(env.tx_sb.unexpected == 0, "a start acted with ENABLE from the wrong bank");
     env.check_port_counters();
   endtask
+
+  // A STEP DURING A START'S SKIP
+  // A start 10^12 periods late, whose skip takes about 250 cycles, and a STEP forward 1 ms written
+  // right behind it: the stream goes on from the first index keyed at or after the new time, with
+  // no burst of the keys that the step passed, whichever of the two acts first
+  task test_sched_abs_start_step();
+    tb_tx_desc plan[$];
+    tb_stream_cfg c;
+    bit [127:0] period;
+    longint unsigned key;
+    longint unsigned applied;
+    longint unsigned k;
+    env.loop_on = 0;
+    setup_traffic();
+    env.regs.write(REG_TOD_SET_SEC, 20_000_000);
+    env.regs.write(REG_TOD_SET_NS, 0);
+    tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 20_000_000, 0);
+    settle_tod();
+
+    env.program_stream(0, fixed_gap_cfg(64, 1000, 0, 0, 2));
+    c = new();
+    period = ns_units(10_000);
+    c.set_absolute(512, tod_now() + ns_units(1_000_000 + 26_500) - 128'(64'd1_000_000_000_000) *
+                   period, period);
+    c.set_builder(1, 1, 1, 0, 42, 0, 31'h31);
+    c.word[W_FIRST_SEQ] = 32'h5000;
+    env.program_stream(1, c);
+    commit_sched();
+    key = env.safe_start_key();
+    plan_frames(0, key, 4000, plan);
+    expect_more(plan);
+    env.start_stream(0, key);
+    env.wait_cycles(2000);
+
+    start_timed(1);
+    env.regs.write(REG_TOD_STEP_SEC, 0);
+    env.regs.write(REG_TOD_STEP_NS, 1_000_000);
+    tod_command(tb_tod_model::CMD_STEP, TOD_CMD_STEP, 0, 1_000_000);
+    wait_tod_placed();
+    applied = env.tod.epochs[$].cycle;
+    k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
+    tb_report::check(k > 64'd999_999_999_900 && tb_model::abs_index_at(
+                     env.model.cfg[1], env.tod.at(applied) + ns_units(4000)) == k,
+                     $sformatf("[sched] test setup: index %0d after the STEP", k));
+    env.model.abs_skips[1] = 32'(k);
+    plan = {};
+    resume_abs(1, 0, k, 3, plan);
+    expect_more(plan);
+    wait_gated(3, 100000);
+    env.regs.stream_cmd(0, STREAM_OP_STOP);
+    env.regs.stream_cmd(1, STREAM_OP_STOP);
+    env.tx_sb.stop_stream(0);
+    env.wait_cycles(1500);
+    env.tx_sb.trim_stream(0);
+    env.tx_sb.trim_stream(1);
+    print_sched_summary();
+    check_skip_count(1, env.model.abs_skips[1]);
+    tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
+                     "frames missing or extra after the start and the STEP");
+    env.check_port_counters();
+  endtask
