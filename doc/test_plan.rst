@@ -248,14 +248,19 @@ Top-level tests
        the launch: frame 0 at the first column at or after its start time,
        never earlier. At this slew the column of START is not exact, so the
        later frames may follow ``key_0`` a whole number of columns off, which
-       the scoreboard takes from the first of them (R1-3)
+       the scoreboard takes from the first of them (R1-3). Then timed starts
+       under a slew of +50 ppm, which the prediction takes in, with every
+       frame on its exact column (R3-5)
    * - ``sched_timed_tod``
      - A STEP back 1 ms and a SET forward 1 ms written 1.5 us before a timed
        START wait until the placed frame 0 has launched on the old time base
        (``STATUS.TOD_WAIT`` read back). A STEP back 100 us written 8 us before
        START acts at once and frame 0 starts on START on the new base. A STEP
        forward past START gives a ``key_0`` that the scoreboard takes from
-       frame 0 (R1-3)
+       frame 0 (R1-3). A commit that moves START 1 s on while frame 0 is
+       placed leaves frame 0 on the old START, and the next start parks the
+       stream on the new one (R3-4). A STEP back 20 us before a stop time
+       takes the stop key again, so the stream sends 20 us longer (R3-9)
    * - ``sched_abs_step``
      - A backward ToD step of 1 s with an absolute-time frame released and a
        fixed-gap stream running, then forward steps of 1 s and 1 ms: the step
@@ -284,26 +289,40 @@ Top-level tests
      - A SET 1 s back with an absolute-time frame released waits for its
        launch and applies within 2,616 cycles of its response, then a SET
        forward skips 19 indices, with ``STATUS.TOD_WAIT`` and
-       ``ABS_SKIP_COUNT`` read back and a fixed-gap stream running (R2-1)
+       ``ABS_SKIP_COUNT`` read back and a fixed-gap stream running (R2-1).
+       A STEP back 600 ns with the next frame placed but not released acts
+       within 16 cycles, and that frame goes out on the new base without
+       holding the fixed-gap frames keyed before it
    * - ``sched_abs_commit``
      - A commit right after a launch changes ``ABS_PERIOD`` and ``START`` of a
        running stream started with ``START_AT`` (next key is the last one
        plus the new period), the same commit moves the ``START`` of a stream
-       with no key yet into the past (3 indices skipped at the reload), and
-       stop times just after a key and exactly on one end two streams (R1-5,
-       R1-6, R1-8)
+       with no key yet into the past (3 indices skipped at the reload) and
+       shortens the period of a third from 200 us to 10 us (the 5 keys passed
+       before the reload skipped, no burst), stop times just after a key and
+       exactly on one end two streams, and of two streams whose STOP has
+       passed at the start, the one with START after STOP counts no skip and
+       the other counts every index before the limit, and neither sends a
+       frame (R1-5, R1-6, R1-8, R3-3, R3-15)
    * - ``sched_abs_tod_wait``
-     - A STEP back 1 s waiting for a released frame is replaced by a SET
-       written during the wait (R1-14), then a transmit reset during the wait
-       of a STEP forward flushes the released frame, lets the STEP act,
-       clears the skip count, and a new start goes on from the stepped time
-       (R1-15)
+     - A SET waiting for a released frame and a STEP forward 1 ms written
+       during the wait act together in write order, each with the values of
+       its own write while the registers are written again (R1-14, R3-7),
+       then a transmit reset during the wait
+       of a STEP forward flushes the released frame, lets the STEP act within
+       16 cycles of the CTRL write's response, clears the skip count, and a
+       new start goes on from the stepped time (R1-15, R3-16)
    * - ``sched_abs_order``
      - Four absolute-time streams with periods near 3 us among 64-byte
        fixed-gap traffic, with the increment 90 ppm slow and fast and with
        slews of +50 and -50 ppm: every frame starts where the model puts it,
        the order free only within two columns of an absolute-time frame
        (R1-1)
+   * - ``sched_abs_start_step``
+     - A start about 10^12 periods late, whose skip takes some 250 cycles,
+       with a STEP forward 1 ms written right behind it: the stream goes on
+       from the first index keyed after the new time, with the skip count
+       read back and no burst of passed keys (R3-17)
    * - ``sched_cmd_order``
      - Starts queued behind stop commands (one to every stream), written just
        before or just after a STREAM_COMMIT that flips ``ENABLE``: each start

@@ -27,7 +27,8 @@
   // TOD_WAIT read at once, and the cycle it applied in once a stamp has placed it
   task abs_tod_write(tb_tod_model::command_e kind, longint signed a, longint signed b,
                      output bit wait_seen, output longint unsigned applied,
-                     output longint unsigned response, input bit overwrite = 0);
+                     output longint unsigned response, input bit overwrite = 0,
+                     input int bound = TOD_WAIT_CYCLES);
     bit [31:0] status;
     if (kind == tb_tod_model::CMD_SET) begin
       env.regs.write(REG_TOD_SET_SEC, 32'(a));
@@ -38,7 +39,7 @@
     end
     env.regs.write(REG_TOD_CMD, (kind == tb_tod_model::CMD_SET) ? TOD_CMD_SET : TOD_CMD_STEP);
     response = env.bus.last_write_resp_cycle;
-    env.tod.pend(kind, env.bus.last_write_addr_cycle, response + TOD_WAIT_CYCLES, a, b);
+    env.tod.pend(kind, env.bus.last_write_addr_cycle, response + bound, a, b);
     env.regs.read(REG_STATUS, status, RESP_OKAY, 1);
     wait_seen = status[STATUS_TOD_WAIT];
     // a waiting command keeps the values of its write
@@ -52,9 +53,9 @@
     applied = env.tod.epochs[$].cycle;
     $display("[sched] %s %0d %0d written (response in cycle %0d), applied in cycle %0d",
              kind.name(), a, b, response, applied);
-    tb_report::check(applied <= response + TOD_WAIT_CYCLES, $sformatf(
+    tb_report::check(applied <= response + bound, $sformatf(
                      "[sched] %s applied %0d cycles after its response, bound %0d",
-                     kind.name(), applied - response, TOD_WAIT_CYCLES));
+                     kind.name(), applied - response, bound));
     env.regs.check_read(REG_STATUS, 0, 32'h10, "STATUS.TOD_WAIT once the command applied");
   endtask
 
@@ -116,7 +117,8 @@
 
   // TIME-OF-DAY SET WITH ABSOLUTE-TIME FRAMES RUNNING
   // A SET 1 s back while frame 1 is released waits for its launch, then a SET forward by about
-  // 2 ms skips the indices keyed before the new time, beside a fixed-gap stream that never waits
+  // 2 ms skips the indices keyed before the new time, beside a fixed-gap stream that never waits.
+  // A STEP back 600 ns with the next frame placed but not released acts within 16 cycles.
   task test_sched_abs_set();
     tb_tx_desc plan[$];
     tb_tx_desc released;
@@ -187,9 +189,27 @@
     next_k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
     tb_report::check(next_k == 21, $sformatf("[sched] test setup: forward SET to index %0d", next_k));
     plan = {};
-    resume_abs(1, 2, next_k, 2, plan);
+    resume_abs(1, 2, next_k, 3, plan);
     replace_stream(1, plan);
     wait_gated(4, 200000);
+
+    // back 600 ns with frame 4 placed but not released: it is removed and goes out on the new
+    // base, and the fixed-gap frames keyed before it are not held behind it
+    released = expected_frame(1, 4);
+    if (released == null) begin
+      tb_report::error("[sched] frame 4 of stream 1 is not pending, the test stops");
+      return;
+    end
+    key_cycle = released.key / WORD_BYTES;
+    while (vif.cyc + 1370 < key_cycle) env.wait_cycles(1);
+    abs_tod_write(tb_tod_model::CMD_STEP, -1, 999_999_400, wait_seen, applied, response, 0, 16);
+    tb_report::check(env.tx_sb.gated_launches == 4 && response + 16 + 800 < key_cycle, $sformatf(
+                     "[sched] STEP applied in cycle %0d, frame 4 keyed for cycle %0d", applied,
+                     key_cycle));
+    plan = {};
+    resume_abs(1, 4, next_k + 2, 1, plan);
+    replace_stream(1, plan);
+    wait_gated(5, 20000);
     env.regs.stream_cmd(0, STREAM_OP_STOP);
     env.regs.stream_cmd(1, STREAM_OP_STOP);
     env.tx_sb.stop_stream(0);
@@ -207,16 +227,18 @@
   // COMMITS AND STOP TIMES IN MODE 3
   // A commit right after a launch changes ABS_PERIOD and START of a running stream started with
   // START_AT: its next key is the last one plus the new period. The same commit gives a stream
-  // with no key yet a START in the past, skipped again at the reload. Stop times just after a
-  // key and exactly on one end two streams.
+  // with no key yet a START in the past, skipped again at the reload, and shortens the period of
+  // a third, whose keys passed before the reload are skipped. Stop times just after a key and
+  // exactly on one end two streams, and stop times already passed at a start send nothing.
   task test_sched_abs_commit();
     tb_tx_desc plan[$];
     tb_tx_desc fresh[$];
     tb_stream_cfg c;
     tb_sched_gen g0;
     tb_sched_gen g4;
+    tb_sched_gen g5;
     bit [127:0] start;
-    bit [127:0] period[5];
+    bit [127:0] period[6];
     longint unsigned more;
     longint unsigned key;
     longint unsigned first;
@@ -235,7 +257,8 @@
     period[1] = ns_units(15_000);
     period[2] = ns_units(9_999) | 128'hC000_0000;
     period[4] = ns_units(20_000);
-    for (int s = 0; s < 5; s++) begin
+    period[5] = ns_units(200_000);
+    for (int s = 0; s < 6; s++) begin
       if (s == 3) continue;
       c = new();
       c.set_absolute(96 + 100 * s, start + ns_units(1000 * s) + 128'((s % 2) * 32'h4000_0000),
@@ -256,9 +279,13 @@
           c.word[W_TIME_CTRL] = 3;
           c.set_stop_time(c.start_time() + 128'(4) * period[2]);
         end
-        default: begin
+        4: begin
           c.set_start_time(start + ns_units(400_000));
           c.word[W_REPEAT] = 3;
+        end
+        default: begin
+          c.set_start_time(start + ns_units(7_000));
+          c.word[W_REPEAT] = 4;
         end
       endcase
       env.program_stream(s, c);
@@ -269,14 +296,15 @@
                      128'(4) * period[2], "[sched] test setup: stop of stream 2 not on key 4");
     key = env.safe_start_key();
     plan_frames(3, key, 900, plan);
-    for (int s = 0; s < 5; s++) if (s != 3) plan_frames(s, 0, 20, plan);
+    for (int s = 0; s < 6; s++) if (s != 3) plan_frames(s, 0, 20, plan);
     expect_more(plan);
     env.start_stream(3, key);
-    for (int s = 0; s < 5; s++) if (s != 3) start_timed(s);
+    for (int s = 0; s < 6; s++) if (s != 3) start_timed(s);
 
     // new period and START for stream 0, a START in the past for stream 4, both in the shadow
     g0 = env.model.sched_start(0, 0, vif.cyc);
     g4 = env.model.sched_start(4, 0, vif.cyc);
+    g5 = env.model.sched_start(5, 0, vif.cyc);
     c = env.model.cfg[0].copy();
     c.set_absolute(c.len_a(), start - ns_units(5_000_000), ns_units(7_000) | 128'h8000_0001);
     c.word[W_TIME_CTRL] = 1;
@@ -286,6 +314,10 @@
     c = env.model.cfg[4].copy();
     c.set_start_time(start + ns_units(12_000));  // keys 12, 32 and 52 us after start have passed
     env.program_stream(4, c);
+    c = env.model.cfg[5].copy();
+    c.set_absolute(c.len_a(), c.start_time(), ns_units(10_000));  // keys 17 to 57 us have passed
+    c.word[W_REPEAT] = 4;
+    env.program_stream(5, c);
 
     // the commit right after the launch of frame 3 of stream 0
     launched = 0;
@@ -301,8 +333,22 @@
                      "[sched] test setup: commit not between frames 3 and 4 of stream 0");
     while (g0.j < 4) void'(env.model.sched_next(g0));
     env.model.sched_recommit(g0, env.model.cfg[0]);
+    tb_report::check(tb_model::abs_skip(g0, env.tod.at(env.bus.last_write_resp_cycle + 16 + 256)) == 0,
+                     "[sched] test setup: stream 0 skips at the reload");
     void'(env.model.sched_plan(g0, 20, fresh));
     replace_stream(0, fresh);
+    fresh = {};
+
+    // the shorter period of stream 5 skips the keys passed before the reload, with no burst
+    void'(env.model.sched_next(g5));
+    env.model.sched_recommit(g5, env.model.cfg[5]);
+    k = tb_model::abs_skip(g5, env.tod.at(first));
+    more = tb_model::abs_skip(g5, env.tod.at(env.bus.last_write_resp_cycle + 16 + 256));
+    tb_report::check(k == 5 && more == 0, $sformatf(
+                     "[sched] test setup: stream 5 skips %0d and %0d more", k, more));
+    env.model.abs_skips[5] = 32'(k);
+    void'(env.model.sched_plan(g5, 20, fresh));
+    replace_stream(5, fresh);
     fresh = {};
     env.model.sched_recommit(g4, env.model.cfg[4]);
     k = tb_model::abs_skip(g4, env.tod.at(first) + ns_units(ABS_START_SKIP_NS));
@@ -316,8 +362,29 @@
 
     env.drain(300000);
     print_sched_summary();
-    for (int s = 0; s < 5; s++) if (s != 3) check_skip_count(s, env.model.abs_skips[s]);
-    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h1F, "STREAM_RUNNING after the stops and repeats");
+    for (int s = 0; s < 6; s++) if (s != 3) check_skip_count(s, env.model.abs_skips[s]);
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h3F, "STREAM_RUNNING after the stops and repeats");
+
+    // stop times before a start: START after STOP counts nothing, START before a passed STOP
+    // counts every index before the limit, and neither stream sends a frame
+    start = tod_now();
+    for (int s = 6; s < 8; s++) begin
+      c = new();
+      c.set_absolute(128, start - ns_units((s == 6) ? 50_000 : 95_000), ns_units(10_000));
+      c.word[W_TIME_CTRL] = 2;
+      c.set_stop_time(c.start_time() + ns_units((s == 6) ? 0 : 35_000) - ns_units((s == 6) ? 1 : 0));
+      c.set_builder(1, 1, 0, 0, 42, 0, 31'h6);
+      env.program_stream(s, c);
+    end
+    commit_sched();
+    first = vif.cyc;
+    start_timed(6);
+    env.model.abs_skips[6] = 0;
+    start_abs_counted(7, first, k);
+    tb_report::check(k >= 10, $sformatf("[sched] test setup: stream 7 skips only %0d", k));
+    env.wait_cycles(20000);
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'hC0, "STREAM_RUNNING of streams stopped before START");
+    for (int s = 6; s < 8; s++) check_skip_count(s, env.model.abs_skips[s]);
     tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
     env.check_port_counters(0);  // the seconds moved
   endtask
@@ -326,7 +393,8 @@
   // Frame 0 is placed at most 4,096 ns before START and gated on the time of day. A STEP or SET
   // written 1.5 us before START waits until frame 0 has launched on the old time base. One
   // written 8 us before START acts at once, and frame 0 is placed on the new base: on START 100 us
-  // later after a step back, or at once after a step forward past START.
+  // later after a step back, or at once after a step forward past START. A commit that moves
+  // START leaves a placed frame 0 as it was, and a STEP takes the stop key again.
   task test_sched_timed_tod();
     tb_tx_desc plan[$];
     tb_stream_cfg c;
@@ -418,6 +486,66 @@
       expect_more(plan);
       env.drain(100000);
     end
+
+    // a commit that moves START 1 s on with frame 0 placed: frame 0 keeps its key and its START,
+    // and the new START acts at the next start, which parks the stream again
+    plan = {};
+    start = tod_now() + ns_units(40_000) + 128'(32'h7000_0000);
+    env.model.cfg[0].set_start_time(start);
+    for (int w = X_START_SEC; w <= X_START_FRAC; w++)
+      env.regs.write(STREAM_EXT_BASE + 4 * w, env.model.cfg[0].sched_ext[w]);
+    commit_sched();
+    plan_frames(0, 0, 4, plan);
+    expect_more(plan);
+    start_timed(0);
+    env.model.cfg[0].set_start_time(start + ns_units(NS_PER_SEC));
+    for (int w = X_START_SEC; w <= X_START_FRAC; w++)
+      env.regs.write(STREAM_EXT_BASE + 4 * w, env.model.cfg[0].sched_ext[w]);
+    while (tod_now() + ns_units(1000) < start) env.wait_cycles(1);
+    commit_sched();
+    env.drain(100000);
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h1, "STREAM_RUNNING after the four frames");
+    start_timed(0);
+    env.wait_cycles(5000);
+    env.regs.check_read(REG_STREAM_RUNNING, 32'h1, 32'h1, "STREAM_RUNNING parked on the new START");
+    env.regs.stream_cmd(0, STREAM_OP_STOP);
+
+    // a STEP back 20 us before the stop time: the stop key is taken again on the new base, so
+    // the stream sends 20 us longer
+    plan = {};
+    begin
+      tb_stream_cfg c = fixed_gap_cfg(64, 2000, 0, 32'h6000, 1);
+      c.word[W_TIME_CTRL] = 2;
+      c.set_stop_time(tod_now() + ns_units(70_000));
+      env.program_stream(1, c);
+    end
+    commit_sched();
+    key = env.safe_start_key();
+    plan_frames(1, key, 2000, plan);
+    expect_more(plan);
+    env.start_stream(1, key);
+    env.wait_cycles(4000);
+    env.regs.write(REG_TOD_STEP_SEC, 32'hFFFF_FFFF);
+    env.regs.write(REG_TOD_STEP_NS, 999_980_000);
+    tod_command(tb_tod_model::CMD_STEP, TOD_CMD_STEP, -1, 999_980_000);
+    env.wait_cycles(20);
+    check_tod_reads();
+    begin
+      tb_tx_desc again[$];
+      tb_tx_desc fresh[$];
+      tb_tx_desc next = null;
+      plan_frames(1, key, 2000, again);
+      tb_report::check(again.size() > plan.size() + 100 && again.size() < 2000, $sformatf(
+                       "[sched] test setup: %0d frames before the stop time, %0d before the step",
+                       again.size(), plan.size()));
+      foreach (env.tx_sb.expected[i])
+      if (env.tx_sb.expected[i].stream == 1 && (next == null ||
+                                                  env.tx_sb.expected[i].index < next.index))
+        next = env.tx_sb.expected[i];
+      foreach (again[i]) if (next != null && again[i].index >= next.index) fresh.push_back(again[i]);
+      replace_stream(1, fresh);
+    end
+    env.drain(100000);
     print_sched_summary();
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h2F, "STREAM_RUNNING after the timed starts");
     tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
@@ -425,8 +553,8 @@
   endtask
 
   // A SECOND COMMAND AND A TRANSMIT RESET DURING THE WAIT
-  // A SET to 10 s waits for a released absolute-time frame and a STEP forward 1 s written during
-  // the wait replaces it, keeping its values while the registers are written again. Then a TX_RESET during the wait of a STEP forward flushes the released frame,
+  // A SET waits for a released absolute-time frame and a STEP written during the wait acts with
+  // it, in write order, each with the values of its own write. Then a TX_RESET during the wait of a STEP forward flushes the released frame,
   // the STEP applies at once, the skip count is cleared, and a new start goes on from the new time.
   task test_sched_abs_tod_wait();
     tb_tx_desc plan[$];
@@ -434,8 +562,9 @@
     tb_stream_cfg c;
     bit [127:0] start;
     bit [127:0] period;
+    bit [127:0] target;
+    bit [95:0] target_ns;
     bit [31:0] status;
-    bit wait_seen;
     longint unsigned key;
     longint unsigned key_cycle;
     longint unsigned first;
@@ -465,7 +594,8 @@
     env.start_stream(0, key);
     start_timed(1);
 
-    // SET to 10 s, replaced during the wait by a STEP forward 1 s
+    // SET to 1 s after START, and a STEP forward 1 ms written during the wait: both act in write
+    // order, in one cycle, with the values of their own writes
     released = expected_frame(1, 1);
     if (released == null) begin
       tb_report::error("[sched] frame 1 of stream 1 is not pending, the test stops");
@@ -473,15 +603,33 @@
     end
     key_cycle = released.key / WORD_BYTES;
     while (vif.cyc + 250 < key_cycle) env.wait_cycles(1);
-    env.regs.write(REG_TOD_SET_SEC, 10);
-    env.regs.write(REG_TOD_SET_NS, 0);
+    target = start + ns_units(NS_PER_SEC + 120_000);
+    target_ns = 96'(target >> 32);
+    env.regs.write(REG_TOD_SET_SEC, 32'(target_ns / NS_PER_SEC));
+    env.regs.write(REG_TOD_SET_NS, 32'(target_ns % NS_PER_SEC));
     env.regs.write(REG_TOD_CMD, TOD_CMD_SET);
-    env.tod.pend(tb_tod_model::CMD_SET, env.bus.last_write_addr_cycle,
-                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, 10, 0);
-    abs_tod_write(tb_tod_model::CMD_STEP, 1, 0, wait_seen, applied, response, 1);
-    tb_report::check(wait_seen, "STATUS.TOD_WAIT clear after the second command");
+    first = env.bus.last_write_addr_cycle;
+    env.regs.write(REG_TOD_STEP_SEC, 0);
+    env.regs.write(REG_TOD_STEP_NS, 1_000_000);
+    env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
+    response = env.bus.last_write_resp_cycle;
+    target_ns += 96'(1_000_000);
+    env.tod.pend(tb_tod_model::CMD_SET, first, response + TOD_WAIT_CYCLES,
+                 longint'(target_ns / NS_PER_SEC), longint'(target_ns % NS_PER_SEC));
+    env.regs.read(REG_STATUS, status, RESP_OKAY, 1);
+    tb_report::check(status[STATUS_TOD_WAIT], "STATUS.TOD_WAIT clear after the second command");
+    env.regs.write(REG_TOD_SET_SEC, 32'd1);
+    env.regs.write(REG_TOD_SET_NS, 32'd2);
+    env.regs.write(REG_TOD_STEP_SEC, 32'd3);
+    env.regs.write(REG_TOD_STEP_NS, 32'd4);
+    wait_tod_placed();
+    applied = env.tod.epochs[$].cycle;
+    $display("[sched] SET and STEP written (response in cycle %0d), applied together in cycle %0d",
+             response, applied);
+    tb_report::check(applied <= response + TOD_WAIT_CYCLES, "[sched] SET and STEP beyond the bound");
+    env.regs.check_read(REG_STATUS, 0, 32'h10, "STATUS.TOD_WAIT once both applied");
     tb_report::check(env.tx_sb.gated_last_cycle >= key_cycle && applied > env.tx_sb.gated_last_cycle,
-                     "[sched] the STEP applied before the released frame launched");
+                     "[sched] the SET and STEP applied before the released frame launched");
     k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
     tb_report::check(tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(4000))
                      == k, "[sched] test setup: a key right after the STEP");
@@ -511,10 +659,12 @@
                  env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, 0, 1_000_000);
     env.regs.read(REG_STATUS, status, RESP_OKAY, 1);
     tb_report::check(status[STATUS_TOD_WAIT], "STATUS.TOD_WAIT clear while frame 4 waits");
+    // the waiting STEP takes effect within 16 cycles of the response that sets TX_RESET
     env.regs.write(REG_CTRL, 1, RESP_OKAY, 1);
+    env.tod.pending_last = env.bus.last_write_resp_cycle + 16;
     env.tx_sb.expected = {};
     env.model.abs_skips[1] = 0;
-    env.wait_cycles(32);
+    env.wait_cycles(16);
     env.regs.check_read(REG_STATUS, 32'h2, 32'h12, "STATUS in the transmit reset after the STEP");
     check_tod_reads();
     check_skip_count(1, 0);
@@ -676,5 +826,66 @@
     env.drain(100000);
     print_sched_summary();
     tb_report::check(env.tx_sb.unexpected == 0, "a start acted with ENABLE from the wrong bank");
+    env.check_port_counters();
+  endtask
+
+  // A STEP DURING A START'S SKIP
+  // A start 10^12 periods late, whose skip takes about 250 cycles, and a STEP forward 1 ms written
+  // right behind it: the stream goes on from the first index keyed at or after the new time, with
+  // no burst of the keys that the step passed, whichever of the two acts first
+  task test_sched_abs_start_step();
+    tb_tx_desc plan[$];
+    tb_stream_cfg c;
+    bit [127:0] period;
+    longint unsigned key;
+    longint unsigned applied;
+    longint unsigned k;
+    env.loop_on = 0;
+    setup_traffic();
+    env.regs.write(REG_TOD_SET_SEC, 20_000_000);
+    env.regs.write(REG_TOD_SET_NS, 0);
+    tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 20_000_000, 0);
+    settle_tod();
+
+    env.program_stream(0, fixed_gap_cfg(64, 1000, 0, 0, 2));
+    c = new();
+    period = ns_units(10_000);
+    c.set_absolute(512, tod_now() + ns_units(1_000_000 + 26_500) - 128'(64'd1_000_000_000_000) *
+                   period, period);
+    c.set_builder(1, 1, 1, 0, 42, 0, 31'h31);
+    c.word[W_FIRST_SEQ] = 32'h5000;
+    env.program_stream(1, c);
+    commit_sched();
+    key = env.safe_start_key();
+    plan_frames(0, key, 4000, plan);
+    expect_more(plan);
+    env.start_stream(0, key);
+    env.wait_cycles(2000);
+
+    start_timed(1);
+    env.regs.write(REG_TOD_STEP_SEC, 0);
+    env.regs.write(REG_TOD_STEP_NS, 1_000_000);
+    tod_command(tb_tod_model::CMD_STEP, TOD_CMD_STEP, 0, 1_000_000);
+    wait_tod_placed();
+    applied = env.tod.epochs[$].cycle;
+    k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
+    tb_report::check(k > 64'd999_999_999_900 && tb_model::abs_index_at(
+                     env.model.cfg[1], env.tod.at(applied) + ns_units(4000)) == k,
+                     $sformatf("[sched] test setup: index %0d after the STEP", k));
+    env.model.abs_skips[1] = 32'(k);
+    plan = {};
+    resume_abs(1, 0, k, 3, plan);
+    expect_more(plan);
+    wait_gated(3, 100000);
+    env.regs.stream_cmd(0, STREAM_OP_STOP);
+    env.regs.stream_cmd(1, STREAM_OP_STOP);
+    env.tx_sb.stop_stream(0);
+    env.wait_cycles(1500);
+    env.tx_sb.trim_stream(0);
+    env.tx_sb.trim_stream(1);
+    print_sched_summary();
+    check_skip_count(1, env.model.abs_skips[1]);
+    tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
+                     "frames missing or extra after the start and the STEP");
     env.check_port_counters();
   endtask
