@@ -336,8 +336,9 @@ Top-level tests
        signature place) and an absolute-time stream (period, start time,
        length modes): the launching frame keeps the old configuration, the
        next follows it at the new spacing, an absolute-time stream at the
-       launching frame's key plus the new period. Seed 2 leaves out the
-       absolute-time stream
+       launching frame's key plus the new period, and a switch from random
+       into stepped lengths steps on from the stepped value. Seed 2 leaves
+       out the absolute-time stream
    * - ``an_lone_commands``
      - AN_COMMIT, RX_COUNT_CLEAR and RX_STATE_CLEAR each written alone during
        traffic near line rate, each followed by a SNAPSHOT. The command's cut

@@ -413,8 +413,8 @@ class tb_tests_mix;
         end
         3: c[s].set_lengths(2, 64, 256, c[s].word[W_LEN_SEED]);
         4: begin
-          c[s].word[W_GEN_CTRL][5:4] = 0;
-          c[s].word[W_LEN_A] = 1000;
+          c[s].word[W_GEN_CTRL][5:4] = 1;
+          c[s].word[W_LEN_STEP] = 37;
         end
         default: c[s] = configs[s][0].copy();
       endcase
