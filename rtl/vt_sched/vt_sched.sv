@@ -427,6 +427,7 @@ module vt_sched
       .i_park        (start_timed & ~start_absolute),
       .i_absolute    (abs_kind),
       .i_place_hold  (i_jump_wait),
+      .i_jump        (jump_event),
       .i_head_valid  (head_valid),
       .i_head_key    (head.key),
       .i_head_stream (head.stream),
@@ -464,6 +465,7 @@ module vt_sched
                                          (regen_action_r == REFRESH_ADVANCE))),
       .i_regen_stream   (regen_row_r),
       .i_regen_fresh    (regen_action_r == REFRESH_FRESH),
+      .i_regen_placed   (placed_r[regen_row_r]),
       .i_flush          (i_jump_wait),
       .i_jump           (jump_event),
       .i_take           (pick_valid),
@@ -776,6 +778,11 @@ module vt_sched
       (queued_r[ins_entry_r.stream] < 2'd2) || (pop && (head.stream == ins_entry_r.stream)))
   else $error("vt_sched: third entry for one stream");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_gate_launch |-> (gated_count_r != '0) || (rel_valid && rel_gated))
+  else $error("vt_sched: gated launch with no gated frame released");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && i_jump_wait |-> !head.absolute)
+  else $error("vt_sched: absolute-time frame released while a SET or STEP waits");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) g2_apply |-> !stale_r[g2_stream])
   else $error("vt_sched: generated frame of a stale stream");
 
