@@ -292,16 +292,21 @@ Top-level tests
      - A commit right after a launch changes ``ABS_PERIOD`` and ``START`` of a
        running stream started with ``START_AT`` (next key is the last one
        plus the new period), the same commit moves the ``START`` of a stream
-       with no key yet into the past (3 indices skipped at the reload), and
-       stop times just after a key and exactly on one end two streams (R1-5,
-       R1-6, R1-8)
+       with no key yet into the past (3 indices skipped at the reload) and
+       shortens the period of a third from 200 us to 10 us (the 5 keys passed
+       before the reload skipped, no burst), stop times just after a key and
+       exactly on one end two streams, and of two streams whose STOP has
+       passed at the start, the one with START after STOP counts no skip and
+       the other counts every index before the limit, and neither sends a
+       frame (R1-5, R1-6, R1-8, R3-3, R3-15)
    * - ``sched_abs_tod_wait``
-     - A SET to 10 s waiting for a released frame is replaced by a STEP
-       forward 1 s written during the wait, which keeps its values while the
-       registers are written again (R1-14), then a transmit reset during the wait
-       of a STEP forward flushes the released frame, lets the STEP act,
-       clears the skip count, and a new start goes on from the stepped time
-       (R1-15)
+     - A SET waiting for a released frame and a STEP forward 1 ms written
+       during the wait act together in write order, each with the values of
+       its own write while the registers are written again (R1-14, R3-7),
+       then a transmit reset during the wait
+       of a STEP forward flushes the released frame, lets the STEP act within
+       16 cycles of the CTRL write's response, clears the skip count, and a
+       new start goes on from the stepped time (R1-15, R3-16)
    * - ``sched_abs_order``
      - Four absolute-time streams with periods near 3 us among 64-byte
        fixed-gap traffic, with the increment 90 ppm slow and fast and with
