@@ -354,8 +354,9 @@ key in the launch order is
 where ``C`` is the column of ``tkey_k`` predicted as for start times (see
 timed start and stop below) and ``R`` is the key of the last frame released
 before the placement. ``C`` is never later than the real column while the
-increment stays within 100 ppm of 2.56 ns. The order of an absolute-time frame and another frame whose launch times
-are less than 16 bytes (two columns) apart is therefore free. While the next
+increment stays within 100 ppm of 2.56 ns. The order of an absolute-time
+frame and another frame whose launch times are less than 16 bytes (two
+columns) apart is therefore free. While the next
 key of a stream is being worked out, frames keyed after its last released
 frame wait, so the second term acts only when the port is overbooked and
 after a SET or STEP, when a frame keyed less than the lookahead after the
@@ -363,7 +364,7 @@ command goes right behind the frames already released. In every other case
 frames start in the order of their launch times.
 
 The next key of a stream is placed after its previous frame is generated, in
-about 16 cycles, so one stream keeps up with periods down to about 100 ns.
+about 20 cycles, so one stream keeps up with periods down to about 100 ns.
 A stream with a shorter period falls behind and its frames start late, never
 early.
 
@@ -428,8 +429,9 @@ reaches its key again. After a forward step the indices whose time has passed
 are skipped and counted. The wait in step 2 is at most 2,600 cycles (a placed
 frame 0 is at most 4,096 ns ahead, a released absolute-time frame at most the
 lookahead, and one maximum frame may be on the wire before either), so a SET
-or STEP takes effect no later than 2,616 cycles after its write response. SLEW and increment changes apply as
-before and regenerate nothing: absolute-time keys stay where they are, and
+or STEP takes effect no later than 2,616 cycles after its write response. The
+bound holds on a port that is not overbooked and with the increment near
+2.56 ns. SLEW and increment changes apply as before and regenerate nothing: absolute-time keys stay where they are, and
 frames follow the slewed time of day.
 
 Timed start and stop
