@@ -453,9 +453,8 @@ row still open is in the README's known issues.
        absolute-time frames, and a transmit reset during that wait.
      - Medium
      - The scheduler allows a waiting command once no gated frame is
-       between release and launch, and always in reset, so a transmit reset
-       ends the wait. A placed frame 0 of a timed start that is not released
-       is removed and placed again after the command.
+       between release and launch and no placed frame 0 is still to come,
+       and always in reset, so a transmit reset ends the wait.
      - ``unit_sched`` (absolute), ``top_sched_abs_tod_wait.1``
    * - R1-16
      - A write to the mix table during the bank copy after a commit could be
