@@ -412,12 +412,9 @@ follows:
    removed. Schedule-time frames keep being released and sent.
 2. Every such frame already released launches at its key on the old time
    base. ``STATUS.TOD_WAIT`` is set from the command until this is done.
-   Frame 0 of a timed start is gated on the time of day too. One already
-   released is waited for in the same way. One that is placed (see timed
-   start) but not released is removed, and its stream is parked again, so a
-   sweep visit after the command places it on the new time base, as at a first
-   visit but without the command's key. No frame 0 is placed while a command
-   waits.
+   Frame 0 of a timed start is gated on the time of day too. One that is
+   already placed (see timed start) is still released, and the command also
+   waits until it has launched. No frame 0 is placed while a command waits.
 3. The command applies in one cycle ``m``. ``T(m)`` is the new time.
 4. Pending absolute-time frames are generated again from the committed state
    of their streams: the next frame keeps its sequence number, length and key
@@ -429,10 +426,12 @@ A backward step therefore never sends a frame twice and holds no
 schedule-time frame, because nothing released waits on the old time. After
 a backward step the next absolute-time frame is held until the time of day
 reaches its key again. After a forward step the indices whose time has passed
-are skipped and counted. The wait in step 2 is at most the lookahead plus
-one maximum frame, 2,600 cycles, so a SET or STEP takes effect no later than
-2,616 cycles after its write response. The bound holds on a port that is not
-overbooked and with the increment near 2.56 ns. SLEW and increment changes apply as before and regenerate nothing: absolute-time keys stay where they are, and
+are skipped and counted. The wait in step 2 is at most 2,600 cycles (a placed
+frame 0 is at most 4,096 ns ahead, a released absolute-time frame at most the
+lookahead, and one maximum frame may be on the wire before either), so a SET
+or STEP takes effect no later than 2,616 cycles after its write response. The
+bound holds on a port that is not overbooked and with the increment near
+2.56 ns. SLEW and increment changes apply as before and regenerate nothing: absolute-time keys stay where they are, and
 frames follow the slewed time of day.
 
 Timed start and stop
@@ -476,8 +475,7 @@ starts before ``START``, whatever the slew or increment. Later frames follow
 its key, not its launch. ``START`` fixes the first key only. Later keys follow ``key_0`` in
 schedule time by the mode's rule (``key_1 = key_0 + 8 + len_0 + GAP`` for
 fixed gap). A commit before frame 0 is released keeps a placed frame 0 with
-its key and with the ``START`` it was placed for. Frame 1 of a timed start is
-generated only once frame 0 has been released. A new ``START`` or
+its key and with the ``START`` it was placed for. A new ``START`` or
 ``START_AT`` acts at the next start command. A stream that is still parked is
 placed by a visit with the new configuration.
 
