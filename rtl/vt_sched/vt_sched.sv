@@ -63,9 +63,6 @@ module vt_sched
   logic [TX_STREAMS-1:0] parked_r;  // started, waiting for the sweep to place frame 0
   logic [TX_STREAMS-1:0] placed_r;  // frame 0 of a timed start placed and not yet released
   logic [TX_STREAMS-1:0] placed_nxt;
-  logic [TX_STREAMS-1:0] first_only_r;  // frame 0 of a timed start generated, frame 1 waits for its release
-  logic [TX_STREAMS-1:0] first_only_nxt;
-  logic [TX_STREAMS-1:0] repark;  // a SET or STEP removes a placed frame 0
 
   // ABSOLUTE-TIME STATE
   // A SET or STEP that waits removes the pending absolute-time frames (flush),
@@ -309,7 +306,7 @@ module vt_sched
       .i_kill_valid (kill_valid),
       .i_kill_all   (kill_all),
       .i_kill_stream(kill_stream),
-      .i_kill_held  (abs_flush),
+      .i_kill_absolute(abs_flush),
       .o_head_valid (head_valid),
       .o_head       (head)
   );
@@ -319,7 +316,6 @@ module vt_sched
   logic [TX_SID_W-1:0] g2_stream;
   logic       g2_apply;
   logic       g2_absolute;
-  logic       g2_gated;
   logic       g2_next_fresh;
   stime_t     g2_next_key;
   gen_row_t   g2_row;
@@ -356,7 +352,7 @@ module vt_sched
       .i_ins_entry (ins_entry_r),
       .i_ins_pend  (ins_pend_r),
       .i_hold      (release_hold),
-      .i_hold_gated(i_jump_wait),
+      .i_hold_absolute(i_jump_wait),
       .o_pop       (pop),
       .o_rel_valid (rel_valid),
       .o_rel_stream(rel_stream),
@@ -392,16 +388,7 @@ module vt_sched
   logic [  TX_SID_W-1:0] g1_stream;
   logic [TX_STREAMS-1:0] can_generate;
 
-  assign can_generate = running_r & ~stale_r & ~gen_done_r & ~parked_r & abs_gen_ok & ~first_only_r;
-
-  // A frame 0 that left the queue just before the wait is sent, so its stream
-  // is not parked again.
-  always_comb begin
-    repark = placed_r & {TX_STREAMS{abs_flush}};
-    if (rel_valid && rel_first) begin
-      repark[rel_stream] = 1'b0;
-    end
-  end
+  assign can_generate = running_r & ~stale_r & ~gen_done_r & ~parked_r & abs_gen_ok;
 
   // TIMED START AND STOP
   logic [TX_STREAMS-1:0] start_mask;
@@ -438,7 +425,6 @@ module vt_sched
       .i_hold        (i_commit || start_apply || stop_apply),
       .i_commit      (i_commit),
       .i_park        (start_timed & ~start_absolute),
-      .i_repark      (repark),
       .i_absolute    (abs_kind),
       .i_place_hold  (i_jump_wait),
       .i_jump        (jump_event),
@@ -522,7 +508,8 @@ module vt_sched
     end
   end
 
-  assign o_jump_go = !i_rst_n || ((gated_count_r == '0) && !(rel_valid && rel_gated));
+  assign o_jump_go = !i_rst_n ||
+      ((gated_count_r == '0) && !(rel_valid && rel_gated) && (placed_r == '0));
 
   vt_sched_pick u_pick (
       .i_clk         (i_clk),
@@ -563,7 +550,6 @@ module vt_sched
       .o_stream     (g2_stream),
       .o_apply      (g2_apply),
       .o_absolute   (g2_absolute),
-      .o_gated      (g2_gated),
       .o_next_fresh (g2_next_fresh),
       .o_next_key   (g2_next_key),
       .o_row        (g2_row),
@@ -590,7 +576,7 @@ module vt_sched
   );
 
   assign ins_apply = i_rst_n && ins_valid_r && !(kill_valid && (kill_all || (ins_entry_r.stream == kill_stream))) &&
-      !(abs_flush && ins_entry_r.held);
+      !(abs_flush && ins_entry_r.absolute);
 
   // STREAM STATE UPDATE
   // Pipeline events first, then commands, then a commit, which win in that
@@ -607,7 +593,6 @@ module vt_sched
     com_any_nxt   = com_any_r;
     com_key_nxt   = com_key_r;
     placed_nxt    = placed_r;
-    first_only_nxt = first_only_r;
 
     if (place) begin
       gen_key_nxt[place_stream] = place_key;
@@ -638,9 +623,6 @@ module vt_sched
     // An absolute-time stream keeps the key of this frame until its next one
     // is placed.
     if (g2_apply) begin
-      if (g2_gated && !g2_absolute) begin
-        first_only_nxt[g2_stream] = 1'b1;
-      end
       gen_fresh_nxt[g2_stream] = g2_next_fresh;
       if (!g2_absolute) begin
         gen_key_nxt[g2_stream] = g2_next_key;
@@ -654,8 +636,7 @@ module vt_sched
         running_nxt[rel_stream] = 1'b0;
       end
       if (rel_first) begin
-        placed_nxt[rel_stream]     = 1'b0;
-        first_only_nxt[rel_stream] = 1'b0;
+        placed_nxt[rel_stream] = 1'b0;
       end
     end
 
@@ -689,16 +670,6 @@ module vt_sched
       end
       if (jump_event && abs_kind[s] && running_r[s]) begin
         stale_nxt[s] = 1'b1;
-      end
-      // A placed frame 0 is removed and placed again on the new time base.
-      if (repark[s]) begin
-        need_nxt[s]       = 2'd2;
-        queued_nxt[s]     = '0;
-        gen_fresh_nxt[s]  = 1'b1;
-        gen_key_nxt[s]    = i_stime;
-        com_key_nxt[s]    = i_stime;
-        placed_nxt[s]     = 1'b0;
-        first_only_nxt[s] = 1'b0;
       end
     end
 
@@ -743,8 +714,6 @@ module vt_sched
     end
 
     placed_nxt = placed_nxt & running_nxt & ~stop_mask & ~start_mask;
-    first_only_nxt = first_only_nxt & running_nxt & ~stop_mask & ~start_mask &
-        ~{TX_STREAMS{i_commit}};
   end
 
   always_ff @(posedge i_clk) begin
@@ -756,7 +725,6 @@ module vt_sched
       gen_fresh_r <= '0;
       com_any_r   <= '0;
       placed_r    <= '0;
-      first_only_r <= '0;
       for (int s = 0; s < TX_STREAMS; s++) begin
         need_r[s]   <= '0;
         queued_r[s] <= '0;
@@ -769,7 +737,6 @@ module vt_sched
       gen_fresh_r <= gen_fresh_nxt;
       com_any_r   <= com_any_nxt;
       placed_r    <= placed_nxt;
-      first_only_r <= first_only_nxt;
       need_r      <= need_nxt;
       queued_r    <= queued_nxt;
     end
@@ -814,8 +781,8 @@ module vt_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_gate_launch |-> (gated_count_r != '0) || (rel_valid && rel_gated))
   else $error("vt_sched: gated launch with no gated frame released");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && i_jump_wait |-> !head.held)
-  else $error("vt_sched: gated frame released while a SET or STEP waits");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && i_jump_wait |-> !head.absolute)
+  else $error("vt_sched: absolute-time frame released while a SET or STEP waits");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) g2_apply |-> !stale_r[g2_stream])
   else $error("vt_sched: generated frame of a stale stream");
 

@@ -21,13 +21,12 @@ module vt_sched_gen
     input  logic                      i_kill_valid,
     input  logic                      i_kill_all,
     input  logic       [TX_SID_W-1:0] i_kill_stream,
-    input  logic                      i_flush,  // gated frames are removed
+    input  logic                      i_flush,  // absolute-time frames are removed
     // Second stage
     output logic                      o_seen,  // the stream was in the first stage, kept or not
     output logic       [TX_SID_W-1:0] o_stream,
     output logic                      o_apply,
     output logic                      o_absolute,
-    output logic                      o_gated,
     output logic                      o_next_fresh,
     output stime_t                    o_next_key,
     output gen_row_t                  o_row,
@@ -118,7 +117,7 @@ module vt_sched_gen
       g2_seen_r  <= 1'b0;
     end else begin
       g2_valid_r <= i_valid && !g1_exhausted &&
-          !(i_kill_valid && (i_kill_all || (i_stream == i_kill_stream))) && !(i_flush && g1_gated);
+          !(i_kill_valid && (i_kill_all || (i_stream == i_kill_stream))) && !(i_flush && i_absolute);
       g2_seen_r  <= i_valid;
     end
   end
@@ -153,14 +152,14 @@ module vt_sched_gen
   always_comb begin
     g2_len  = clamp_len(g2_len_pick_r);
     o_apply = g2_valid_r && !(i_kill_valid && (i_kill_all || (g2_stream_r == i_kill_stream))) &&
-        !(i_flush && g2_gated_r);
+        !(i_flush && g2_absolute_r);
     g2_next = advance(g2_cfg_r, g2_key_r, g2_len, g2_len_raw_r, g2_seq_r, g2_carry_r, g2_acc_r,
                       g2_index_r, g2_lfsr_r, g2_burst_end_r, g2_pos_next_r, g2_bursts_next_r);
 
     o_cand.key      = g2_key_r;
     o_cand.stream   = g2_stream_r;
     o_cand.slot     = g2_index_r[0];
-    o_cand.held     = g2_gated_r;
+    o_cand.absolute = g2_absolute_r;
 
     g2_pend.first    = g2_first_r;
     g2_pend.gated    = g2_gated_r;
@@ -187,7 +186,6 @@ module vt_sched_gen
   assign o_seen     = g2_seen_r;
   assign o_stream   = g2_stream_r;
   assign o_absolute = g2_absolute_r;
-  assign o_gated    = g2_gated_r;
   assign o_next_fresh = g2_next.fresh;
   assign o_next_key   = g2_next.key;
 

@@ -95,7 +95,7 @@ package vt_sched_pkg;
     stime_t              key;
     logic [TX_SID_W-1:0] stream;
     logic                slot;
-    logic                held;  // gated: removed while a SET or STEP waits
+    logic                absolute;  // removed while a SET or STEP waits
   } entry_t;
 
   // One queue position with its compare bits, as moved by the shift.

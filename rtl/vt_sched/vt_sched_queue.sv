@@ -12,7 +12,7 @@ module vt_sched_queue
     input  logic                  i_kill_valid,
     input  logic                  i_kill_all,
     input  logic   [TX_SID_W-1:0] i_kill_stream,
-    input  logic                  i_kill_held,
+    input  logic                  i_kill_absolute,
     output logic                  o_head_valid,
     output entry_t                o_head
 );
@@ -44,7 +44,7 @@ module vt_sched_queue
           entry_before(i_cand.key, i_cand.stream, entry_r[i].key, entry_r[i].stream);
       killed_mark[i] = killed_r[i] ||
           (i_kill_valid && valid_r[i] && (entry_r[i].stream == i_kill_stream)) ||
-          (i_kill_held && valid_r[i] && entry_r[i].held);
+          (i_kill_absolute && valid_r[i] && entry_r[i].absolute);
     end
     cand_before_ins = entry_before(i_cand.key, i_cand.stream, i_ins.key, i_ins.stream);
   end

@@ -20,7 +20,7 @@ module vt_sched_release
     input  entry_t                    i_ins_entry,
     input  pend_t                     i_ins_pend,
     input  logic                      i_hold,
-    input  logic                      i_hold_gated,  // a SET or STEP waits
+    input  logic                      i_hold_absolute,  // a SET or STEP waits
     output logic                      o_pop,
     output logic                      o_rel_valid,
     output logic     [  TX_SID_W-1:0] o_rel_stream,
@@ -67,7 +67,7 @@ module vt_sched_release
   logic                         out_ready;
   logic                         out_valid;
 
-  wire unused_ins_held = i_ins_entry.held;
+  wire unused_ins_absolute = i_ins_entry.absolute;
 
   // RELEASE DECISION
   always_ff @(posedge i_clk) begin
@@ -87,7 +87,7 @@ module vt_sched_release
     in_window = !key_earlier(window_r, i_head.key);
     out_space = (32'(out_count) + 32'(rel_valid_r)) < OUT_DEPTH;
     o_pop = i_rst_n && i_head_valid && in_window && out_space && (blocking == '0) &&
-        ahead_of_gen && !i_hold && !(i_hold_gated && i_head.held);
+        ahead_of_gen && !i_hold && !(i_hold_absolute && i_head.absolute);
   end
 
   // RELEASE STAGE

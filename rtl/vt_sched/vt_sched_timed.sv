@@ -24,7 +24,6 @@ module vt_sched_timed
     input  logic                           i_hold,
     input  logic                           i_commit,
     input  logic        [TX_STREAMS-1:0]   i_park,  // a start parks the stream
-    input  logic        [TX_STREAMS-1:0]   i_repark,  // a placed frame 0 was removed
     input  logic        [TX_STREAMS-1:0]   i_absolute,  // running on absolute keys
     input  logic                           i_place_hold,  // a SET or STEP waits
     input  logic                           i_jump,  // a SET or STEP moved the time of day
@@ -168,7 +167,6 @@ module vt_sched_timed
     if (o_place) begin
       parked_nxt[start_row] = 1'b0;
     end
-    parked_nxt = parked_nxt | i_repark;
 
     // The key is taken once after a start or a commit. A later visit must not
     // move it, because once STOP has passed the converter returns the visited

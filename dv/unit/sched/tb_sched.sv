@@ -625,8 +625,6 @@ module tb_sched;
   bit                              any_key_valid;
   longint unsigned                 any_key;
   bit                              abs_on            [STREAMS];  // checked by the absolute-time model
-  bit                              loose_on          [STREAMS];  // counted, with keys left unchecked
-  longint unsigned                 loose_sent        [STREAMS];
 
   // CYCLE DRIVER
   // Inputs change on the falling edge. A descriptor is counted when valid and
@@ -757,8 +755,6 @@ module tb_sched;
       if (desc.tod_gate) gated_due.push_back(units_of(desc.tod_key));
       if (abs_on[desc.stream]) begin
         abs_on_desc(desc);
-      end else if (loose_on[desc.stream]) begin
-        loose_on_desc(desc);
       end else begin
         check_gate(desc);
         sb.on_desc(desc, stime);
@@ -1616,21 +1612,6 @@ module tb_sched;
     abs_frames++;
   endfunction
 
-  // A timed start whose frame 0 is placed again on a new time base: the
-  // sequence, the first flag and the gate are checked, the keys are not.
-  function automatic void loose_on_desc(tx_desc_t d);
-    int unsigned s;
-    s = d.stream;
-    if (d.seq != 32'(shadow_cfg[s].first_seq + loose_sent[s]))
-      sb.fail($sformatf("timed start across a step: stream %0d seq %0d", s, d.seq));
-    if ((d.first != (loose_sent[s] == 0)) || (d.tod_gate != (loose_sent[s] == 0)))
-      sb.fail($sformatf("timed start across a step: stream %0d frame %0d first %0d gate %0d", s,
-                        loose_sent[s], d.first, d.tod_gate));
-    if (d.tod_gate && (d.tod_key != shadow_cfg[s].start_time))
-      sb.fail($sformatf("timed start across a step: stream %0d gated on %0d", s, units_of(d.tod_key)));
-    loose_sent[s]++;
-  endfunction
-
   function automatic void check_gate(tx_desc_t d);
     bit expect_gate;
     expect_gate = d.first && sb.streams[d.stream].cfg.start_at;
@@ -1806,29 +1787,6 @@ module tb_sched;
     check_skip_count(110, "step to the next second");
     check_skip_count(111, "step to the next second");
 
-    // Frame 0 of a timed start placed but not yet released when a STEP comes
-    // is removed, so the STEP waits no longer than the lookahead, and frame 0
-    // is placed again on the new time base and sent once.
-    shadow_cfg[40] = idle_cfg();
-    shadow_cfg[40].enable = 1;
-    shadow_cfg[40].len_a = 300;
-    shadow_cfg[40].gap = 2000;
-    shadow_cfg[40].repeat_count = 3;
-    shadow_cfg[40].first_seq = 32'h4000;
-    shadow_cfg[40].start_at = 1;
-    shadow_cfg[40].start_time = tod_of(tod_units + ns_units(9_000));
-    do_commit();
-    wait_refresh();
-    loose_on[40] = 1;
-    loose_sent[40] = 0;
-    send_cmd(SCMD_START, 0, 40, 0);
-    while (tod_units + ns_units(3_000) < units_of(shadow_cfg[40].start_time)) tick();
-    if (loose_sent[40] != 0) sb.fail("timed start across a step: frame 0 released too early for the test");
-    tod_step(-ns_units(2_000), "step with a placed frame 0");
-    wait_cycles(6000);
-    if (loose_sent[40] != 3) sb.fail($sformatf("timed start across a step: %0d of 3 frames", loose_sent[40]));
-    loose_on[40] = 0;
-
     // A transmit reset while a SET or STEP waits: the command applies in the
     // reset, and a start after it runs on the new time from its START.
     jump_step = ns_units(1_000_000);
@@ -1931,7 +1889,6 @@ module tb_sched;
     any_key_valid = 0;
     for (int s = 0; s < STREAMS; s++) begin
       abs_on[s] = 0;
-      loose_on[s] = 0;
       shadow_cfg[s] = idle_cfg();
       table_rows[0][s] = cfg_row(shadow_cfg[s]);
       table_rows[1][s] = cfg_row(shadow_cfg[s]);
