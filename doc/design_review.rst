@@ -464,3 +464,61 @@ in the README's known issues.
      - After a trigger, STOP keeps the records from the trigger record minus
        PRE to the last completed record, and the positions follow them.
      - ``top_cap_depth.1``
+
+Review of the scheduler and time-of-day rules
+---------------------------------------------
+
+The specification of absolute-time mode, timed start and stop and the
+time-of-day commands was reviewed again in the same way, after absolute-time
+mode and the launch gate were built. Each row below was shown by a failing
+case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 7 31 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-7
+     - A second SET or STEP written during a wait replaced the first or
+       followed it, depending on a cycle the host cannot see, so two STEPs
+       of +1 s gave +1 s or +2 s.
+     - Medium
+     - A later SET or STEP always acts after the earlier one. A command that
+       still waits absorbs it (a SET replaces, a STEP adds), and one already
+       allowed acts first. TOD_WAIT shows until the last has taken effect.
+     - ``unit_tod``, ``top_sched_abs_tod_wait.1``
+   * - R3-8
+     - The wrap of the 32-bit seconds was not specified, and an unsigned
+       compare at the gate starts a key just past the wrap at once.
+     - Medium
+     - The seconds wrap modulo 2^32, and the gate compares them by the sign
+       of their difference over 2^31 s.
+     - ``unit_tx_enc`` (gated frames across the wrap)
+   * - R3-10
+     - The column prediction holds within 100 ppm of 2.56 ns, less than a
+       port clock 100 ppm off with a servo slew on top.
+     - Medium
+     - The envelope is not widened. The specification states the outcome
+       outside it: a gated frame is never early, a late prediction delays it
+       by the prediction's error, and an early one holds the frames behind
+       it.
+     - By the rule; ``unit_tx_enc`` for the gate
+   * - R3-13
+     - At the reset increment a gated frame can start 0.640000000130 ns after
+       its key, above 0.64 ns.
+     - Low
+     - None in the design, because the step into column 0 is ``INC - 3Q``,
+       two fraction units more than ``Q``. The specification gives the bound,
+       ``Q + 1`` fraction units, 0.64 ns to within one fraction unit.
+     - ``unit_tx_enc`` (largest lateness at the reset increment)
+   * - R3-16
+     - The interface text did not say when a waiting SET or STEP takes
+       effect during a transmit reset.
+     - Low
+     - It takes effect within 16 cycles of the CTRL write response that sets
+       TX_RESET, and TOD_WAIT clears then.
+     - ``top_sched_abs_tod_wait.1``
