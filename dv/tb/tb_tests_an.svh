@@ -986,8 +986,9 @@ class tb_tests_an;
         if (same) found.push_back(i);
       end
       if (found.size() != 1) begin
-        tb_report::error($sformatf("[lone] command 0x%0h in cycles %0d to %0d: %0d cuts explain the snapshot",
-                                   command, accepted, answered, found.size()));
+        tb_report::error($sformatf(
+                         "[lone] command 0x%0h in cycles %0d to %0d: %0d cuts explain the snapshot",
+                         command, accepted, answered, found.size()));
         break;
       end
       begin
@@ -995,13 +996,15 @@ class tb_tests_an;
         tb_an_checkpoint cut = env.model.an.rx_log[i];
         longint unsigned before_end = (cut.frame == null) ? 0 : end_cycle(cut.frame);
         longint unsigned after_end = (i < last) ? end_cycle(env.model.an.rx_log[i+1].frame) : 0;
-        $display("[lone] command 0x%0h accepted in cycle %0d, answered in %0d: cut after RX_FRAMES %0d (record ended in cycle %0d, the next in %0d)",
-                 command, accepted, answered, cut.rx_frames, before_end, after_end);
+        $display("[lone] command 0x%0h in cycles %0d to %0d: cut at RX_FRAMES %0d", command,
+                 accepted, answered, cut.rx_frames);
+        $display("[lone] last record before it ended in cycle %0d, the next one in %0d",
+                 before_end, after_end);
         tb_report::check(before_end <= answered, $sformatf(
-                         "[lone] a record that ended in cycle %0d, after the response in %0d, was counted before the command",
+                         "[lone] record ended in cycle %0d, after the response %0d, counted before",
                          before_end, answered));
         tb_report::check(i == last || after_end + 64 >= accepted, $sformatf(
-                         "[lone] a record that ended in cycle %0d, 64 cycles before the write in %0d, was counted after the command",
+                         "[lone] record ended in cycle %0d, 64 before the write %0d, counted after",
                          after_end, accepted));
         if (command == CMD_AN_COMMIT) begin
           env.model.an.commit();
@@ -1054,7 +1057,8 @@ class tb_tests_an;
         cut_frames++;
         $display("[tx-reset] frame of %0d bytes, sequence %0d, cut by the reset", d.len, d.seq);
       end else begin
-        tb_report::check(env.tx_mon.aborted == aborted_before, "more than one frame cut by one reset");
+        tb_report::check(env.tx_mon.aborted == aborted_before,
+                         "more than one frame cut by one reset");
         $display("[tx-reset] the reset fell between two frames");
       end
       env.tx_sb.expected = {};
@@ -1156,14 +1160,18 @@ class tb_tests_an;
         if (!after) counted_end = end_cycle(env.model.an.rx_log[i].frame);
         if (env.model.an.rx_log[i] == cut) after = 1;
       end
-      $display("[rx-reset] RX_RESET accepted in cycle %0d, answered in %0d: RX_FRAMES %0d, last record counted ended in cycle %0d, first dropped in %0d",
-               accepted, answered, rx_frames, counted_end, dropped_end);
-      tb_report::check(counted_end <= answered, "[rx-reset] a record that ended after the reset was counted");
+      $display("[rx-reset] RX_RESET in cycles %0d to %0d: RX_FRAMES %0d", accepted, answered,
+               rx_frames);
+      $display("[rx-reset] last record counted ended in cycle %0d, first dropped in %0d",
+               counted_end, dropped_end);
+      tb_report::check(counted_end <= answered,
+                       "[rx-reset] a record that ended after the reset was counted");
       tb_report::check(dropped_end == 0 || dropped_end + 16 >= accepted,
                        "[rx-reset] a record that ended 16 cycles before the reset was dropped");
 
       // the model goes back to the cut and applies the reset
-      for (int i = PC_RX_FRAMES; i <= PC_RX_UNTRACKED; i++) env.model.counter[i] = cut.hist.counters[i];
+      for (int i = PC_RX_FRAMES; i <= PC_RX_UNTRACKED; i++)
+        env.model.counter[i] = cut.hist.counters[i];
       env.model.an.hist.rx_size = cut.hist.rx_size;
       env.model.an.hist.gap = cut.hist.gap;
       env.model.an.hist.rx_frames = cut.hist.rx_frames;

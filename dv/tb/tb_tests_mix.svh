@@ -273,7 +273,8 @@ class tb_tests_mix;
       point = target * WORD_BYTES;
       for (int s = 0; s < NUM_TX_STREAMS && clear; s++) begin
         tb_stream_cfg c = env.model.cfg[s];
-        if (c.mode() == 1 && c.word[W_PERIOD_DEN] != 0 && keyed_in(s, point - BEFORE, point + AFTER))
+        if (c.mode() == 1 && c.word[W_PERIOD_DEN] != 0 &&
+            keyed_in(s, point - BEFORE, point + AFTER))
           clear = 0;
         if (c.stop_at()) begin
           longint unsigned stop = env.model.tod_column(c.stop_time(), start_cycle[s]);
@@ -318,13 +319,14 @@ class tb_tests_mix;
       new_cfg[s] = env.model.cfg[s].copy();
       restarted[s] = 1;
     end
-    tb_report::check(vif.cyc + 20 < target, "[mix] test setup: shadow writes ran past the commit point");
+    tb_report::check(vif.cyc + 20 < target,
+                     "[mix] test setup: shadow writes ran past the commit point");
     while (vif.cyc + 3 < target) env.wait_cycles(1);
     env.regs.write(REG_CMD, CMD_STREAM_COMMIT, RESP_OKAY, 1);
     accepted = env.bus.last_write_addr_cycle;
     tb_report::check(accepted * WORD_BYTES + 2048 >= point &&
                      (env.bus.last_write_resp_cycle + 16) * WORD_BYTES <= point + 2048,
-                     $sformatf("[mix] commit accepted in cycle %0d, answered in %0d, planned for %0d",
+                     $sformatf("[mix] commit accepted in cycle %0d, answered in %0d, planned %0d",
                                accepted, env.bus.last_write_resp_cycle, target));
     $display("[mix] STREAM_COMMIT in cycle %0d changes streams %p", accepted, chosen);
 
@@ -448,7 +450,7 @@ class tb_tests_mix;
       launch_cycle = round_up8(launching.key) / WORD_BYTES;
       while (vif.cyc + 2 < launch_cycle + longint'(delta)) env.wait_cycles(1);
       env.regs.write(REG_CMD, CMD_STREAM_COMMIT, RESP_OKAY, 1);
-      $display("[commit] stream %0d round %0d: commit accepted in cycle %0d, frame %0d keyed for cycle %0d",
+      $display("[commit] stream %0d round %0d: commit in cycle %0d, frame %0d keyed for cycle %0d",
                s, r, env.bus.last_write_addr_cycle, launching.index, launch_cycle);
       env.regs.wait_commit_idle();
       env.model.mix_len = base.mix_shadow_len;
