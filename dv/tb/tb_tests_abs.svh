@@ -98,7 +98,7 @@
     for (int s = 0; s < 2; s++) resume_abs(s + 1, 0, k[s], 1, plan);
     expect_more(plan);
     env.start_stream(0, key);
-    env.drain(200000);
+    drain_tx(200000);
     env.wait_cycles(5000);
     tb_report::check(env.tx_sb.gated_launches == 2, $sformatf(
                      "[sched] %0d absolute-time launches, expected 2", env.tx_sb.gated_launches));
@@ -360,7 +360,7 @@
     void'(env.model.sched_plan(g4, 20, fresh));
     replace_stream(4, fresh);
 
-    env.drain(300000);
+    drain_tx(300000);
     print_sched_summary();
     for (int s = 0; s < 6; s++) if (s != 3) check_skip_count(s, env.model.abs_skips[s]);
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h3F, "STREAM_RUNNING after the stops and repeats");
@@ -484,7 +484,7 @@
         foreach (plan[i]) plan[i].floating = 1;
       end
       expect_more(plan);
-      env.drain(100000);
+      drain_tx(100000);
     end
 
     // a commit that moves START 1 s on with frame 0 placed: frame 0 keeps its key and its START,
@@ -503,7 +503,7 @@
       env.regs.write(STREAM_EXT_BASE + 4 * w, env.model.cfg[0].sched_ext[w]);
     while (tod_now() + ns_units(1000) < start) env.wait_cycles(1);
     commit_sched();
-    env.drain(100000);
+    drain_tx(100000);
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h1, "STREAM_RUNNING after the four frames");
     start_timed(0);
     env.wait_cycles(5000);
@@ -545,7 +545,7 @@
       foreach (again[i]) if (next != null && again[i].index >= next.index) fresh.push_back(again[i]);
       replace_stream(1, fresh);
     end
-    env.drain(100000);
+    drain_tx(100000);
     print_sched_summary();
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h2F, "STREAM_RUNNING after the timed starts");
     tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
@@ -823,7 +823,7 @@
     expect_more(plan);
     env.regs.check_read(REG_STREAM_RUNNING, {28'd0, runs[3], runs[2], runs[1], runs[0]}, 32'hF,
                         "STREAM_RUNNING after the starts");
-    env.drain(100000);
+    drain_tx(100000);
     print_sched_summary();
     tb_report::check(env.tx_sb.unexpected == 0, "a start acted with ENABLE from the wrong bank");
     env.check_port_counters();

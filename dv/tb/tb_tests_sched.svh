@@ -18,6 +18,20 @@
     env.model.mix_weight = mix_shadow_weight;
   endtask
 
+  // Waits until every expected frame has left, then a margin for frames that should not come.
+  // With the channel off its queue never empties, so env.drain would wait its whole limit.
+  task drain_tx(int limit_cycles, int margin_cycles = 6000);
+    int waited = 0;
+    while (env.tx_sb.expected.size() != 0 && waited < limit_cycles) begin
+      env.wait_cycles(10);
+      waited += 10;
+    end
+    tb_report::check(env.tx_sb.expected.size() == 0, $sformatf(
+                     "[tx] %0d expected frames never left the port (%0d seen)",
+                     env.tx_sb.expected.size(), env.tx_sb.matched));
+    env.wait_cycles(margin_cycles);
+  endtask
+
   task check_skip_count(int stream, bit [31:0] expected_count);
     env.regs.write(REG_ABS_SKIP_SELECT, stream);
     env.regs.check_read(REG_ABS_SKIP_COUNT, expected_count, '1, $sformatf(
@@ -318,7 +332,7 @@
 
     while (tod_now() < env.model.cfg[4].stop_time() + ns_units(3000)) env.wait_cycles(100);
     env.regs.check_read(REG_STREAM_RUNNING, 32'h20, 32'h30, "stream 4 after its stop time");
-    env.drain(400000);
+    drain_tx(400000);
     print_sched_summary();
     for (int s = 0; s < 7; s++) check_skip_count(s, env.model.abs_skips[s]);
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h7F, "STREAM_RUNNING after the repeat counts");
@@ -764,7 +778,7 @@
         resume_abs(s, 0, k, frames, plan);
       end
       expect_more(plan);
-      env.drain(400000);
+      drain_tx(400000);
       for (int s = 0; s < n_streams; s++) check_skip_count(s, env.model.abs_skips[s]);
     end
     print_sched_summary();
@@ -904,7 +918,7 @@
     expect_more(plan);
     for (int s = 0; s < 2; s++) env.tx_sb.column_float[s] = 1;
     for (int s = 0; s < 2; s++) start_timed(s);
-    env.drain(200000);
+    drain_tx(200000);
 
     // a slew of +50 ppm, inside the prediction's envelope, is taken into the prediction: frame 0
     // and the frames after it start on the exact columns
@@ -925,7 +939,7 @@
     for (int s = 2; s < 4; s++) plan_frames(s, 0, 10, plan);
     expect_more(plan);
     for (int s = 2; s < 4; s++) start_timed(s);
-    env.drain(200000);
+    drain_tx(200000);
     print_sched_summary();
     tb_report::check(env.tx_sb.gated_launches == 4, "frame 0 of a timed start was not checked");
     env.check_port_counters();
