@@ -323,6 +323,12 @@ Top-level tests
        with a STEP forward 1 ms written right behind it: the stream goes on
        from the first index keyed after the new time, with the skip count
        read back and no burst of passed keys (R3-17)
+   * - ``sched_release_rate``
+     - 20,000 frames of a fixed-gap stream of 64-byte frames at 2.875 cycles
+       a frame, keyed one column off the word grid, beside a rate stream of
+       PERIOD 3000 + 1/3 and a stepped stream of 64 to 1,518 bytes, on a port
+       that is never overbooked: every start and byte against the model.
+       ``+GAP`` sets the fast stream's gap
    * - ``sched_cmd_order``
      - Starts queued behind stop commands (one to every stream), written just
        before or just after a STREAM_COMMIT that flips ``ENABLE``: each start

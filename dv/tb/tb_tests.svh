@@ -95,6 +95,7 @@ class tb_tests;
       "sched_abs_order": test_sched_abs_order();
       "sched_cmd_order": test_sched_cmd_order();
       "sched_abs_start_step": test_sched_abs_start_step();
+      "sched_release_rate": test_sched_release_rate();
       default: begin
         tb_tests_an analyzer_tests = new(this);
         bit known;

@@ -889,3 +889,56 @@
                      "frames missing or extra after the start and the STEP");
     env.check_port_counters();
   endtask
+
+  // RELEASE RATE OF ONE FAST STREAM
+  // A fixed-gap stream of 64-byte frames at 2.875 cycles a frame (+GAP sets its gap), keyed one
+  // column off the word grid, beside a rate stream of PERIOD 3000 + 1/3 and a stepped stream of
+  // 64 to 1518 bytes: the port is never overbooked, so every frame starts where the model puts
+  // it, and a stream whose releases fell to one every 4 cycles would start later and later
+  task test_sched_release_rate();
+    tb_tx_desc plan[$];
+    tb_stream_cfg c;
+    longint unsigned base;
+    longint unsigned span;
+    int frames;
+    int gap;
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = 20000;
+    if (!$value$plusargs("GAP=%d", gap)) gap = 20;
+    span = longint'(frames) * longint'(72 + gap);
+    env.loop_on = 0;
+    setup_traffic();
+    env.program_stream(0, fixed_gap_cfg(64, gap, frames, 0, 2));
+    c = new();
+    c.set_rate(3000, 1, 3, 64);
+    c.set_builder(1, 1, 0, 2, 42, 0, 31'h0);
+    c.word[W_FIRST_SEQ] = 32'h7000;
+    env.program_stream(7, c);
+    c = fixed_gap_cfg(64, 5000, 0, 32'hC800, 3);
+    c.word[W_GEN_CTRL][5:4] = 1;
+    c.word[W_LEN_B] = 1518;
+    c.word[W_LEN_STEP] = 100;
+    env.program_stream(200, c);
+    commit_sched();
+    base = env.safe_start_key(1000) & ~longint'(WORD_BYTES - 1);
+    plan_frames(0, base + COLUMN_BYTES, frames, plan);
+    plan_frames(7, base, int'(span / 3000) + 50, plan);
+    plan_frames(200, base, int'(span / 5072) + 50, plan);
+    expect_more(plan);
+    env.start_stream(7, base);
+    env.start_stream(200, base);
+    env.start_stream(0, base + COLUMN_BYTES);
+    for (int waited = 0; expected_frame(0, frames - 1) != null && waited < int'(span / WORD_BYTES) +
+         20000; waited += 10)
+      env.wait_cycles(10);
+    tb_report::check(expected_frame(0, frames - 1) == null, "[tx] stream 0 never finished");
+    env.regs.stream_cmd(7, STREAM_OP_STOP);
+    env.regs.stream_cmd(200, STREAM_OP_STOP);
+    env.tx_sb.stop_stream(7);
+    env.tx_sb.stop_stream(200);
+    env.wait_cycles(1500);
+    env.tx_sb.trim_stream(7);
+    env.tx_sb.trim_stream(200);
+    print_sched_summary();
+    tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
+    env.check_port_counters();
+  endtask
