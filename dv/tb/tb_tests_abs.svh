@@ -98,7 +98,7 @@
     for (int s = 0; s < 2; s++) resume_abs(s + 1, 0, k[s], 1, plan);
     expect_more(plan);
     env.start_stream(0, key);
-    env.drain(200000);
+    drain_tx(200000);
     env.wait_cycles(5000);
     tb_report::check(env.tx_sb.gated_launches == 2, $sformatf(
                      "[sched] %0d absolute-time launches, expected 2", env.tx_sb.gated_launches));
@@ -360,7 +360,7 @@
     void'(env.model.sched_plan(g4, 20, fresh));
     replace_stream(4, fresh);
 
-    env.drain(300000);
+    drain_tx(300000);
     print_sched_summary();
     for (int s = 0; s < 6; s++) if (s != 3) check_skip_count(s, env.model.abs_skips[s]);
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h3F, "STREAM_RUNNING after the stops and repeats");
@@ -484,7 +484,7 @@
         foreach (plan[i]) plan[i].floating = 1;
       end
       expect_more(plan);
-      env.drain(100000);
+      drain_tx(100000);
     end
 
     // a commit that moves START 1 s on with frame 0 placed: frame 0 keeps its key and its START,
@@ -503,7 +503,7 @@
       env.regs.write(STREAM_EXT_BASE + 4 * w, env.model.cfg[0].sched_ext[w]);
     while (tod_now() + ns_units(1000) < start) env.wait_cycles(1);
     commit_sched();
-    env.drain(100000);
+    drain_tx(100000);
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h1, "STREAM_RUNNING after the four frames");
     start_timed(0);
     env.wait_cycles(5000);
@@ -545,7 +545,7 @@
       foreach (again[i]) if (next != null && again[i].index >= next.index) fresh.push_back(again[i]);
       replace_stream(1, fresh);
     end
-    env.drain(100000);
+    drain_tx(100000);
     print_sched_summary();
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h2F, "STREAM_RUNNING after the timed starts");
     tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
@@ -823,7 +823,7 @@
     expect_more(plan);
     env.regs.check_read(REG_STREAM_RUNNING, {28'd0, runs[3], runs[2], runs[1], runs[0]}, 32'hF,
                         "STREAM_RUNNING after the starts");
-    env.drain(100000);
+    drain_tx(100000);
     print_sched_summary();
     tb_report::check(env.tx_sb.unexpected == 0, "a start acted with ENABLE from the wrong bank");
     env.check_port_counters();
@@ -887,5 +887,58 @@
     check_skip_count(1, env.model.abs_skips[1]);
     tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
                      "frames missing or extra after the start and the STEP");
+    env.check_port_counters();
+  endtask
+
+  // RELEASE RATE OF ONE FAST STREAM
+  // A fixed-gap stream of 64-byte frames at 2.875 cycles a frame (+GAP sets its gap), keyed one
+  // column off the word grid, beside a rate stream of PERIOD 3000 + 1/3 and a stepped stream of
+  // 64 to 1518 bytes: the port is never overbooked, so every frame starts where the model puts
+  // it, and a stream whose releases fell to one every 4 cycles would start later and later
+  task test_sched_release_rate();
+    tb_tx_desc plan[$];
+    tb_stream_cfg c;
+    longint unsigned base;
+    longint unsigned span;
+    int frames;
+    int gap;
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = 20000;
+    if (!$value$plusargs("GAP=%d", gap)) gap = 20;
+    span = longint'(frames) * longint'(72 + gap);
+    env.loop_on = 0;
+    setup_traffic();
+    env.program_stream(0, fixed_gap_cfg(64, gap, frames, 0, 2));
+    c = new();
+    c.set_rate(3000, 1, 3, 64);
+    c.set_builder(1, 1, 0, 2, 42, 0, 31'h0);
+    c.word[W_FIRST_SEQ] = 32'h7000;
+    env.program_stream(7, c);
+    c = fixed_gap_cfg(64, 5000, 0, 32'hC800, 3);
+    c.word[W_GEN_CTRL][5:4] = 1;
+    c.word[W_LEN_B] = 1518;
+    c.word[W_LEN_STEP] = 100;
+    env.program_stream(200, c);
+    commit_sched();
+    base = env.safe_start_key(1000) & ~longint'(WORD_BYTES - 1);
+    plan_frames(0, base + COLUMN_BYTES, frames, plan);
+    plan_frames(7, base, int'(span / 3000) + 50, plan);
+    plan_frames(200, base, int'(span / 5072) + 50, plan);
+    expect_more(plan);
+    env.start_stream(7, base);
+    env.start_stream(200, base);
+    env.start_stream(0, base + COLUMN_BYTES);
+    for (int waited = 0; expected_frame(0, frames - 1) != null && waited < int'(span / WORD_BYTES) +
+         20000; waited += 10)
+      env.wait_cycles(10);
+    tb_report::check(expected_frame(0, frames - 1) == null, "[tx] stream 0 never finished");
+    env.regs.stream_cmd(7, STREAM_OP_STOP);
+    env.regs.stream_cmd(200, STREAM_OP_STOP);
+    env.tx_sb.stop_stream(7);
+    env.tx_sb.stop_stream(200);
+    env.wait_cycles(1500);
+    env.tx_sb.trim_stream(7);
+    env.tx_sb.trim_stream(200);
+    print_sched_summary();
+    tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
     env.check_port_counters();
   endtask
