@@ -52,10 +52,6 @@ module vt_sched_pick
   logic                  defer_ok;
   logic                  defer_valid_r;
   logic [  TX_SID_W-1:0] defer_stream_r;
-  logic                  refill_ok;
-  logic                  refill_wait_r;  // the refill may not be picked in the cycle after its release
-  logic                  refill_valid_r;
-  logic [  TX_SID_W-1:0] refill_stream_r;
 
   always_comb begin
     for (int s = 0; s < TX_STREAMS; s++) begin
@@ -112,18 +108,14 @@ module vt_sched_pick
         (i_need[defer_stream_r] != '0) && !(g1_valid_r && (g1_stream_r == defer_stream_r));
     slow_ok = pre_valid_r && i_can_generate[pre_stream_r] && (i_need[pre_stream_r] != '0) &&
         !(g1_valid_r && (g1_stream_r == pre_stream_r));
-    refill_ok = refill_valid_r && !refill_wait_r && i_can_generate[refill_stream_r] &&
-        (i_need[refill_stream_r] != '0) && !(g1_valid_r && (g1_stream_r == refill_stream_r));
     if (fast_ok) begin
       o_pick_stream = i_pop_stream;
     end else if (defer_ok) begin
       o_pick_stream = defer_stream_r;
-    end else if (refill_ok) begin
-      o_pick_stream = refill_stream_r;
     end else begin
       o_pick_stream = pre_stream_r;
     end
-    o_pick_valid = i_rst_n && (fast_ok || defer_ok || refill_ok || slow_ok) &&
+    o_pick_valid = i_rst_n && (fast_ok || defer_ok || slow_ok) &&
         !(i_kill_valid && (i_kill_all || (o_pick_stream == i_kill_stream)));
   end
 
@@ -142,30 +134,6 @@ module vt_sched_pick
   always_ff @(posedge i_clk) begin
     group_first_member_r <= group_first_member_nxt;
     group_any_member_r   <= group_any_member_nxt;
-  end
-
-  // REFILL
-  // A stream released with one frame in flight gets its second slot back
-  // from the fast hand-over only. Its picker request then meets every later
-  // release of the stream and is dropped, so the stream would stay at one
-  // frame per loop. The second slot is refilled two cycles after the release
-  // instead, or as soon after that as the pick is free.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      refill_valid_r  <= 1'b0;
-      refill_wait_r   <= 1'b0;
-      refill_stream_r <= '0;
-    end else if (fast_ok && (i_need[i_pop_stream] == 2'd1) && !refill_valid_r) begin
-      refill_valid_r  <= 1'b1;
-      refill_wait_r   <= 1'b1;
-      refill_stream_r <= i_pop_stream;
-    end else begin
-      refill_wait_r <= 1'b0;
-      if ((o_pick_valid && (o_pick_stream == refill_stream_r)) ||
-          !i_can_generate[refill_stream_r] || (i_need[refill_stream_r] == '0)) begin
-        refill_valid_r <= 1'b0;
-      end
-    end
   end
 
   always_ff @(posedge i_clk) begin

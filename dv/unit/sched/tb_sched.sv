@@ -1242,7 +1242,7 @@ module tb_sched;
     do_commit();
     wait_refresh();
     // Every stream is idle, so the schedule time may jump. The wrap comes
-    // 3,000 cycles later. Start key 8 then lies past the lead and is taken as
+    // 3,000 cycles later. Start key 84 then lies past the lead and is taken as
     // it is, and a key just behind the schedule time gets the lead.
     wrap_cycle  = (64'd1 << STIME_W) / WORD_BYTES;
     stime_count = wrap_cycle - 3000;
@@ -1250,7 +1250,7 @@ module tb_sched;
     frames_before   = sb.frames;
     sb.check_margin = 1;
     sb.min_margin   = 64'hFFFF_FFFF;
-    send_cmd(SCMD_START, 0, 0, 8);
+    send_cmd(SCMD_START, 0, 0, 84);
     send_cmd(SCMD_START, 0, 7, (stime + 64'd120_000) & KEY_MASK);
     send_cmd(SCMD_START, 0, 200, (stime - 1000) & KEY_MASK);
     wait_cycles(9000);
