@@ -360,9 +360,8 @@ The specification of burst and absolute-time modes, timed start and stop,
 random and weighted lengths, the header modifiers, the latency histogram, the
 per-stream snapshot, the port histograms and capture was reviewed the same
 way, by a reviewer who had no part in it and read only the requirements and
-``doc/interface.rst``. Each row below was shown by a failing case. Rows for
-absolute-time mode stay open until that mode is built, and every open row is
-in the README's known issues.
+``doc/interface.rst``. Each row below was shown by a failing case, and every
+row still open is in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -379,26 +378,31 @@ in the README's known issues.
        a slew or a non-nominal increment, so a schedule-time frame queued
        behind it starts up to 104 bytes late on a free port.
      - High
-     - Open. Absolute-time frames are to be placed only once their key is
-       inside the sweep window, on the column grid with the increment in
-       force. Absolute-time mode is not built.
-     - ``top_sched_abs.1`` (known failure)
+     - A frame is placed only once its key is at most 4,096 ns ahead, one
+       column before the column predicted with the increment in force and a
+       speeding slew, and its launch is gated on the time of day.
+     - ``unit_sched`` (absolute), ``top_sched_abs.1``, ``top_sched_abs_order.1``
    * - R1-2
      - An absolute-time period of 4 h puts frame 1 more than 2^47 bytes
        ahead, so the modular key compare sees it in the past and it blocks
        the port.
      - High
-     - Open, as R1-1.
-     - None yet
+     - Fixed by R1-1: a key further ahead than 4,096 ns is not placed and
+       holds nothing.
+     - ``top_sched_abs_long_period.1``
    * - R1-3
      - Frame 0 of a timed start is placed on a column predicted from the
        increment at the sweep visit. A slew that slows the time of day, or a
        SET or STEP before START, makes it start before START.
      - High
-     - Partly fixed: a slowing slew is taken into the prediction, which is
-       exact within 100 ppm of 2.56 ns. Frame 0 is not yet gated on the time
-       of day at the port, so a -1000 ppm slew still starts it 32 bytes early.
-     - ``top_sched_timed_slew.1`` (known failure)
+     - Frame 0 is released gated on the time of day with START as its
+       time-of-day key, and the encoder starts it at the first legal column
+       whose time is at or after START, compared exactly. A SET or STEP waits
+       until a released frame 0 has launched. A slowing slew is still taken
+       into the prediction, so frame 0 keeps its column within 100 ppm of
+       2.56 ns.
+     - ``unit_tx_enc`` (gated frames), ``unit_tod`` (the wait),
+       ``top_sched_timed_slew.1``, ``top_sched_timed_tod.1``
    * - R1-4
      - A commit of an unrelated stream shortly before a timed START could
        re-park a placed frame 0 and make it late.
@@ -411,9 +415,13 @@ in the README's known issues.
        and its latency, and a stop compared in schedule time instead of time
        of day.
      - Medium
-     - Open, as R1-1. The rules are to be settled when the mode is built.
-     - None yet
-   * - R1-9
+     - Settled: after a commit the next key is the last key (released or
+       skipped) plus the new period, and a stream with no key yet takes the
+       new START. START_AT has no effect in mode 3. Skips are found by a
+       divider in time-of-day units, one stream at a time, and are committed
+       state. STOP is compared with the time-of-day key.
+     - ``unit_sched`` (absolute), ``top_sched_abs_commit.1``,
+       ``top_sched_abs_accuracy.1``
      - A commit that lowers REPEAT below the frames (or bursts) already
        released never makes the stream idle.
      - Medium
@@ -425,9 +433,10 @@ in the README's known issues.
        28.9 s. The builder restarts its modifiers on frame number 0, so the
        frame number's wrap re-seeds them.
      - Medium
-     - Open. The fix is a first-frame flag set by the start in the
-       descriptor, so that the builder re-seeds only on it.
-     - None yet
+     - The descriptor carries a first-frame flag, set by the scheduler on
+       frame 0 of each start, and the builder re-seeds the modifiers only on
+       it. The frame number wraps without effect.
+     - ``unit_fbld`` (streams whose frame numbers run through the wrap)
    * - R1-11
      - An AN_COMMIT that changes an edge was applied to the histogram three
        cycles after the other analyzer settings.
@@ -447,15 +456,18 @@ in the README's known issues.
        written after it can act in either order, so ENABLE is read from
        either bank.
      - Medium
-     - Open. Stream commands and commits are to act in the order of their
-       writes.
-     - None yet
+     - Commands and commits act in the order of their writes. A command
+       written before a commit uses the start flags of the bank that was
+       active then.
+     - ``unit_sched`` (order), ``top_sched_cmd_order.1``
    * - R1-14, R1-15
      - A second SET or STEP written while the first waits for released
        absolute-time frames, and a transmit reset during that wait.
      - Medium
-     - Open, as R1-1. No wait exists until absolute-time mode is built.
-     - None yet
+     - The scheduler allows a waiting command once no gated frame is
+       between release and launch and no placed frame 0 is still to come,
+       and always in reset, so a transmit reset ends the wait.
+     - ``unit_sched`` (absolute), ``top_sched_abs_tod_wait.1``
    * - R1-16
      - A write to the mix table during the bank copy after a commit could be
        lost.
@@ -471,3 +483,61 @@ in the README's known issues.
      - After a trigger, STOP keeps the records from the trigger record minus
        PRE to the last completed record, and the positions follow them.
      - ``top_cap_depth.1``
+
+Review of the scheduler and time-of-day rules
+---------------------------------------------
+
+The specification of absolute-time mode, timed start and stop and the
+time-of-day commands was reviewed again in the same way, after absolute-time
+mode and the launch gate were built. Each row below was shown by a failing
+case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 7 31 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-7
+     - A second SET or STEP written during a wait replaced the first or
+       followed it, depending on a cycle the host cannot see, so two STEPs
+       of +1 s gave +1 s or +2 s.
+     - Medium
+     - A later SET or STEP always acts after the earlier one. A command that
+       still waits absorbs it (a SET replaces, a STEP adds), and one already
+       allowed acts first. TOD_WAIT shows until the last has taken effect.
+     - ``unit_tod``, ``top_sched_abs_tod_wait.1``
+   * - R3-8
+     - The wrap of the 32-bit seconds was not specified, and an unsigned
+       compare at the gate starts a key just past the wrap at once.
+     - Medium
+     - The seconds wrap modulo 2^32, and the gate compares them by the sign
+       of their difference over 2^31 s.
+     - ``unit_tx_enc`` (gated frames across the wrap)
+   * - R3-10
+     - The column prediction holds within 100 ppm of 2.56 ns, less than a
+       port clock 100 ppm off with a servo slew on top.
+     - Medium
+     - The envelope is not widened. The specification states the outcome
+       outside it: a gated frame is never early, a late prediction delays it
+       by the prediction's error, and an early one holds the frames behind
+       it.
+     - By the rule; ``unit_tx_enc`` for the gate
+   * - R3-13
+     - At the reset increment a gated frame can start 0.640000000130 ns after
+       its key, above 0.64 ns.
+     - Low
+     - None in the design, because the step into column 0 is ``INC - 3Q``,
+       two fraction units more than ``Q``. The specification gives the bound,
+       ``Q + 1`` fraction units, 0.64 ns to within one fraction unit.
+     - ``unit_tx_enc`` (largest lateness at the reset increment)
+   * - R3-16
+     - The interface text did not say when a waiting SET or STEP takes
+       effect during a transmit reset.
+     - Low
+     - It takes effect within 16 cycles of the CTRL write response that sets
+       TX_RESET, and TOD_WAIT clears then.
+     - ``top_sched_abs_tod_wait.1``

@@ -107,7 +107,8 @@ The time of day (ToD) is 32-bit seconds, 32-bit nanoseconds (0 to
 999,999,999) and a 32-bit binary fraction of a nanosecond. Every cycle it
 advances by the increment ``INC = TOD_INC_NS + TOD_INC_FRAC / 2^32`` ns, with
 the nanoseconds carrying into the seconds at 10^9. The reset value of the
-increment is 2 ns + 0x8F5C28F6 (2.56 ns to within 2^-32 ns).
+increment is 2 ns + 0x8F5C28F6 (2.56 ns to within 2^-32 ns). The seconds wrap
+modulo 2^32.
 
 ``T(n)`` is the ToD of the word at the transmit port in cycle ``n``. After
 reset ``T(0) = 0`` and ``T(n+1) = T(n) + INC(n)``, changed only by the host
@@ -139,11 +140,28 @@ A command takes effect in one cycle, no later than 16 cycles after its write
 response, at the same cycle for the host view and both stamps. A change of
 ``TOD_INC_*`` takes effect in the same way. SLEW takes ``TOD_SLEW_FRAC`` and
 ``TOD_SLEW_CYCLES`` as they are when the command is written. When SET and
-STEP are written together, SET acts and STEP is dropped. SET and STEP wait
-while absolute-time frames are released (see time-of-day commands with
-absolute-time frames running). ``TOD_SET_NS`` and
+STEP are written together, SET acts and STEP is dropped. ``TOD_SET_NS`` and
 ``TOD_STEP_NS`` must be below 10^9, and a slew must not make the increment
 negative. Other values give an undefined time.
+
+SET and STEP also wait while the scheduler holds frames gated on the time of
+day (see time-of-day commands with absolute-time frames running). A waiting
+command keeps the ``TOD_SET_*`` or ``TOD_STEP_*`` values of its write, so
+later writes to those registers do not change it. It takes effect in one
+cycle ``m``, no later than 15 cycles after the scheduler allows it (17 when
+a STEP written just then is added to it, see below), and the 16-cycle bound
+above holds whenever nothing is gated. The bound with gated
+frames is given in that section. While the transmit path is held in reset
+nothing is gated, so a waiting command takes effect no later than 16 cycles
+after the write response of the CTRL write that sets ``TX_RESET``.
+
+A SET or STEP written before an earlier one has taken effect acts after it,
+so the result is that of both in write order: a SET then a STEP gives the SET
+time plus the step, and two STEPs add. A command that still waits absorbs the
+later one, and the pair takes effect in one cycle. ``STATUS.TOD_WAIT`` reads
+1 from the write response of a SET or STEP until the cycle before the last
+one written has taken effect, and 0 from then on. SLEW and ``TOD_INC_*``
+changes never wait, also while a SET or STEP waits.
 
 PPS capture
 ~~~~~~~~~~~
@@ -177,7 +195,11 @@ A start command on a stream whose ``ENABLE`` bit is set in the active bank
 (re)starts it: pending frames are removed, ``j`` restarts at 0 and the first
 key is the host's ``START_KEY``, or the schedule time at which the command
 reaches the scheduler (a few cycles after its write response) plus
-``START_LEAD_BYTES`` (28,672), whichever is later. A start with ``START_AT``
+``START_LEAD_BYTES`` (28,672), whichever is later. A ``START_KEY`` of 0 (its
+reset value) asks for no key of its own, so the second term is taken. A
+nonzero ``START_KEY`` must lie less than 2^47 bytes from the command's
+schedule time, and a host that uses it rewrites it for later starts (or
+writes 0). A start with ``START_AT``
 set, or in mode 3, takes its first key from the start time instead (see
 timed start and stop below). A start of a stream without ``ENABLE`` is
 ignored. A ``STREAM_CMD``
@@ -214,7 +236,15 @@ Lengths follow the length mode: fixed (``len_j = LEN_A``), stepped
 (``len_0 = LEN_A``, then ``len_j + LEN_STEP``, back to ``LEN_A`` once it would
 exceed ``LEN_B``), random or weighted (below). Stepping works on the
 programmed values, and each frame's length is then limited to 64 to 9,216.
-``PERIOD_REM`` must be below ``PERIOD_DEN``.
+The stepped value ``s_j`` is kept in every length mode, so that a commit
+that changes the mode continues from it: ``s_0 = LEN_A``, and ``s_{j+1} =
+s_j + LEN_STEP`` if ``LEN_MODE`` is 1 and that lies from ``LEN_A`` to
+``LEN_B``, and ``LEN_A`` otherwise, with the fields of the configuration that frame ``j+1``
+is generated with. Fixed and stepped frames take ``len_j = s_j``. For
+example a random stream with ``LEN_A`` 64, committed into stepped lengths
+with ``LEN_A`` 64 and ``LEN_STEP`` 37, continues with 101, 138, 175.
+``PERIOD_REM`` must be below ``PERIOD_DEN``, and ``PERIOD`` below 2^47 bytes
+(bit 15 of ``PERIOD_HI`` clear), because keys are compared modulo 2^48.
 
 The time base of a stream is fixed by its start command. A commit that moves
 a running stream from a schedule-time mode (0 to 2) into mode 3 makes it run
@@ -313,21 +343,64 @@ Each released frame takes the next sequence number, as in the other modes, and
 take no sequence number and are not counted by ``REPEAT``. Frame ``j`` (the
 descriptor's frame number) is the ``j``-th released frame since the start.
 
-Absolute-time frames and schedule-time frames share one launch order. An
-absolute-time frame is placed in it by the schedule time at which its key is
-predicted to fall, using the nominal wire rate of 12.5 bytes per nanosecond
-from the current time of day, and its launch is gated on the time of day
-itself. The order of an absolute-time frame and another frame whose launch
-times are less than 16 bytes (two columns) apart is free. In every other case
+Absolute-time frames and schedule-time frames share one launch order, and
+the launch of an absolute-time frame is gated on the time of day itself. A
+frame is placed in the order only once its key is at most 4,096 ns ahead, so a
+key further ahead (a period of hours, say) waits and holds nothing else. Its
+key in the launch order is
+
+``key = max(C - 8, R)``
+
+where ``C`` is the column of ``tkey_k`` predicted as for start times (see
+timed start and stop below) and ``R`` is the key of the last frame released
+before the placement. ``C`` is never later than the real column while the
+increment stays within 100 ppm of 2.56 ns. The order of an absolute-time
+frame and another frame whose launch times are less than 16 bytes (two
+columns) apart is therefore free. While the next
+key of a stream is being worked out, frames keyed after its last released
+frame wait, so the second term acts only when the port is overbooked and
+after a SET or STEP, when a frame keyed less than the lookahead after the
+command goes right behind the frames already released. In every other case
 frames start in the order of their launch times.
 
-Skipped frames. When a start command acts in cycle ``c``, key indices ``k``
-with ``tkey_k`` earlier than ``T(c)`` plus 2,400 ns are skipped. When a SET or
-STEP of the time of day applies in cycle ``m``, key indices whose key is
-earlier than ``T(m)`` are skipped. Each skipped index adds 1 to the stream's
-skip count (``ABS_SKIP_COUNT``, 32 bits, wrapping, cleared by a start
-command). Frames keyed less than the release lead after a step may start
-late by the port rule, and never early.
+The next key of a stream is placed after its previous frame is generated, in
+about 20 cycles, so one stream keeps up with periods down to about 100 ns.
+A stream with a shorter period falls behind and its frames start late, never
+early.
+
+Skipped frames. At a start, key indices ``k`` with ``tkey_k`` earlier than
+``T(c)`` plus 2,400 ns are skipped, where ``c`` is the cycle in which the
+scheduler loads ``START``. That is a few cycles after the start command acts,
+and no more than 300 cycles after it when many streams start together. When
+a SET or STEP of the time of day applies in cycle ``m``, key indices whose key
+is earlier than ``T(m)`` are skipped. Each skipped index adds 1 to the
+stream's skip count (``ABS_SKIP_COUNT``, 32 bits, wrapping, cleared by a start
+command and by a reset of the transmit path). ``ABS_SKIP_COUNT`` shows the
+count of the stream selected by ``ABS_SKIP_SELECT``. A read returns the count
+as of no more than 8 cycles before the read's response. Frames keyed less
+than the lookahead after a start or a step may start late by the port
+rule, and never early.
+
+The first index that is not skipped is found without stepping through the
+skipped ones, one stream at a time, in 6 cycles per bit of the number of
+indices skipped plus 12 (about 160 cycles for 10^7 indices, at most 600). A skip
+is committed state: the last skipped index counts as the last key of the
+stream, as a released one does.
+
+A commit keeps a running absolute-time stream on absolute keys. Its next key
+is its last key (released or skipped) plus the new ``ABS_PERIOD``, and
+indices keyed before ``T(r)`` are skipped and counted, where ``r`` is the cycle
+in which the table sweep reloads the stream (within 256 cycles of the commit).
+A commit that shortens the period therefore sends no burst of passed keys. A
+stream with no key released or skipped yet takes ``START`` from the new
+configuration and applies the start's skip rule at the reload. ``START_AT``
+has no effect in mode 3, since ``START`` is the first key.
+
+Indices keyed at or after ``STOP`` are skipped and counted like the others
+when they lie before the skip limit. A stream whose ``START`` is at or after
+``STOP`` counts none and sends nothing. A SET or STEP that applies while a
+start's skip is still being found regenerates the stream from ``START`` (or
+from its last key), with the indices keyed before ``T(m)`` skipped.
 
 Time-of-day commands with absolute-time frames running
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -335,23 +408,30 @@ Time-of-day commands with absolute-time frames running
 A SET or STEP written while absolute-time frames are pending is applied as
 follows:
 
-1. The release of absolute-time frames stops. Schedule-time frames keep being
-   released and sent.
+1. The release of absolute-time frames stops and the ones not yet released are
+   removed. Schedule-time frames keep being released and sent.
 2. Every such frame already released launches at its key on the old time
    base. ``STATUS.TOD_WAIT`` is set from the command until this is done.
+   Frame 0 of a timed start is gated on the time of day too. One that is
+   already placed (see timed start) is still released, and the command also
+   waits until it has launched. No frame 0 is placed while a command waits.
 3. The command applies in one cycle ``m``. ``T(m)`` is the new time.
-4. Pending absolute-time frames are removed and generated again from the
-   committed state of their streams: the next frame keeps its sequence number,
-   length and key index, and indices keyed before ``T(m)`` are skipped.
+4. Pending absolute-time frames are generated again from the committed state
+   of their streams: the next frame keeps its sequence number, length and key
+   index, and indices keyed before ``T(m)`` are skipped. The streams are taken
+   by the table sweep in stream order, all of them within 256 cycles plus the
+   time of the skips, which are found one stream at a time.
 
 A backward step therefore never sends a frame twice and holds no
 schedule-time frame, because nothing released waits on the old time. After
 a backward step the next absolute-time frame is held until the time of day
 reaches its key again. After a forward step the indices whose time has passed
-are skipped and counted. The wait in step 2 is at most the lookahead plus one
-maximum frame, 2,600 cycles, so a SET or STEP takes effect no later than
-2,616 cycles after its write response. SLEW and increment changes apply as
-before and regenerate nothing: absolute-time keys stay where they are, and
+are skipped and counted. The wait in step 2 is at most 2,600 cycles (a placed
+frame 0 is at most 4,096 ns ahead, a released absolute-time frame at most the
+lookahead, and one maximum frame may be on the wire before either), so a SET
+or STEP takes effect no later than 2,616 cycles after its write response. The
+bound holds on a port that is not overbooked and with the increment near
+2.56 ns. SLEW and increment changes apply as before and regenerate nothing: absolute-time keys stay where they are, and
 frames follow the slewed time of day.
 
 Timed start and stop
@@ -370,9 +450,10 @@ For a time ``X`` that the sweep finds at most 4,096 ns ahead, the column of
 words after the visited one is predicted at ``T + m * INC + k * Q``, the same
 grid as the time of day itself, so the column is exact while the increment is
 not changed and no SET, STEP or SLEW acts between the visit and the launch.
-A slew that slows the time of day and is running at the visit is taken into
-``INC``. A slew that speeds the time of day up is left out, which can only make
-the column late. The column is found from a first estimate at 0.64 ns per
+A slew that speeds the time of day up and is running at the visit is taken
+into ``INC``, and a slowing one is left out, so the predicted column is never
+later than the real one. Frame 0 of a timed start and absolute-time frames
+are gated on the time of day, which makes their launch exact. The column is found from a first estimate at 0.64 ns per
 column and one column step either way, so it is exact only while the
 increment used stays within 100 ppm of 2.56 ns. A time already passed has the
 column of the visited word.
@@ -388,11 +469,15 @@ would have given (``START_KEY`` or the command's schedule time plus
 The last term keeps frame 0 behind every frame already released. It does not
 act when the command reaches the scheduler at least 4,096 ns before ``START``,
 so then frame 0 starts at the first legal column at or after ``START`` by the
-port rule, never earlier, and streams with one ``START`` start in stream
-order. ``START`` fixes the first key only. Later keys follow ``key_0`` in
+port rule, and streams with one ``START`` start in stream order. Frame 0 is
+also gated on the time of day, like an absolute-time frame, so it never
+starts before ``START``, whatever the slew or increment. Later frames follow
+its key, not its launch. ``START`` fixes the first key only. Later keys follow ``key_0`` in
 schedule time by the mode's rule (``key_1 = key_0 + 8 + len_0 + GAP`` for
-fixed gap). A commit before frame 0 is released keeps the stream parked until
-a visit with the new configuration.
+fixed gap). A commit before frame 0 is released keeps a placed frame 0 with
+its key and with the ``START`` it was placed for. A new ``START`` or
+``START_AT`` acts at the next start command. A stream that is still parked is
+placed by a visit with the new configuration.
 
 Timed stop. With ``STOP_AT`` set, a visit that finds ``STOP`` at most 4,096 ns
 ahead (or passed) of a running stream takes the column of ``STOP`` as the
@@ -403,7 +488,14 @@ then is always sent, even if the port delays its launch past ``STOP``. The stop
 key is taken at the first visit after a start or a commit, so frames keyed less
 than 4,096 ns after the start command may still be sent when ``STOP`` has
 already passed. Clearing ``STOP_AT`` by a commit removes the stop key at the
-next visit.
+next visit. A SET or STEP drops every stop key, which is taken again on the
+new time base at the next visit, so until that visit (at most 768 cycles)
+the old key applies.
+
+An absolute-time stream compares ``STOP`` with its keys in time of day and
+takes no stop key in schedule time. No frame with ``tkey_k`` at or after
+``STOP`` is generated, from the first frame on, and the stream becomes idle
+once its frames keyed before ``STOP`` have been released.
 
 Commit in the cycle of a launch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -421,7 +513,9 @@ Order and launch
 ~~~~~~~~~~~~~~~~
 
 Frames of all streams are sent in increasing key order, ties going to the lower
-stream number. Each frame is placed on the wire by the port rule below and is
+stream number. A frame is released to the frame builder once its key is at
+most 24,576 bytes (the lookahead, 1,966 ns) past the schedule time, and not
+before every frame keyed ahead of it has been released. Each frame is placed on the wire by the port rule below and is
 never launched before its key.
 
 The port keeps ``E``, the schedule time of the previous frame's terminate
@@ -435,10 +529,12 @@ acting as 8. For the next frame:
    ``P - r`` and ``D`` becomes ``D + r``. Otherwise the candidate is
    ``P + 8 - r`` and ``D`` becomes ``max(0, D - (8 - r))``.
 3. The frame starts at ``C``, the first multiple of 8 that is at least both the
-   candidate and the key. An absolute-time frame, which is gated on the time
-   of day, also waits for the first column whose
-   time is at or after its time-of-day key. If ``C`` is later than the
-   candidate, ``D`` becomes 0.
+   candidate and the key. A frame gated on the time of day (an absolute-time
+   frame, or frame 0 of a timed start) also waits for the first column whose
+   time ``T(n) + kQ`` is at or after its time-of-day key. The comparison is
+   exact in seconds, nanoseconds and fraction, and the seconds compare by the
+   sign of their difference over half their range (2^31 s), so the gate works
+   across their wrap. If ``C`` is later than the candidate, ``D`` becomes 0.
 
 ``D`` therefore stays between 0 and 7 (the 100G reconciliation sublayer's
 bound; a bound of 3 would force 16-byte gaps on 64-byte frames), and the
@@ -447,7 +543,20 @@ fixed-gap stream of 64-byte frames with ``GAP = 12`` has keys 0, 84, 168, 252,
 ... and starts at 0, 88, 168, 256, 336, 424, ...
 
 When the port is free, a frame starts at its key rounded up to a column, so the
-launch error is below 8 bytes (0.64 ns) and never negative. A frame that is
+launch error is below 8 bytes (0.64 ns) and never negative. A gated frame on a
+free port starts at the first column at or after both keys. When its
+time-of-day key decides, its error is below the time from the column before
+to its column, which is ``Q``, or ``INC - 3Q`` for column 0 (at most three
+fraction units more than ``Q``). At the reset increment the error is at most
+``Q + 1`` = 2,748,779,070 fraction units, which is 0.64 ns to within one
+fraction unit. A gated frame that waits holds every frame behind it.
+
+The schedule-time key of a gated frame is the scheduler's prediction of its
+column (see timed start and stop). Where the increment lies outside the
+prediction's envelope, a gated frame is still never early. A key predicted
+late delays its start by the error of the prediction, and a key predicted
+early holds the frames behind it at the port until the time-of-day key
+passes. A frame that is
 not yet complete in the transmit FIFO when it could start (the port is
 overbooked) starts at the first column at which it is complete, and ``D``
 becomes 0. A write to ``PORT_IPG`` applies to every frame that starts more
@@ -512,6 +621,10 @@ frame after a start command and one more for each following frame. A commit
 does not change ``k``. A frame removed by a commit or a stop before its release
 is generated again with the same ``k``, so it carries the same value, and no
 value is skipped or repeated. A restart begins again at ``k = 0``.
+
+Only the first frame after a start takes ``r_0``. The descriptor's 32-bit
+frame number wraps after 2^32 frames (28.9 s of 64-byte frames at line rate),
+and the frames after the wrap continue the sequence below as ``k > 0``.
 
 Each modifier keeps a 32-bit state ``r``. Every frame uses the configuration
 it was generated with (the bank of its own frame, as for every stream field),
@@ -1296,7 +1409,7 @@ Control and status
      - RO
      - 0
      - [0] COMMIT_BUSY, [1] TX_IN_RESET, [2] RX_IN_RESET, [3] ACTIVE_BANK,
-       [4] TOD_WAIT (a SET or STEP waits for released absolute-time frames)
+       [4] TOD_WAIT (a SET or STEP has not yet taken effect)
    * - 0x014
      - STREAM_CMD
      - WO
@@ -1496,7 +1609,11 @@ one: sequence numbers, lengths and repeat counts continue from the last
 released frame, the next key is the last released key plus the spacing of the
 new configuration, and the rate remainder restarts at 0. A stream with no
 frame released yet keeps its first key. ``ENABLE`` is looked at only by start
-commands, so a commit never starts or stops a stream.
+commands, so a commit never starts or stops a stream. Stream commands and
+STREAM_COMMIT act in the order in which their writes complete: a start
+written before a commit looks at ``ENABLE``, ``MODE`` and ``START_AT`` of the
+bank that was active before the commit, even when it leaves the scheduler's
+command queue after it, and the commit then applies to the started stream.
 
 After a commit, ``STATUS.COMMIT_BUSY`` is set until no released frame holds
 the old configuration and the new active bank has been copied into the new
@@ -1833,7 +1950,7 @@ Resets
    * - Transmit path (CTRL.TX_RESET)
      - Transmit port sends idle words. Template window and STREAM_CMD answer
        SLVERR. Other registers, the stream table, ToD and the receive path
-       run on.
+       run on. A waiting SET or STEP takes effect (see time of day).
      - All streams idle, no frame pending, no previous frame for the port
        rule, ``D = 0``. Streams restart only on a start command.
    * - Receive path (CTRL.RX_RESET)
@@ -1856,19 +1973,6 @@ word in the first cycle of the reset carries the error character in every byte
 
 ``i_rst_n`` must be sampled low at two or more rising edges. The path resets
 always are, because each is set and cleared by its own register write.
-
-Features not in this release
-----------------------------
-
-The following are specified by the requirements and are not built yet. The
-register map leaves room for them. Where a rule is already settled, it is
-stated here so that the design and the tests follow it when they land.
-
-* Absolute-time mode (mode 3) with the skipped-frame count and the rule for
-  SET and STEP with absolute-time frames running, as specified above. Until
-  it is built, a start of a stream in mode 3 is ignored, ``ABS_SKIP_SELECT``
-  and ``ABS_SKIP_COUNT`` answer SLVERR, ``STATUS.TOD_WAIT`` reads 0 and SET
-  and STEP act as without absolute-time frames.
 
 References
 ----------

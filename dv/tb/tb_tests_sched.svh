@@ -18,6 +18,20 @@
     env.model.mix_weight = mix_shadow_weight;
   endtask
 
+  // Waits until every expected frame has left, then a margin for frames that should not come.
+  // With the channel off its queue never empties, so env.drain would wait its whole limit.
+  task drain_tx(int limit_cycles, int margin_cycles = 6000);
+    int waited = 0;
+    while (env.tx_sb.expected.size() != 0 && waited < limit_cycles) begin
+      env.wait_cycles(10);
+      waited += 10;
+    end
+    tb_report::check(env.tx_sb.expected.size() == 0, $sformatf(
+                     "[tx] %0d expected frames never left the port (%0d seen)",
+                     env.tx_sb.expected.size(), env.tx_sb.matched));
+    env.wait_cycles(margin_cycles);
+  endtask
+
   task check_skip_count(int stream, bit [31:0] expected_count);
     env.regs.write(REG_ABS_SKIP_SELECT, stream);
     env.regs.check_read(REG_ABS_SKIP_COUNT, expected_count, '1, $sformatf(
@@ -305,7 +319,7 @@
     commit_sched();
     first = vif.cyc;
     start_timed(6);
-    last = env.bus.last_write_resp_cycle + 16;
+    last = env.bus.last_write_resp_cycle + 16 + ABS_START_LOAD_CYCLES;
     skip_low = tb_model::abs_index_at(env.model.cfg[6], env.tod.at(first) +
                                       ns_units(ABS_START_SKIP_NS));
     skip_high = tb_model::abs_index_at(env.model.cfg[6], env.tod.at(last) +
@@ -318,7 +332,7 @@
 
     while (tod_now() < env.model.cfg[4].stop_time() + ns_units(3000)) env.wait_cycles(100);
     env.regs.check_read(REG_STREAM_RUNNING, 32'h20, 32'h30, "stream 4 after its stop time");
-    env.drain(400000);
+    drain_tx(400000);
     print_sched_summary();
     for (int s = 0; s < 7; s++) check_skip_count(s, env.model.abs_skips[s]);
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h7F, "STREAM_RUNNING after the repeat counts");
@@ -448,8 +462,7 @@
   function void resume_abs(int stream, int unsigned j, longint unsigned k, int count,
                            ref tb_tx_desc plan[$]);
     tb_sched_gen g = env.model.sched_start(stream, 0, vif.cyc, k);
-    g.j = j;
-    for (int i = 0; i < j; i++) g.lfsr = tb_model::len_advance(g.lfsr);
+    tb_model::sched_skip_frames(g, j);
     void'(env.model.sched_plan(g, count, plan));
   endfunction
 
@@ -459,7 +472,7 @@
     env.regs.write(REG_TOD_STEP_NS, 32'(step_ns));
     env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
     env.tod.pend(tb_tod_model::CMD_STEP, env.bus.last_write_addr_cycle,
-                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES + 16, step_sec, longint'(step_ns));
+                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, step_sec, longint'(step_ns));
     wait_tod_placed();
     applied = env.tod.epochs[$].cycle;
     $display("[sched] STEP %0d s %0d ns applied in cycle %0d", step_sec, step_ns, applied);
@@ -509,7 +522,7 @@
     env.regs.write(REG_TOD_STEP_NS, 0);
     env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
     env.tod.pend(tb_tod_model::CMD_STEP, env.bus.last_write_addr_cycle,
-                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES + 16, -1, 0);
+                 env.bus.last_write_resp_cycle + TOD_WAIT_CYCLES, -1, 0);
     env.regs.read(REG_STATUS, status);
     if (vif.cyc + 20 < key_cycle)
       tb_report::check(status[STATUS_TOD_WAIT], "STATUS.TOD_WAIT clear while a released frame waits");
@@ -531,6 +544,8 @@
     abs_step(1, 0, applied);
     abs_sent = 2;
     next_k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
+    tb_report::check(tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(4000))
+                     == next_k, "[sched] test setup: a key less than 4 us after the step");
     skips = 32'(next_k - abs_sent);
     plan = {};
     resume_abs(1, abs_sent, next_k, 1, plan);
@@ -542,6 +557,8 @@
     abs_step(0, 1_000_000, applied);
     abs_sent = 3;
     next_k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
+    tb_report::check(tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(4000))
+                     == next_k, "[sched] test setup: a key less than 4 us after the step");
     skips = 32'(next_k - abs_sent);
     plan = {};
     resume_abs(1, abs_sent, next_k, 1, plan);
@@ -557,7 +574,7 @@
     check_skip_count(1, skips);
     tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
                      "frames missing or extra after the steps");
-    env.check_port_counters();
+    env.check_port_counters(0);  // the seconds moved
   endtask
 
   // SHADOW COMMIT IN THE CYCLE OF A LAUNCH
@@ -659,6 +676,7 @@
       switch_at.push_back(launching.index + 1);
       g = env.model.sched_start(0, key, vif.cyc);
       g.cfg = configs[0].copy();
+      g.first_seq = g.cfg.word[W_FIRST_SEQ];
       g.lfsr = g.cfg.len_seed();
       g.raw_len = g.cfg.len_a();
       for (int part = 0; part <= switch_at.size(); part++) begin
@@ -695,23 +713,30 @@
 
   // LAUNCH ACCURACY OVER ABSOLUTE-TIME FRAMES
   // Start times a million periods back, so every key is START + k * period with k past 10^6,
-  // then again on a port clock 20 ppm fast: every frame starts at the first column at or after
-  // its key, less than one column late
+  // then again on a port clock 20 ppm fast, and 10^12 periods back, where the skip count wraps:
+  // every frame starts at the first column at or after its key, less than one column late
   task test_sched_abs_accuracy();
     int n_streams = 8;
     int frames = 25;
-    longint unsigned jump[2] = '{1_000_000, 3_000_017};
+    longint unsigned jump[3] = '{1_000_000, 3_000_017, 1_000_000_000_037};
     env.loop_on = 0;
     setup_traffic();
     env.regs.write(REG_TOD_SET_SEC, 1000);
     env.regs.write(REG_TOD_SET_NS, 0);
     tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 1000, 0);
     settle_tod();
-    for (int phase = 0; phase < 2; phase++) begin
+    for (int phase = 0; phase < 3; phase++) begin
       tb_tx_desc plan[$];
       bit [127:0] base;
       longint unsigned first;
       longint unsigned last;
+      // 10^12 periods back needs a time of day past 10^7 s
+      if (phase == 2) begin
+        env.regs.write(REG_TOD_SET_SEC, 20_000_000);
+        env.regs.write(REG_TOD_SET_NS, 0);
+        tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 20_000_000, 0);
+        settle_tod();
+      end
       if (phase == 1) begin
         env.regs.write(REG_TOD_INC_FRAC, 32'h8F5C_CDF7);
         env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
@@ -742,7 +767,7 @@
       commit_sched();
       first = vif.cyc;
       for (int s = 0; s < n_streams; s++) start_timed(s);
-      last = env.bus.last_write_resp_cycle + 16;
+      last = env.bus.last_write_resp_cycle + 16 + ABS_START_LOAD_CYCLES;
       tb_report::check(env.tod.at(last) + ns_units(ABS_START_SKIP_NS) < base,
                        "[sched] test setup: start commands too late for the first key");
       for (int s = 0; s < n_streams; s++) begin
@@ -753,14 +778,14 @@
         resume_abs(s, 0, k, frames, plan);
       end
       expect_more(plan);
-      env.drain(400000);
+      drain_tx(400000);
       for (int s = 0; s < n_streams; s++) check_skip_count(s, env.model.abs_skips[s]);
     end
     print_sched_summary();
     $display("[sched] launch accuracy over %0d absolute-time frames: largest error %0.4f ns",
              env.tx_sb.gated_free, real'(env.tx_sb.gated_max_error) / 4294967296.0);
     tb_report::check(env.tx_sb.gated_free > n_streams * frames, "too few free-port launches");
-    env.check_port_counters();
+    env.check_port_counters(0);  // the seconds moved
   endtask
 
   // ALL MODES MIXED
@@ -868,7 +893,9 @@
   endtask
 
   // A timed start while a slew of -1000 ppm runs across the sweep visit and the launch: frame 0
-  // still starts at the first column at or after its start time, never earlier
+  // still starts at the first column at or after its start time, never earlier. The later
+  // frames follow key_0, which at this slew may miss the column of START by whole columns. Then
+  // a slew of +50 ppm, under which every column is exact.
   task test_sched_timed_slew();
     tb_tx_desc plan[$];
     bit [127:0] start;
@@ -889,10 +916,32 @@
     pps_pulse();
     for (int s = 0; s < 2; s++) plan_frames(s, 0, 10, plan);
     expect_more(plan);
+    for (int s = 0; s < 2; s++) env.tx_sb.column_float[s] = 1;
     for (int s = 0; s < 2; s++) start_timed(s);
-    env.drain(200000);
+    drain_tx(200000);
+
+    // a slew of +50 ppm, inside the prediction's envelope, is taken into the prediction: frame 0
+    // and the frames after it start on the exact columns
+    plan = {};
+    start = tod_now() + ns_units(60_000);
+    for (int s = 2; s < 4; s++) begin
+      tb_stream_cfg c = fixed_gap_cfg(64 + 64 * s, 2000, 10, 32'(s), 2);
+      c.word[W_TIME_CTRL] = 1;
+      c.set_start_time(start + ns_units(1000 * s) + 128'(s * 32'h3000_0000));
+      env.program_stream(s, c);
+    end
+    commit_sched();
+    env.regs.write(REG_TOD_SLEW_FRAC, 32'sd549_756);
+    env.regs.write(REG_TOD_SLEW_CYCLES, 80_000);
+    tod_command(tb_tod_model::CMD_SLEW, TOD_CMD_SLEW, 64'sd549_756, 80_000);
+    env.wait_cycles(20);
+    pps_pulse();
+    for (int s = 2; s < 4; s++) plan_frames(s, 0, 10, plan);
+    expect_more(plan);
+    for (int s = 2; s < 4; s++) start_timed(s);
+    drain_tx(200000);
     print_sched_summary();
-    tb_report::check(env.tx_sb.gated_launches == 2, "frame 0 of a timed start was not checked");
+    tb_report::check(env.tx_sb.gated_launches == 4, "frame 0 of a timed start was not checked");
     env.check_port_counters();
   endtask
 

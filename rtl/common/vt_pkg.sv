@@ -84,6 +84,27 @@ package vt_pkg;
   localparam int RX_STAMP_LAG = 3;
   localparam int PPS_SYNC_LAG = 3;  // two synchronizer flops and the edge detect
 
+  // Time-of-day view of the launch gate: the columns of the word TX_GATE_LEAD
+  // cycles ahead of the transmit port. Column time is (sec, ns[carry],
+  // frac). Its nanoseconds may reach 10^9 without the carry into the
+  // seconds, which the gate compare allows for. The fraction carry selects
+  // among sums made beforehand, so the view needs no carry chain past the
+  // fraction.
+  localparam int TX_GATE_LEAD = TX_STAMP_LEAD + 3;
+  localparam int GATE_CARRY_N = 4;
+
+  typedef struct packed {
+    logic [GATE_CARRY_N-1:0][NS_W:0] ns;  // nanoseconds with a carry of 0 to 3
+    logic [1:0]                      carry;
+    logic [FRAC_W-1:0]               frac;
+  } gate_col_t;
+
+  typedef struct packed {
+    logic [SEC_W-1:0]      sec;
+    logic [SEC_W-1:0]      sec_next;  // sec + 1
+    gate_col_t [COL_N-1:0] col;
+  } gate_time_t;
+
   // Scheduler lookahead. A frame is released once its key is at most
   // LOOKAHEAD_BYTES past the current schedule time. A start command places the
   // first key no earlier than START_LEAD_BYTES ahead.

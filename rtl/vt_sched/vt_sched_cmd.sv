@@ -12,7 +12,8 @@ module vt_sched_cmd
     output logic        o_valid,
     output cmd_t        o_cmd,
     input  logic        i_ready,
-    output logic        o_accept
+    output logic        o_accept,
+    output logic [$clog2(DEPTH + 2)-1:0] o_pending  // commands not yet acted on
 );
 
   // ARRIVAL
@@ -47,7 +48,9 @@ module vt_sched_cmd
     push.op        = in_op_r;
     push.all       = in_all_r;
     push.stream    = in_stream_r;
-    push.first_key = key_earlier(in_key_r, in_lead_r) ? in_lead_r : in_key_r;
+    // A START_KEY of 0 asks for no key of its own. Its reset value would
+    // otherwise read as hours ahead once schedule time passes 2^47.
+    push.first_key = ((in_key_r == '0) || key_earlier(in_key_r, in_lead_r)) ? in_lead_r : in_key_r;
   end
 
   // QUEUE
@@ -70,6 +73,7 @@ module vt_sched_cmd
   // still be on their way here when it falls, so it falls two entries early.
   // It is low in reset, because the arrival stage drops a command then.
   assign o_accept = i_rst_n && (fill < $bits(fill)'(DEPTH - 2));
+  assign o_pending = $bits(o_pending)'(fill) + $bits(o_pending)'(in_valid_r);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

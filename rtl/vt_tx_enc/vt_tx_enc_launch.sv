@@ -13,9 +13,12 @@ module vt_tx_enc_launch
     output logic         [       1:0] o_half_pop,
     input  logic                      i_info_valid,
     input  enc_info_t                 i_info,
+    input  logic         [  NS_W-1:0] i_info_ns_prev,
+    input  gate_time_t                i_gate_time,
     output logic                      o_info_pop,
     input  logic                      i_frame_ready,
-    output placed_word_t              o_word
+    output placed_word_t              o_word,
+    output logic                      o_gate_launch
 );
 
   localparam int DIC_W = 4;  // one spare bit so the bound check can fail
@@ -25,10 +28,15 @@ module vt_tx_enc_launch
   localparam logic signed [END_CNT_W-1:0] END_WORD_SKIP = END_CNT_W'(2);
   localparam int KEY_LEAD_BYTES = WORD_BYTES * (LAUNCH_LEAD + 2);
   localparam stime_t KEY_LEAD = stime_t'(KEY_LEAD_BYTES);
+  localparam int KEY_HI_W = STIME_W - 5;  // words of schedule time
   localparam int PREAMBLE_LAST = PREAMBLE_BYTES - 1;
   localparam int HALF_SHIFT = $clog2(HALF_BYTES);
   localparam logic signed [SIG_OFF_W-1:0] SIG_GONE = -SIG_OFF_W'(SIG_BYTES);
   localparam logic signed [SIG_OFF_W-1:0] WORD_SPAN = SIG_OFF_W'(WORD_BYTES);
+
+  if (LAUNCH_LEAD + 1 != TX_GATE_LEAD) begin : g_gate_lead
+    $error("vt_tx_enc_launch: the gate view is not the time of the next decision's word");
+  end
 
   // DECISION STAGE
 
@@ -72,7 +80,11 @@ module vt_tx_enc_launch
 
   // Key status of the head frame for the next word
   stime_t                        key_base_r;
-  stime_t                        key_diff;
+  logic        [   KEY_HI_W-1:0] key_hi;
+  logic        [   KEY_HI_W-1:0] base_hi;
+  logic        [   KEY_HI_W-1:0] base_half;  // half the key space behind base_hi
+  logic                          key_same;
+  logic                          key_past;
   logic                          key_valid_r;
   logic                          key_valid_nxt;
   logic                          key_future_r;
@@ -80,6 +92,11 @@ module vt_tx_enc_launch
   logic        [            1:0] key_col_r;
   logic        [            1:0] key_col_nxt;
   logic        [            2:0] key_ceil;
+
+  // Time-of-day gate of the head frame for the next word
+  logic        [      COL_N-1:0] gate_ge;  // column time at or after the key
+  logic        [            1:0] gate_col;
+  logic                          gate_launch_r;
 
   // Decision
   logic                          cur_pop;
@@ -178,20 +195,81 @@ module vt_tx_enc_launch
 
   // KEY STATUS
   // The head's key is compared one cycle early against the time of the next
-  // word, so the decision itself only looks at registered flags.
-  assign key_diff = i_info.key - key_base_r;
-  assign key_ceil = 3'((6'(key_diff[4:0]) + 6'd7) >> 3);
+  // word, so the decision itself only looks at registered flags. The word's
+  // schedule time is a multiple of 32, so the modular compare splits into
+  // the key's byte in the word and a compare of whole words. A key is behind
+  // the word when it lies in the half of the word space below it, which two
+  // magnitude compares find without a subtraction.
+  assign key_hi = i_info.key[STIME_W-1:5];
+  assign base_hi = key_base_r[STIME_W-1:5];
+  assign base_half = base_hi ^ {1'b1, (KEY_HI_W - 1)'(0)};
+  assign key_same = (key_hi == base_hi);
+  assign key_past = base_hi[KEY_HI_W-1] ? ((key_hi >= base_half) && (key_hi < base_hi)) :
+      ((key_hi >= base_half) || (key_hi < base_hi));
+  assign key_ceil = 3'((6'(i_info.key[4:0]) + 6'd7) >> 3);
 
   always_comb begin
     key_valid_nxt  = i_info_valid && !launch;
     key_future_nxt = 1'b0;
     key_col_nxt    = 2'd0;
-    if (key_diff[STIME_W-1] || (key_diff == '0)) begin
+    if (key_past || (key_same && (i_info.key[4:0] == '0))) begin
       key_col_nxt = 2'd0;
-    end else if ((key_diff[STIME_W-1:5] != '0) || key_ceil[2]) begin
+    end else if (!key_same || key_ceil[2]) begin
       key_future_nxt = 1'b1;
     end else begin
       key_col_nxt = key_ceil[1:0];
+    end
+
+    if (i_info.tod_gate) begin
+      if (!gate_ge[COL_N-1]) begin
+        key_future_nxt = 1'b1;
+      end else if (gate_col > key_col_nxt) begin
+        key_col_nxt = gate_col;
+      end
+    end
+  end
+
+  // TIME-OF-DAY GATE
+  // A column of the gate view can carry up to 10^9 + 450 ns in the seconds of
+  // column 0, so it is also compared with the key as counted from the second
+  // before. The three cases below are exact for any column below 2 * 10^9 ns.
+  // Nanoseconds and fraction are compared apart, so that no compare chain
+  // runs the whole width. Seconds wrap, so the key's second is behind when
+  // it lies in the half of the seconds range below the column's.
+  always_comb begin
+    logic [SEC_W-1:0] sec_half;
+    logic             sec_after;
+    logic             sec_same;
+    logic             sec_before;
+    logic [   NS_W:0] col_ns;
+    logic             frac_ge;
+    logic             ge_same;
+    logic             ge_before;
+
+    sec_half = i_info.tod_key.sec ^ {1'b1, (SEC_W - 1)'(0)};
+    sec_after = i_info.tod_key.sec[SEC_W-1] ?
+        ((i_gate_time.sec > i_info.tod_key.sec) || (i_gate_time.sec < sec_half)) :
+        ((i_gate_time.sec > i_info.tod_key.sec) && (i_gate_time.sec < sec_half));
+    sec_same = (i_gate_time.sec == i_info.tod_key.sec);
+    sec_before = (i_gate_time.sec_next == i_info.tod_key.sec);
+    for (int col = 0; col < COL_N; col++) begin
+      col_ns = i_gate_time.col[col].ns[i_gate_time.col[col].carry];
+      frac_ge = (i_gate_time.col[col].frac >= i_info.tod_key.frac);
+      ge_same = (col_ns > {1'b0, i_info.tod_key.ns}) ||
+          ((col_ns == {1'b0, i_info.tod_key.ns}) && frac_ge);
+      ge_before = (col_ns > {1'b0, i_info_ns_prev}) ||
+          ((col_ns == {1'b0, i_info_ns_prev}) && frac_ge);
+      gate_ge[col] = sec_after || (sec_same && ge_same) || (sec_before && ge_before);
+    end
+
+    if (gate_ge[0]) begin
+      gate_col = 2'd0;
+    end else if (gate_ge[1]) begin
+      gate_col = 2'd1;
+    end else if (gate_ge[2]) begin
+      gate_col = 2'd2;
+    end else begin
+      gate_col = 2'd3;
     end
   end
 
@@ -288,6 +366,16 @@ module vt_tx_enc_launch
 
   assign o_half_pop = 2'(cur_pop) + 2'(launch && (start_col != 2'd3));
   assign o_info_pop = launch;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gate_launch_r <= 1'b0;
+    end else begin
+      gate_launch_r <= launch && i_info.tod_gate;
+    end
+  end
+
+  assign o_gate_launch = gate_launch_r;
 
   // DECISION REGISTER
   always_comb begin
@@ -477,7 +565,12 @@ module vt_tx_enc_launch
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic   halves_ok;
+  logic halves_ok;
+  logic [COL_N-1:0] gate_ge_r;
+
+  always_ff @(posedge i_clk) begin
+    gate_ge_r <= gate_ge;
+  end
   stime_t launch_pos;
   stime_t launch_late;
 
@@ -492,6 +585,9 @@ module vt_tx_enc_launch
   else $error("vt_tx_enc_launch: DIC out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> !launch_late[STIME_W-1])
   else $error("vt_tx_enc_launch: frame launched before its key");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch && i_info.tod_gate |->
+      gate_ge_r[start_col])
+  else $error("vt_tx_enc_launch: gated frame launched before its time-of-day key");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch && cur_act_r |->
       (int'(cur_rem_r) <= COL_BYTES * int'(start_col)))
   else $error("vt_tx_enc_launch: start inside the open frame");
