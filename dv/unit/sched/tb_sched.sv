@@ -1,5 +1,8 @@
 // Unit testbench of the stream scheduler against a model of the key sequence.
-module tb_sched;
+module tb_sched #(
+    parameter string   TEST          = "all",  // test when no +test= is given
+    parameter longint  WRAP_START_KEY = 84     // stream 0's start key in the wrap test
+);
   import vt_pkg::*;
 
   // The model computes in 64-bit integers and masks to the field widths.
@@ -1250,7 +1253,7 @@ module tb_sched;
     frames_before   = sb.frames;
     sb.check_margin = 1;
     sb.min_margin   = 64'hFFFF_FFFF;
-    send_cmd(SCMD_START, 0, 0, 84);
+    send_cmd(SCMD_START, 0, 0, WRAP_START_KEY);
     send_cmd(SCMD_START, 0, 7, (stime + 64'd120_000) & KEY_MASK);
     send_cmd(SCMD_START, 0, 200, (stime - 1000) & KEY_MASK);
     wait_cycles(9000);
@@ -1858,7 +1861,7 @@ module tb_sched;
   initial begin
     sb = new();
     trace = $test$plusargs("trace");
-    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("test=%s", test_name)) test_name = TEST;
     cycle = 0;
     stime_count = 0;
     ready_percent = 100;
