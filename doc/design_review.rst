@@ -489,8 +489,10 @@ Review of the scheduler and time-of-day rules
 
 The specification of absolute-time mode, timed start and stop and the
 time-of-day commands was reviewed again in the same way, after absolute-time
-mode and the launch gate were built. Each row below was shown by a failing
-case.
+mode and the launch gate were built, by a reviewer who read only the
+requirements and ``doc/interface.rst``. Each row below was shown by a failing
+case worked out from the text. The open rows are in the README's known
+issues.
 
 .. list-table::
    :header-rows: 1
@@ -501,6 +503,56 @@ case.
      - Severity
      - Fix
      - Covered by
+   * - R3-1
+     - START_KEY resets to 0 and schedule times compare modulo 2^48, so
+       2^47 bytes (3 h 7 min) after reset every start took 0 as the later
+       key and sent nothing for hours.
+     - High
+     - START_KEY 0 asks for no key of its own. A nonzero START_KEY must lie
+       within 2^47 bytes of the command's time.
+     - ``unit_sched``
+   * - R3-2
+     - Skipped key indices are found one stream at a time by a sequential
+       divider, so after a start or a step of many absolute-time streams
+       with short periods the last streams' frames go out late in a burst
+       (about 85 frames up to 86 us late for 256 streams at 1 us and a STEP
+       of +1 s).
+     - High
+     - Open. The search takes up to about 600 cycles a stream.
+     - None
+   * - R3-3
+     - A commit that shortened ABS_PERIOD sent every key that had already
+       passed as soon as the port allowed, a late burst.
+     - High
+     - At a commit's reload an absolute-time stream skips and counts the
+       indices keyed before the time of the reload.
+     - ``top_sched_abs_commit.1``
+   * - R3-4
+     - A commit before a placed frame 0 of a timed start was released had
+       three readings, one of which held the port until the new START.
+     - High
+     - A placed frame 0 keeps its key and its START across a commit. A new
+       START or START_AT acts at the next start, and a stream still parked
+       is placed by a visit with the new bank.
+     - ``unit_sched``
+   * - R3-5
+     - The timed start prediction left a speeding slew out and the
+       absolute-time text said the opposite, so frame 0 could start a column
+       late.
+     - High
+     - One rule for start and stop times and absolute-time keys: a speeding
+       slew is taken into the increment and a slowing one left out, so the
+       predicted column is never late, and the gate keeps the frame from
+       being early.
+     - ``top_sched_timed_slew.1``, ``top_sched_abs_order.1``
+   * - R3-6
+     - SET and STEP wait for a placed frame 0 of a timed start that is not
+       yet released, so the 2,600-cycle bound fails on an overbooked port or
+       with a slow increment, and a backward step can skip about 2 us of
+       absolute-time frames.
+     - Medium
+     - Open. The bound is stated for a port that is not overbooked.
+     - None
    * - R3-7
      - A second SET or STEP written during a wait replaced the first or
        followed it, depending on a cycle the host cannot see, so two STEPs
@@ -515,8 +567,18 @@ case.
        compare at the gate starts a key just past the wrap at once.
      - Medium
      - The seconds wrap modulo 2^32, and the gate compares them by the sign
-       of their difference over 2^31 s.
+       of their difference over 2^31 s. The scheduler's keys, skips and STOP
+       across the wrap are not tested.
      - ``unit_tx_enc`` (gated frames across the wrap)
+   * - R3-9
+     - A stop key taken in schedule time was not taken again after a SET or
+       STEP, so a STEP of -1 s stopped the stream 1 s early. No frame 0 is
+       placed while a SET or STEP waits, so a small forward STEP can make a
+       timed start 1 to 3 us late.
+     - Medium
+     - Stop keys are dropped by a SET or STEP and taken again at the next
+       visit. The placement part is open.
+     - ``unit_sched``
    * - R3-10
      - The column prediction holds within 100 ppm of 2.56 ns, less than a
        port clock 100 ppm off with a servo slew on top.
@@ -526,6 +588,19 @@ case.
        by the prediction's error, and an early one holds the frames behind
        it.
      - By the rule; ``unit_tx_enc`` for the gate
+   * - R3-11
+     - After a commit a stepped length could fall outside the new LEN_A to
+       LEN_B.
+     - Medium
+     - The stepped value advances only while it stays from LEN_A to LEN_B,
+       and otherwise restarts at LEN_A.
+     - ``unit_sched``, ``top_mix_commit_launch.1``
+   * - R3-12
+     - A rate PERIOD of 2^47 bytes or more compares as in the past, so frame 1
+       was sent at once.
+     - Medium
+     - PERIOD must be below 2^47 bytes (PERIOD_HI bit 15 clear).
+     - By the rule
    * - R3-13
      - At the reset increment a gated frame can start 0.640000000130 ns after
        its key, above 0.64 ns.
@@ -534,6 +609,18 @@ case.
        two fraction units more than ``Q``. The specification gives the bound,
        ``Q + 1`` fraction units, 0.64 ns to within one fraction unit.
      - ``unit_tx_enc`` (largest lateness at the reset increment)
+   * - R3-14
+     - The 32-bit ABS_SKIP_COUNT wraps in an ordinary set-up, for example a
+       START of 0 with the time of day on PTP time.
+     - Low
+     - Open. The count stays 32 bits and wraps.
+     - None
+   * - R3-15
+     - Whether indices at or after STOP count as skipped was open.
+     - Low
+     - Indices before the limit are counted, and a START at or after STOP
+       counts none.
+     - ``top_sched_abs_commit.1``
    * - R3-16
      - The interface text did not say when a waiting SET or STEP takes
        effect during a transmit reset.
@@ -541,3 +628,10 @@ case.
      - It takes effect within 16 cycles of the CTRL write response that sets
        TX_RESET, and TOD_WAIT clears then.
      - ``top_sched_abs_tod_wait.1``
+   * - R3-17
+     - The outcome of a SET or STEP that applies while a start's skip search
+       still runs was not stated.
+     - Medium
+     - The stream is generated again from START (or its last key) with the
+       indices before T(m) skipped.
+     - By the rule
