@@ -60,12 +60,20 @@ Built and tested at the top level and in the unit testbenches:
   its own commit.
 - Time of day (seconds, nanoseconds, 32-bit fraction) with increment, set,
   step and slew, PPS capture and a second tick. Schedule time counts bytes on
-  the wire, so steps and a non-nominal increment never move a stream.
+  the wire, so steps and a non-nominal increment never move a stream. SET and
+  STEP wait while gated frames are released and not yet sent (STATUS.TOD_WAIT);
+  a later SET replaces a waiting command and a later STEP adds to it.
 - Scheduler with a sorted launch queue of 512 entries, provisional generation
   from a committed per-stream state, and a stream pick over two cycles.
   Fixed-gap, rate and burst modes (REPEAT counts bursts, the inter-burst gap
   is measured from end to start), repeat counts, immediate start and stop,
   and timed start and stop in time of day through a continuous table sweep.
+  Absolute-time mode with keys kept exactly as START + k * ABS_PERIOD in time
+  of day, placed in the one launch queue once within 4,096 ns and gated on
+  the time of day at the port; passed keys after a start, a commit or a SET
+  or STEP are skipped and counted per stream (ABS_SKIP_COUNT). Frame 0 of a
+  timed start is gated on START as well. Stream commands and commits act in
+  the order of their writes.
   Fixed, stepped, random and weighted lengths, drawn from a per-stream
   generator in the committed state so that a regenerated frame keeps its
   length, and a shadowed mix table that resets to the thesis's frame-size set.
@@ -73,20 +81,22 @@ Built and tested at the top level and in the unit testbenches:
 - Frame builder with a 128 KiB template memory, incrementing or PRBS31 payload
   and 512-bit beats. Four header modifiers per stream (increment, decrement,
   random within a mask) on fields of 1 to 32 bits in the first 64 bytes, with
-  values set by the frame number since the start. IPv4 total length, UDP
+  values set by the frame number since the start and seeded only by the first
+  frame after a start. IPv4 total length, UDP
   length and an incremental header checksum for untagged, VLAN and
   stacked-VLAN templates.
 - Signature inserter (stream, sequence, constant, partial CRC) at any offset
   from the start or the end.
 - Transmit encoder with a 32 KiB store-and-forward FIFO, the port gap with the
   deficit idle count, a launch gate on the column grid with the pipeline
-  latency compensated, the transmit stamp patched at launch, two pipelined FCS
+  latency compensated and on the time of day for gated frames (compared
+  exactly with the fraction and across the seconds wrap), the transmit stamp patched at launch, two pipelined FCS
   engines and FCS error injection.
 - Receive decoder working on MII words without realignment: start stamps at
   column resolution, FCS check, runt, oversize and code errors, gap in bytes,
   signature extraction from the end across words.
-- Sequence analyzer and latency unit for 1,024 streams with read-modify-write
-  pipelines that take one record per cycle with forwarding: in order, lost,
+- Sequence analyzer and latency unit for 1,024 streams with seven-stage
+  read-modify-write pipelines that take one record per cycle with forwarding: in order, lost,
   duplicate, reordered and late; latency minimum, maximum and sum, delay
   variation, and a 16-bin latency histogram (40-bit bins, 15 shared edges).
 - Per-stream snapshot by copy-on-write, cut at the same record as the port
@@ -94,7 +104,7 @@ Built and tested at the top level and in the unit testbenches:
 - Port counters (64 bits) with a snapshot, last-second counts, transmit and
   receive frame-size histograms and a receive gap histogram.
 - Capture into a 64 KiB ring of records (16-byte header and a programmed
-  slice of the frame) with pre- and post-trigger depths in records, triggers
+  slice of the frame), fed with the decoder's frame ends, with pre- and post-trigger depths in records, triggers
   on nine error classes, a masked 16-byte field match at any offset and the
   host, read through the window at 0x80000.
 
@@ -128,60 +138,67 @@ placed and routed, and no equivalence check has been run.
 
 ## Known issues
 
-- Absolute-time mode is not built. A start in mode 3 is ignored,
-  ABS_SKIP_SELECT and ABS_SKIP_COUNT answer SLVERR and STATUS.TOD_WAIT reads
-  0. Its tests fail and are listed in `dv/tests/known_failures.list`
-  (`top_sched_abs.1`, `top_sched_abs_step.1`, `top_sched_abs_accuracy.1`,
-  `top_sched_mixed.1` and its pcap check). Review rows R1-1, R1-2, R1-5 to
-  R1-8, R1-14 and R1-15 wait for it.
-- Frame 0 of a timed start is placed on a column predicted at the sweep visit
-  and is not gated on the time of day at the port. A slew that slows the time
-  of day by more than 100 ppm, or a SET or STEP in the 4 us before START, can
-  start it before START (`top_sched_timed_slew.1` fails, 32 bytes early at
-  -1000 ppm; review row R1-3). This breaks the invariant that no frame
-  launches before its time.
-- The builder re-seeds a stream's modifiers when the descriptor's 32-bit frame
-  number is 0, so a stream that sends more than 2^32 frames (28.9 s of 64-byte
-  frames at line rate) restarts its modifier values (review row R1-10).
-- A stream command queued in the scheduler and a later STREAM_COMMIT may act
-  in either order (review row R1-13).
+- A single fixed-gap stream keyed one column off its frame grid, beside a
+  rate and a stepped stream, can fall to one release every four cycles: the
+  pick's refill of its second pending slot lands on the stream's next release
+  and is dropped. Its lead at release then falls from 24,456 to 12,928 bytes,
+  and a stream of 64-byte frames at line rate falls behind its keys
+  (`unit_sched_pick`, a known failure). A fix in the pick was tried and
+  withdrawn because it broke the random rounds of `unit_sched`.
+- Skipped absolute-time indices are found one stream at a time by a
+  sequential divider (up to about 600 cycles a stream), so after a start or a
+  SET or STEP of many absolute-time streams with short periods the frames of
+  the last streams go out late in a burst (review row R3-2). One stream keeps
+  up with periods down to about 100 ns, and the time against which a start
+  skips is taken up to 300 cycles after the start command.
+- SET and STEP also wait for a placed frame 0 of a timed start that is not
+  yet released, so the 2,600-cycle bound on the wait holds only while the
+  port is not overbooked and the increment is nominal, and a backward step
+  can skip about 2 us of absolute-time frames (R3-6). No frame 0 is placed
+  while a SET or STEP waits, so a small forward STEP can start a timed start
+  1 to 3 us late (R3-9).
+- ABS_SKIP_COUNT is 32 bits and wraps, which a START far in the past can
+  reach (R3-14). The scheduler's keys, skips and STOP across the 2^32 s wrap
+  of the seconds are not tested (R3-8).
+- The column prediction for start and stop times and absolute-time keys
+  holds within 100 ppm of 2.56 ns. Outside it a gated frame is still never
+  early, but it is late by the prediction's error or holds the frames behind
+  it (R3-10). At the reset increment a gated frame can start Q plus one
+  fraction unit (0.640000000130 ns) after its key, just over the 0.64 ns of
+  the requirements (R3-13).
+- The scheduler has grown with absolute-time mode to 736,423 cells and
+  112,475 registers alone (`make synth_units`), from about 520,000 and
+  77,000. The sorted queue is about a third of its area, the absolute-time
+  key engine holds 24,576 key bits in flip-flops and the stop keys 12,288.
+  vt_sched.sv is 789 lines, over the 600-line guide.
 - The deficit idle count is bounded to 0 to 7, not the 0 to 3 of the
   requirements. That range belongs to 10G XGMII, where a start may fall on any
   4-byte boundary. Here a start falls only on an 8-byte column, and 64-byte
   frames at a 12-byte gap need a deficit of 4, so a bound of 3 would force
   16-byte gaps and miss line rate.
-- The engine meets 2.56 ns by only 10.5 ps in the synthesis estimate (`make
-  synth`), far less than the estimate's own error and the project's 256 ps
-  allowance, so the clock is not assured after layout. Before the tool's
-  repair the worst path, 11 cells from the scheduler's length generator into
-  its generation-state forwarding, missed by 3,011 ps, so it rests on the
-  repair's buffering and sizing. The worst path after repair is in the
-  latency unit's read-modify-write (39 cells).
-- The scheduler alone has +89.4 ps of setup slack at the clock goal, short of
-  the project's 256 ps allowance for placement and wires, although its
-  shortest period is 1,991.0 ps (`make synth_units`). vt_sched.sv is over the
-  600-line guide, and its stop keys sit in flip-flops (about 12,000).
+- Synthesis holds 256 ps of every period back for placement and wires
+  (setup uncertainty 40 + 256 ps), and every unit and the whole engine meet
+  the clock with it (`make synth_units`, `make synth`). Some margins beyond
+  the allowance are small: vt_tod +2.1 ps (its master counter's
+  add-and-wrap loop) and vt_cap +6.4 ps. These are estimates before layout.
 - The per-stream snapshot doubles the analyzers' RAM.
 - Capture takes only the first frame that ends in a receive word, so a runt
   of 23 bytes or less that ends second is counted in CAP_SKIP_WORD. Runts
-  back to back can fill the 28-record header queue (75 of 600 counted in
+  back to back can fill the 28-record header queue (78 of 600 counted in
   CAP_SKIP_BUSY in `top_cap_burst.1`). Frames of 64 bytes or more are never
   skipped. The pre-trigger depth is kept whole only if PRE + POST + 2 records
   fit in 61,440 bytes, which the host must ensure.
-- The capture unit registers the receive port again and finds frame
-  boundaries with its own copy of the decoder's rules, instead of taking them
-  from the decoder. This costs area (42,224 cells for the unit alone in `make
-  synth_units`) and keeps two implementations of one rule.
-- The IPv4 length correction is tested with fixed and stepped lengths
-  (`top_fbld_streams.*`), not yet with random or weighted lengths.
 - Transport checksums are not corrected, so templates carry a zero UDP
   checksum. A signature placed over the IPv4 header leaves its checksum
   invalid.
-- Not tested at the top level: a lone AN_COMMIT or clear at an exact cycle
-  during traffic, transmit frames cut by a transmit reset in the size
-  histogram, and a receive reset in mid-traffic with histogram checks.
-- Coverage and the formal property proofs are not set up. Place and route,
-  the equivalence check and a gate-level run have not been done.
+- The top-level scoreboard checks each start against the port rule, so a
+  frame whose key is late while the port is busy starts at the rule's
+  candidate and is not seen as late; only the frames' order shows it. A
+  commit that lands at the release of a stream it changes is tested for one
+  stream at a time, not in dense mixed traffic.
+- Coverage and the formal property proofs are not set up, and the top-level
+  testbench runs only in the simulator. Place and route, the equivalence
+  check and a gate-level run have not been done.
 
 ## Running the tests
 
