@@ -121,6 +121,8 @@ every test and leaves the logs in `build/logs/`.
 | Line rate, 100,000 frames of 64 bytes at a 12-byte gap | 100,000 frames and 1,199,992 idle bytes, exactly the model's counts; largest DIC 4; 148,809,452.9 frames/s over the run against 148,809,523.8 by the formula (the first gap is 16 bytes because the first frame waits for its key) | `top_line_rate.1` |
 | The same with the port clock 20 ppm fast (increment 2.5599488 ns) | 30,000 frames at the model's starts and gaps | `top_line_rate.5` |
 | Launch accuracy, schedule-time keys | every frame at the first legal column at or after its key, none early; largest error on a free port 7 bytes (0.56 ns) | `top_launch.1`, `top_launch.2` |
+| Launch accuracy, absolute-time keys | 585 absolute-time frames, none early, largest error 0.639 ns; keys exact after 10^6 and more skipped indices | `top_sched_abs_accuracy.1`, `unit_sched` |
+| Launch gate on the time of day | 8,253 gated frames under six increments, across seconds rollovers and the 2^32 s wrap, none early, each at the first legal column at or after both keys | `unit_tx_enc` |
 | Launch accuracy, timed starts | frame 0 of a parked stream starts at most 0.461 ns after START on a free port, none early, and 256 streams with one start time go out in stream order | `top_sched_timed_start.1` |
 | Latency accuracy, 640 ns channel, 1,024 receive streams | every latency within 0.64 ns of the channel delay, 68 frames across a seconds boundary | `top_latency.1` |
 | Latency histogram, 1,024 receive streams | every bin of every stream equal to the model, latencies on each edge in the bin the edge rule gives | `top_an_latency_hist.1`, `top_an_loopback_all.1`, `top_an_lat_edges.1` |
@@ -128,12 +130,16 @@ every test and leaves the logs in `build/logs/`.
 | Snapshot as of one record | every word and bin read during traffic equals the model at the snapshot's RX_FRAMES, also with clears, AN_COMMIT and PORT_CLEAR in the same write | `top_an_snapshot_traffic.1`, `.2`, `top_an_commit_traffic.1`, `top_an_port_clear_traffic.1` |
 | Every frame of a stream counted once | per-stream results and port counters equal the model with drops, duplicates, reorders and corruption | `top_loopback.*`, `top_an_loopback_all.1` |
 | Header modifiers and IPv4 correction | 256 streams, 1,024 frames per seed, every byte equal to the model, dissected by tshark with IPv4 checksum validation | `top_fbld_streams.1`, `.2`, `pcap_fbld_streams.*` |
+| Mixed traffic, 256 streams on IPv4 templates with random and weighted lengths | each mode alone and all four mixed, about 1,000 frames a seed, every start, byte and stamp equal to the model, a STREAM_COMMIT during traffic, every frame dissected by tshark with a valid IPv4 checksum and IPv4 and UDP lengths equal to the frame's | `top_mix_traffic.1` to `.6`, `pcap_mix_traffic.*` |
+| Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
-| Mutation runs | 21 of the 29 rows of the table caught by their tests, 7 proved equivalent, 1 waived with its reason (row 24's proof is run by hand) | `make mutants` |
-| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner | whole engine +10.5 ps setup slack by the synthesis tool's layout estimate; 881,802 cells, 167,641 registers, 560 RAM macros; worst path in the latency unit's read-modify-write (39 cells) | `make synth` |
-| Scheduler alone | +89.4 ps setup slack at the clock goal; shortest period 1,991.0 ps | `make synth_units SYNTH_UNITS=vt_sched`, with `SYNTH_GOAL=speed` |
+| Mutation runs | of the 26 rows left in the table, 19 caught by their tests and 7 proved equivalent (row 24's proof is run by hand), none waived; of the 30 lines drawn, one did not build and three lines are gone with design changes | `make mutants` |
+| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +0.5 ps beyond the allowance by the synthesis tool's layout estimate; 1,098,043 cells, 209,019 registers, 589 RAM macros; worst path in the scheduler's skip divider (44 cells); before the tool's repair a 22-cell path from the decoder into the sequence analyzer's state RAM address missed by 2,053 ps | `make synth` |
+| Every unit alone, with the same allowance | all meet the clock; beyond the allowance vt_cap +6.4, vt_fbld +76.1, vt_lat +46.9, vt_pstat +34.1, vt_regs +472.2, vt_rx_dec +34.7, vt_sched +44.8 (736,423 cells), vt_seq_an +76.7, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
 
-The synthesis figures are estimates before placement. The block has not been
+The synthesis figures are estimates before placement, and the tool trades
+spare slack for area, so a figure near zero beyond the allowance is the
+normal result of a path that meets it. The block has not been
 placed and routed, and no equivalence check has been run.
 
 ## Known issues
@@ -179,8 +185,12 @@ placed and routed, and no equivalence check has been run.
 - Synthesis holds 256 ps of every period back for placement and wires
   (setup uncertainty 40 + 256 ps), and every unit and the whole engine meet
   the clock with it (`make synth_units`, `make synth`). Some margins beyond
-  the allowance are small: vt_tod +2.1 ps (its master counter's
-  add-and-wrap loop) and vt_cap +6.4 ps. These are estimates before layout.
+  the allowance are small: the whole engine +0.5 ps, vt_tod +2.1 ps (its
+  master counter's add-and-wrap loop) and vt_cap +6.4 ps. Before the tool's
+  repair, a 22-cell path from the decoder's record valid into the sequence
+  analyzer's state RAM address missed by 2,053 ps in the whole engine, so the
+  engine's figure rests on the repair's buffering and sizing. These are
+  estimates before layout.
 - The per-stream snapshot doubles the analyzers' RAM.
 - Capture takes only the first frame that ends in a receive word, so a runt
   of 23 bytes or less that ends second is counted in CAP_SKIP_WORD. Runts
