@@ -326,9 +326,11 @@ Top-level tests
    * - ``sched_release_rate``
      - 20,000 frames of a fixed-gap stream of 64-byte frames at 2.875 cycles
        a frame, keyed one column off the word grid, beside a rate stream of
-       PERIOD 3000 + 1/3 and a stepped stream of 64 to 1,518 bytes, on a port
-       that is never overbooked: every start and byte against the model.
-       ``+GAP`` sets the fast stream's gap
+       PERIOD 3000 + 1/3 and a stepped stream of 64 to 1,518 bytes, 98 percent
+       of the port in all: every start and byte against the model. ``+GAP``
+       and ``+STEPPED_GAP`` set the gaps. It does not reproduce the pick
+       fault that held one stream to a release every 4 cycles, which only
+       unit ``sched`` (its wrap case keyed off the frame grid) shows
    * - ``sched_cmd_order``
      - Starts queued behind stop commands (one to every stream), written just
        before or just after a STREAM_COMMIT that flips ``ENABLE``: each start

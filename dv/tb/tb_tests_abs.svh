@@ -893,8 +893,9 @@
   // RELEASE RATE OF ONE FAST STREAM
   // A fixed-gap stream of 64-byte frames at 2.875 cycles a frame (+GAP sets its gap), keyed one
   // column off the word grid, beside a rate stream of PERIOD 3000 + 1/3 and a stepped stream of
-  // 64 to 1518 bytes: the port is never overbooked, so every frame starts where the model puts
-  // it, and a stream whose releases fell to one every 4 cycles would start later and later
+  // 64 to 1518 bytes, 98 percent of the port in all: the port is not overbooked, so every frame
+  // starts where the model puts it, and a stream whose releases fell to one every 4 cycles would
+  // fall behind its keys
   task test_sched_release_rate();
     tb_tx_desc plan[$];
     tb_stream_cfg c;
@@ -902,8 +903,10 @@
     longint unsigned span;
     int frames;
     int gap;
+    int stepped_gap;
     if (!$value$plusargs("FRAMES=%d", frames)) frames = 20000;
     if (!$value$plusargs("GAP=%d", gap)) gap = 20;
+    if (!$value$plusargs("STEPPED_GAP=%d", stepped_gap)) stepped_gap = 20000;
     span = longint'(frames) * longint'(72 + gap);
     env.loop_on = 0;
     setup_traffic();
@@ -913,7 +916,7 @@
     c.set_builder(1, 1, 0, 2, 42, 0, 31'h0);
     c.word[W_FIRST_SEQ] = 32'h7000;
     env.program_stream(7, c);
-    c = fixed_gap_cfg(64, 5000, 0, 32'hC800, 3);
+    c = fixed_gap_cfg(64, stepped_gap, 0, 32'hC800, 3);
     c.word[W_GEN_CTRL][5:4] = 1;
     c.word[W_LEN_B] = 1518;
     c.word[W_LEN_STEP] = 100;
@@ -922,7 +925,7 @@
     base = env.safe_start_key(1000) & ~longint'(WORD_BYTES - 1);
     plan_frames(0, base + COLUMN_BYTES, frames, plan);
     plan_frames(7, base, int'(span / 3000) + 50, plan);
-    plan_frames(200, base, int'(span / 5072) + 50, plan);
+    plan_frames(200, base, int'(span / longint'(72 + stepped_gap)) + 50, plan);
     expect_more(plan);
     env.start_stream(7, base);
     env.start_stream(200, base);
