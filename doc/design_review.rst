@@ -534,7 +534,7 @@ issues.
      - A placed frame 0 keeps its key and its START across a commit. A new
        START or START_AT acts at the next start, and a stream still parked
        is placed by a visit with the new bank.
-     - ``unit_sched``
+     - ``unit_sched``, ``top_sched_timed_tod.1``
    * - R3-5
      - The timed start prediction left a speeding slew out and the
        absolute-time text said the opposite, so frame 0 could start a column
@@ -544,7 +544,7 @@ issues.
        slew is taken into the increment and a slowing one left out, so the
        predicted column is never late, and the gate keeps the frame from
        being early.
-     - ``top_sched_timed_slew.1``, ``top_sched_abs_order.1``
+     - ``top_sched_timed_slew.1`` (slews of -1000 and +50 ppm), ``top_sched_abs_order.1``
    * - R3-6
      - SET and STEP wait for a placed frame 0 of a timed start that is not
        yet released, so the 2,600-cycle bound fails on an overbooked port or
@@ -578,7 +578,7 @@ issues.
      - Medium
      - Stop keys are dropped by a SET or STEP and taken again at the next
        visit. The placement part is open.
-     - ``unit_sched``
+     - ``unit_sched``, ``top_sched_timed_tod.1``
    * - R3-10
      - The column prediction holds within 100 ppm of 2.56 ns, less than a
        port clock 100 ppm off with a servo slew on top.
@@ -634,4 +634,4 @@ issues.
      - Medium
      - The stream is generated again from START (or its last key) with the
        indices before T(m) skipped.
-     - By the rule
+     - ``top_sched_abs_start_step.1``
