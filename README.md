@@ -121,9 +121,11 @@ every test and leaves the logs in `build/logs/`.
 | Line rate, 100,000 frames of 64 bytes at a 12-byte gap | 100,000 frames and 1,199,992 idle bytes, exactly the model's counts; largest DIC 4; 148,809,452.9 frames/s over the run against 148,809,523.8 by the formula (the first gap is 16 bytes because the first frame waits for its key) | `top_line_rate.1` |
 | The same with the port clock 20 ppm fast (increment 2.5599488 ns) | 30,000 frames at the model's starts and gaps | `top_line_rate.5` |
 | Launch accuracy, schedule-time keys | every frame at the first legal column at or after its key, none early; largest error on a free port 7 bytes (0.56 ns) | `top_launch.1`, `top_launch.2` |
-| Launch accuracy, absolute-time keys | 585 absolute-time frames, none early, largest error 0.639 ns; keys exact after 10^6 and more skipped indices | `top_sched_abs_accuracy.1`, `unit_sched` |
+| Launch accuracy, absolute-time keys | 600 frames keyed START + k * ABS_PERIOD with k past 10^6, 3 * 10^6 and 10^12 and the skip counts read back, at the nominal increment and with the port clock 20 ppm fast: none early, 585 on a free port, largest error 0.639 ns | `top_sched_abs_accuracy.1` |
+| Absolute-time frames among 64-byte fixed-gap traffic | 480 frames with the increment at +-90 ppm and slews of +-50 ppm, every start at the model's column, none early; largest error 0.640 ns, because a column spans more than 0.64 ns of time of day when the increment is 90 ppm high | `top_sched_abs_order.1` |
+| Time-of-day steps with absolute-time frames running | a step back 1 s waits for the released frame and acts within 2,616 cycles of its write response; forward steps skip and count the passed keys, and a fixed-gap stream beside them keeps every start | `top_sched_abs_step.1`, `top_sched_abs_set.1`, `top_sched_abs_tod_wait.1` |
 | Launch gate on the time of day | 8,253 gated frames under six increments, across seconds rollovers and the 2^32 s wrap, none early, each at the first legal column at or after both keys | `unit_tx_enc` |
-| Launch accuracy, timed starts | frame 0 of a parked stream starts at most 0.461 ns after START on a free port, none early, and 256 streams with one start time go out in stream order | `top_sched_timed_start.1` |
+| Launch accuracy, timed starts | frame 0 of a parked stream starts at most 0.461 ns after START on a free port, none early, and 256 streams with one start time go out in stream order; frame 0 never early under slews of -1000 and +50 ppm | `top_sched_timed_start.1`, `top_sched_timed_slew.1` |
 | Latency accuracy, 640 ns channel, 1,024 receive streams | every latency within 0.64 ns of the channel delay, 68 frames across a seconds boundary | `top_latency.1` |
 | Latency histogram, 1,024 receive streams | every bin of every stream equal to the model, latencies on each edge in the bin the edge rule gives | `top_an_latency_hist.1`, `top_an_loopback_all.1`, `top_an_lat_edges.1` |
 | Analyzer rate with the histogram and snapshot | 3,000 records in 3,000 cycles on one stream back to back and 30,000 in 30,000 over all 1,024 streams, every update matching the model | `unit_analyzer` |
@@ -201,6 +203,10 @@ placed and routed, and no equivalence check has been run.
 - Transport checksums are not corrected, so templates carry a zero UDP
   checksum. A signature placed over the IPv4 header leaves its checksum
   invalid.
+- The reference model does not model the last-second port counters, so the
+  tests that move the seconds of the time of day leave them out of their
+  final check. A SET or STEP written 2 to 4 us before a timed START, when it
+  is not known whether frame 0 is placed yet, is not tested.
 - The top-level scoreboard checks each start against the port rule, so a
   frame whose key is late while the port is busy starts at the rule's
   candidate and is not seen as late; only the frames' order shows it. A
