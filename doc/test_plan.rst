@@ -26,19 +26,17 @@ latency statistics and the port counters. It also bins every latency and every
 frame size and gap, and keeps a copy of the per-stream state at each snapshot.
 Per-stream results are read from a snapshot, so every top-level test that
 reads them writes SNAPSHOT first and compares the stream's 16 bins as well.
-FCS and signature CRCs are checked over DPI against zlib's ``crc32``. Templates are built by a scapy script in
-latency statistics and the port counters. Its capture part takes each frame
-the channel delivered with the model's verdicts, builds the record with its
-header and slice, and predicts the trigger record, the status registers and
-the ring bytes, which the capture tests read back through the window. FCS and signature CRCs are checked
-over DPI against zlib's ``crc32``. Templates are built by a scapy script in
-``dv/tests/cases``, and the frames of ``all_streams`` are written to pcap and
-dissected by tshark. The model applies the header modifiers from each frame's
-number since its stream's start and the modifier state carried across commits,
-then the IPv4 length fields and the incremental checksum, in the order the
-specification gives.
-``dv/tests/cases``, and the frames of ``all_streams`` and ``sched_mixed`` are
-written to pcap and dissected by tshark.
+Its capture part takes each frame the channel delivered with the model's
+verdicts, builds the record with its header and slice, and predicts the
+trigger record, the status registers and the ring bytes, which the capture
+tests read back through the window. The model applies the header modifiers
+from each frame's number since its stream's start and the modifier state
+carried across commits, then the IPv4 length fields and the incremental
+checksum, in the order the specification gives. FCS and signature CRCs are
+checked over DPI against zlib's ``crc32``. Templates are built by a scapy
+script in ``dv/tests/cases``, and the frames of ``all_streams``,
+``fbld_streams``, ``sched_mixed`` and ``mix_traffic`` are written to pcap and
+dissected by tshark.
 
 For the scheduler modes the model keeps each stream's generation state as the
 scheduler commits it (key, rate remainder, burst position, length generator,

@@ -211,7 +211,9 @@ placed and routed, and no equivalence check has been run.
   frame whose key is late while the port is busy starts at the rule's
   candidate and is not seen as late; only the frames' order shows it. A
   commit that lands at the release of a stream it changes is tested for one
-  stream at a time, not in dense mixed traffic.
+  stream at a time, not in dense mixed traffic. The test of stream commands
+  and commits acting in write order (`top_sched_cmd_order.1`) also passed
+  before that order was built, so it may not reach the race.
 - Coverage and the formal property proofs are not set up, and the top-level
   testbench runs only in the simulator. Place and route, the equivalence
   check and a gate-level run have not been done.
