@@ -328,7 +328,7 @@ Top-level tests
        of the port in all: every start and byte against the model. ``+GAP``
        and ``+STEPPED_GAP`` set the gaps. It does not reproduce the pick
        fault that held one stream to a release every 4 cycles, which only
-       unit ``sched`` (its wrap case keyed off the frame grid) shows
+       unit ``sched_pick`` shows
    * - ``sched_cmd_order``
      - Starts queued behind stop commands (one to every stream), written just
        before or just after a STREAM_COMMIT that flips ``ENABLE``: each start
@@ -394,6 +394,11 @@ Unit testbenches
      - Launch queue order with ties, keys per mode, provisional generation
        across stop, restart and commit, the hold rule, one release per two
        cycles from one stream, a commit with 256 streams running
+   * - ``sched_pick``
+     - The wrap case of ``sched`` with stream 0 keyed one column off its
+       84-byte grid beside a rate and a stepped stream: its lead at release
+       must stay near the lookahead (a known failure: the stream falls to one
+       release every four cycles)
    * - ``tx_enc``
      - Port rule and DIC against a model, frame bytes, FCS, signature stamp
        and CRC, the 64-byte pattern, keys inside the previous frame, resets
