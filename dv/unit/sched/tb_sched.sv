@@ -243,6 +243,8 @@ module tb_sched #(
     longint unsigned stop_limit;
     bit              time_stop;     // a stop key applies
     longint unsigned time_stop_key;
+    stream_model     old_run;       // the run before a start that a stop overtook
+    longint unsigned old_run_end;   // first key of the run after it
 
     function new();
       cfg = idle_cfg();
@@ -386,6 +388,7 @@ module tb_sched #(
         streams[s].restart_pending = 0;
         streams[s].earlier_keys.delete();
         streams[s].stop_pending = 0;
+        streams[s].old_run = null;
       end
       order_valid = 0;
     endfunction
@@ -427,8 +430,25 @@ module tb_sched #(
     endfunction
 
     function void on_stop(int unsigned stream, longint unsigned now);
+      stream_model m;
+      m = streams[stream];
       // an earlier start has taken effect, and its first frames may still come
       streams[stream].earlier_keys.delete();
+      // Frames of the run before that start, released ahead of it, may still
+      // wait at the output, so that run is kept for keys before the new one.
+      m.old_run = null;
+      if (m.restart_pending && (m.running || m.stop_pending)) begin
+        m.old_run = new m;
+        m.old_run.restart_pending = 0;
+        m.old_run.earlier_keys.delete();
+        m.old_run.old_run = null;
+        m.old_run_end = m.restart_key;
+        if (m.running) begin
+          m.old_run.stop_pending = 1;
+          m.old_run.stop_limit = (now + LOOKAHEAD + 32 * 16) & KEY_MASK;
+          m.old_run.running = 0;
+        end
+      end
       if (streams[stream].restart_pending) begin
         streams[stream].restart_pending = 0;
         streams[stream].restart(streams[stream].restart_key);
@@ -449,6 +469,13 @@ module tb_sched #(
       int unsigned     len;
       m   = streams[desc.stream];
       key = desc.key;
+      if (m.old_run != null) begin
+        if (key_earlier(key, m.old_run_end)) begin
+          m = m.old_run;
+        end else begin
+          m.old_run = null;
+        end
+      end
 
       while ((pending_bank.size() != 0) && (desc.bank == pending_bank[0])) begin
         apply_commit();
