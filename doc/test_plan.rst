@@ -394,6 +394,10 @@ Unit testbenches
      - Launch queue order with ties, keys per mode, provisional generation
        across stop, restart and commit, the hold rule, one release per two
        cycles from one stream, a commit with 256 streams running
+   * - ``sched_pick``
+     - The schedule-time wrap case of ``sched`` with stream 0 started one
+       column off its 84-byte frame grid, beside a rate and a stepped stream:
+       the least lead at release stays within eight words of the lookahead
    * - ``tx_enc``
      - Port rule and DIC against a model, frame bytes, FCS, signature stamp
        and CRC, the 64-byte pattern, keys inside the previous frame, resets

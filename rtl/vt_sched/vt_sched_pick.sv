@@ -52,6 +52,9 @@ module vt_sched_pick
   logic                  defer_ok;
   logic                  defer_valid_r;
   logic [  TX_SID_W-1:0] defer_stream_r;
+  logic                  refill_ok;
+  logic                  refill_valid_r;
+  logic [  TX_SID_W-1:0] refill_stream_r;
 
   always_comb begin
     for (int s = 0; s < TX_STREAMS; s++) begin
@@ -108,14 +111,18 @@ module vt_sched_pick
         (i_need[defer_stream_r] != '0) && !(g1_valid_r && (g1_stream_r == defer_stream_r));
     slow_ok = pre_valid_r && i_can_generate[pre_stream_r] && (i_need[pre_stream_r] != '0) &&
         !(g1_valid_r && (g1_stream_r == pre_stream_r));
+    refill_ok = refill_valid_r && i_can_generate[refill_stream_r] &&
+        (i_need[refill_stream_r] != '0) && !(g1_valid_r && (g1_stream_r == refill_stream_r));
     if (fast_ok) begin
       o_pick_stream = i_pop_stream;
     end else if (defer_ok) begin
       o_pick_stream = defer_stream_r;
+    end else if (refill_ok) begin
+      o_pick_stream = refill_stream_r;
     end else begin
       o_pick_stream = pre_stream_r;
     end
-    o_pick_valid = i_rst_n && (fast_ok || defer_ok || slow_ok) &&
+    o_pick_valid = i_rst_n && (fast_ok || defer_ok || refill_ok || slow_ok) &&
         !(i_kill_valid && (i_kill_all || (o_pick_stream == i_kill_stream)));
   end
 
@@ -134,6 +141,28 @@ module vt_sched_pick
   always_ff @(posedge i_clk) begin
     group_first_member_r <= group_first_member_nxt;
     group_any_member_r   <= group_any_member_nxt;
+  end
+
+  // REFILL
+  // A release of a stream with one free slot hands the stream over and leaves
+  // that slot free. The picker's own request for the stream comes four cycles
+  // later, together with the next release, and is lost in the hand-over, so
+  // the stream would settle at one frame per loop. The free slot is therefore
+  // held here and picked two cycles after the release, or later when the
+  // hand-over or a deferred release takes the pick.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refill_valid_r  <= 1'b0;
+      refill_stream_r <= '0;
+    end else if (fast_ok && (i_need[i_pop_stream] == 2'd1) && !refill_valid_r) begin
+      refill_valid_r  <= 1'b1;
+      refill_stream_r <= i_pop_stream;
+    end else begin
+      if ((o_pick_valid && (o_pick_stream == refill_stream_r)) ||
+          !i_can_generate[refill_stream_r] || (i_need[refill_stream_r] == '0)) begin
+        refill_valid_r <= 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin

@@ -2,9 +2,8 @@
 module tb_sched_pick;
 
   // With stream 0 keyed at 8 + 84k beside a rate and a stepped stream, the
-  // pick's refill of its second slot meets the stream's next release and is
-  // dropped, so the stream settles at one release every four cycles and its
-  // lead at release falls below the lookahead.
+  // stream runs with one free slot, which the pick must refill between its
+  // releases to keep one release every two cycles.
   tb_sched #(
       .TEST          ("wrap"),
       .WRAP_START_KEY(8)
