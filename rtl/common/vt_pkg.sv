@@ -94,7 +94,7 @@ package vt_pkg;
   localparam int GATE_CARRY_N = 4;
 
   typedef struct packed {
-    logic [GATE_CARRY_N-1:0][NS_W:0] ns;  // nanoseconds with a carry of 0 to 3
+    logic [GATE_CARRY_N-1:0][NS_W:0] ns;     // nanoseconds with a carry of 0 to 3
     logic [1:0]                      carry;
     logic [FRAC_W-1:0]               frac;
   } gate_col_t;
@@ -138,17 +138,17 @@ package vt_pkg;
   } payload_e;
 
   typedef struct packed {
-    stream_mode_e      mode;
-    len_mode_e         len_mode;
-    logic [LEN_W-1:0]  len_a;  // fixed length, or stepped minimum
-    logic [LEN_W-1:0]  len_b;  // stepped maximum
-    logic [LEN_W-1:0]  len_step;
-    logic [23:0]       gap;  // fixed-gap bytes after the FCS
-    logic [47:0]       period;  // rate period, integer bytes
-    logic [31:0]       period_rem;
-    logic [31:0]       period_den;
-    logic [31:0]       repeat_count;  // 0 runs until stopped
-    logic [SEQ_W-1:0]  first_seq;
+    stream_mode_e     mode;
+    len_mode_e        len_mode;
+    logic [LEN_W-1:0] len_a;         // fixed length, or stepped minimum
+    logic [LEN_W-1:0] len_b;         // stepped maximum
+    logic [LEN_W-1:0] len_step;
+    logic [23:0]      gap;           // fixed-gap bytes after the FCS
+    logic [47:0]      period;        // rate period, integer bytes
+    logic [31:0]      period_rem;
+    logic [31:0]      period_den;
+    logic [31:0]      repeat_count;  // 0 runs until stopped
+    logic [SEQ_W-1:0] first_seq;
   } gen_cfg_t;
 
   // Header modifiers of the builder
@@ -163,7 +163,7 @@ package vt_pkg;
 
   typedef struct packed {
     mod_mode_e   mode;
-    logic [5:0]  last;  // byte that holds the field's bit 0
+    logic [5:0]  last;   // byte that holds the field's bit 0
     logic [4:0]  width;  // field bits minus 1
     logic [31:0] mask;
     logic [31:0] start;
@@ -172,16 +172,16 @@ package vt_pkg;
   } mod_cfg_t;
 
   typedef struct packed {
-    logic              sig_en;
-    logic              sig_from_end;
-    payload_e          payload;
-    logic              fcs_err;
-    logic [10:0]       tpl_base;  // 64-byte units
-    logic [LEN_W-1:0]  tpl_len;
-    logic [LEN_W-1:0]  sig_offset;
-    logic [30:0]       prbs_seed;
-    logic              ip_en;
-    logic [5:0]        ip_offset;
+    logic                     sig_en;
+    logic                     sig_from_end;
+    payload_e                 payload;
+    logic                     fcs_err;
+    logic [10:0]              tpl_base;      // 64-byte units
+    logic [LEN_W-1:0]         tpl_len;
+    logic [LEN_W-1:0]         sig_offset;
+    logic [30:0]              prbs_seed;
+    logic                     ip_en;
+    logic [5:0]               ip_offset;
     mod_cfg_t [MOD_COUNT-1:0] mods;
   } bld_cfg_t;
 
@@ -191,13 +191,13 @@ package vt_pkg;
 
   function automatic gen_cfg_t gen_cfg_decode(input logic [TBL_ROW_W-1:0] row);
     gen_cfg_t cfg;
-    cfg.mode = stream_mode_e'(row_word(row, 0)[1:0]);
-    cfg.len_mode = len_mode_e'(row_word(row, 0)[5:4]);
-    cfg.len_a = row_word(row, 1)[LEN_W-1:0];
-    cfg.len_b = row_word(row, 2)[LEN_W-1:0];
-    cfg.len_step = row_word(row, 3)[LEN_W-1:0];
-    cfg.gap = row_word(row, 4)[23:0];
-    cfg.period = {row_word(row, 6)[15:0], row_word(row, 5)};
+    cfg.mode = stream_mode_e'(row_word(row, 0) [1:0]);
+    cfg.len_mode = len_mode_e'(row_word(row, 0) [5:4]);
+    cfg.len_a = row_word(row, 1) [LEN_W-1:0];
+    cfg.len_b = row_word(row, 2) [LEN_W-1:0];
+    cfg.len_step = row_word(row, 3) [LEN_W-1:0];
+    cfg.gap = row_word(row, 4) [23:0];
+    cfg.period = {row_word(row, 6) [15:0], row_word(row, 5)};
     cfg.period_rem = row_word(row, 7);
     cfg.period_den = row_word(row, 8);
     cfg.repeat_count = row_word(row, 9);
@@ -207,24 +207,24 @@ package vt_pkg;
 
   function automatic bld_cfg_t bld_cfg_decode(input logic [TBL_ROW_W-1:0] row);
     bld_cfg_t cfg;
-    cfg.sig_en = row_word(row, 0)[0];
-    cfg.sig_from_end = row_word(row, 0)[1];
-    cfg.payload = payload_e'(row_word(row, 0)[3:2]);
-    cfg.fcs_err = row_word(row, 0)[4];
-    cfg.tpl_base = row_word(row, 1)[10:0];
-    cfg.tpl_len = row_word(row, 2)[LEN_W-1:0];
-    cfg.sig_offset = row_word(row, 3)[LEN_W-1:0];
-    cfg.prbs_seed = row_word(row, 4)[30:0];
-    cfg.ip_en = row_word(row, 5)[0];
-    cfg.ip_offset = row_word(row, 5)[13:8];
+    cfg.sig_en = row_word(row, 0) [0];
+    cfg.sig_from_end = row_word(row, 0) [1];
+    cfg.payload = payload_e'(row_word(row, 0) [3:2]);
+    cfg.fcs_err = row_word(row, 0) [4];
+    cfg.tpl_base = row_word(row, 1) [10:0];
+    cfg.tpl_len = row_word(row, 2) [LEN_W-1:0];
+    cfg.sig_offset = row_word(row, 3) [LEN_W-1:0];
+    cfg.prbs_seed = row_word(row, 4) [30:0];
+    cfg.ip_en = row_word(row, 5) [0];
+    cfg.ip_offset = row_word(row, 5) [13:8];
     for (int index = 0; index < MOD_COUNT; index++) begin
-      cfg.mods[index].mode = mod_mode_e'(row_word(row, 6 + index)[1:0]);
-      cfg.mods[index].last = row_word(row, 6 + index)[13:8];
-      cfg.mods[index].width = row_word(row, 6 + index)[20:16];
-      cfg.mods[index].mask = row_word(row, 10 + index);
+      cfg.mods[index].mode  = mod_mode_e'(row_word(row, 6 + index) [1:0]);
+      cfg.mods[index].last  = row_word(row, 6 + index) [13:8];
+      cfg.mods[index].width = row_word(row, 6 + index) [20:16];
+      cfg.mods[index].mask  = row_word(row, 10 + index);
       cfg.mods[index].start = row_word(row, 16 + 4 * index);
       cfg.mods[index].limit = row_word(row, 17 + 4 * index);
-      cfg.mods[index].step = row_word(row, 18 + 4 * index);
+      cfg.mods[index].step  = row_word(row, 18 + 4 * index);
     end
     return cfg;
   endfunction
@@ -254,7 +254,7 @@ package vt_pkg;
   typedef struct packed {
     logic                valid;
     stream_op_e          op;
-    logic                all;  // every stream
+    logic                all;        // every stream
     logic [TX_SID_W-1:0] stream;
     stime_t              start_key;
   } stream_cmd_t;
@@ -264,8 +264,8 @@ package vt_pkg;
     logic [TX_SID_W-1:0] stream;
     logic                bank;
     logic [SEQ_W-1:0]    seq;
-    logic [31:0]         index;  // frame number since the stream's start, wrapping
-    logic                first;  // frame 0 of a start (the index alone wraps)
+    logic [31:0]         index;     // frame number since the stream's start, wrapping
+    logic                first;     // frame 0 of a start (the index alone wraps)
     logic [LEN_W-1:0]    len;
     stime_t              key;
     // A gated frame also waits for the first column whose time of day is at
@@ -291,8 +291,8 @@ package vt_pkg;
   typedef struct packed {
     tx_desc_t         desc;
     logic             fcs_err;
-    logic             sig_valid;  // signature written into this frame
-    logic [LEN_W-1:0] sig_pos;  // byte offset of the signature in the frame
+    logic             sig_valid;     // signature written into this frame
+    logic [LEN_W-1:0] sig_pos;       // byte offset of the signature in the frame
     logic [31:0]      sig_crc_part;  // signature CRC with zero timestamp bytes
   } frame_info_t;
 
@@ -309,8 +309,8 @@ package vt_pkg;
   localparam int STAT_LANES = COL_N + 1;
 
   typedef struct packed {
-    logic [LEN_W-1:0]     len;  // saturates at 16383
-    logic [15:0]          gap;  // bytes from terminate to start, saturating
+    logic [LEN_W-1:0]     len;       // saturates at 16383
+    logic [15:0]          gap;       // bytes from terminate to start, saturating
     rx_ts_t               rx_ts;
     logic                 fcs_err;
     logic                 runt;
@@ -372,25 +372,25 @@ package vt_pkg;
 
   // TIME-OF-DAY CONTROL
   typedef struct packed {
-    logic               set;
-    logic               step;
-    logic               slew;
-    logic [SEC_W-1:0]   set_sec;
-    logic [NS_W-1:0]    set_ns;
-    logic [SEC_W-1:0]   step_sec;  // signed seconds
-    logic [NS_W-1:0]    step_ns;  // 0 to 999,999,999
+    logic                set;
+    logic                step;
+    logic                slew;
+    logic [SEC_W-1:0]    set_sec;
+    logic [NS_W-1:0]     set_ns;
+    logic [SEC_W-1:0]    step_sec;     // signed seconds
+    logic [NS_W-1:0]     step_ns;      // 0 to 999,999,999
     logic [INC_NS_W-1:0] inc_ns;
-    logic [FRAC_W-1:0]  inc_frac;
-    logic [31:0]        slew_frac;  // signed, added to the increment fraction
-    logic [31:0]        slew_cycles;
+    logic [FRAC_W-1:0]   inc_frac;
+    logic [31:0]         slew_frac;    // signed, added to the increment fraction
+    logic [31:0]         slew_cycles;
   } tod_ctrl_t;
 
   typedef struct packed {
-    tod_t   now;  // time of the current word at the transmit port
-    tod_t   pps;  // time of the last PPS rising edge
-    logic   pps_seen;
-    logic   slew_active;
-    logic   jump_wait;  // a SET or STEP waits for gated frames (STATUS.TOD_WAIT)
+    tod_t now;  // time of the current word at the transmit port
+    tod_t pps;  // time of the last PPS rising edge
+    logic pps_seen;
+    logic slew_active;
+    logic jump_wait;  // a SET or STEP waits for gated frames (STATUS.TOD_WAIT)
     stime_t stime;
   } tod_stat_t;
 
@@ -402,7 +402,7 @@ package vt_pkg;
   typedef struct packed {
     logic              valid;
     logic              we;
-    logic [WIN_AW-1:0] addr;  // byte offset inside the window, word aligned
+    logic [WIN_AW-1:0] addr;   // byte offset inside the window, word aligned
     logic [31:0]       wdata;
   } win_req_t;
 

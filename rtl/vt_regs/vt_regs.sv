@@ -2,78 +2,78 @@
 module vt_regs
   import vt_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // AXI4-LITE
-    input  logic                         i_axil_awvalid,
-    output logic                         o_axil_awready,
-    input  logic        [          19:0] i_axil_awaddr,
+    input logic i_axil_awvalid,
+    output logic o_axil_awready,
+    input logic [19:0] i_axil_awaddr,
     /* verilator lint_off UNUSEDSIGNAL */  // protection is ignored
-    input  logic        [           2:0] i_axil_awprot,
+    input logic [2:0] i_axil_awprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         i_axil_wvalid,
-    output logic                         o_axil_wready,
-    input  logic        [          31:0] i_axil_wdata,
-    input  logic        [           3:0] i_axil_wstrb,
-    output logic                         o_axil_bvalid,
-    input  logic                         i_axil_bready,
-    output logic        [           1:0] o_axil_bresp,
-    input  logic                         i_axil_arvalid,
-    output logic                         o_axil_arready,
-    input  logic        [          19:0] i_axil_araddr,
+    input logic i_axil_wvalid,
+    output logic o_axil_wready,
+    input logic [31:0] i_axil_wdata,
+    input logic [3:0] i_axil_wstrb,
+    output logic o_axil_bvalid,
+    input logic i_axil_bready,
+    output logic [1:0] o_axil_bresp,
+    input logic i_axil_arvalid,
+    output logic o_axil_arready,
+    input logic [19:0] i_axil_araddr,
     /* verilator lint_off UNUSEDSIGNAL */  // protection is ignored
-    input  logic        [           2:0] i_axil_arprot,
+    input logic [2:0] i_axil_arprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                         o_axil_rvalid,
-    input  logic                         i_axil_rready,
-    output logic        [          31:0] o_axil_rdata,
-    output logic        [           1:0] o_axil_rresp,
+    output logic o_axil_rvalid,
+    input logic i_axil_rready,
+    output logic [31:0] o_axil_rdata,
+    output logic [1:0] o_axil_rresp,
     // PATH RESETS
-    output logic                         o_tx_rst_n,
-    output logic                         o_rx_rst_n,
+    output logic o_tx_rst_n,
+    output logic o_rx_rst_n,
     // TIME OF DAY
-    output tod_ctrl_t                    o_tod_ctrl,
-    input  tod_stat_t                    i_tod_stat,
+    output tod_ctrl_t o_tod_ctrl,
+    input tod_stat_t i_tod_stat,
     // SCHEDULER
-    output stream_cmd_t                  o_stream_cmd,
-    input  logic                         i_stream_cmd_ready,
-    output logic                         o_commit,
-    output logic                         o_gen_bank,
-    input  logic        [TX_STREAMS-1:0] i_stream_running,
-    input  tbl_req_t                     i_gen_tbl_req,
-    output tbl_rsp_t                     o_gen_tbl_rsp,
-    input  logic                         i_release_valid,
-    input  logic                         i_release_bank,
+    output stream_cmd_t o_stream_cmd,
+    input logic i_stream_cmd_ready,
+    output logic o_commit,
+    output logic o_gen_bank,
+    input logic [TX_STREAMS-1:0] i_stream_running,
+    input tbl_req_t i_gen_tbl_req,
+    output tbl_rsp_t o_gen_tbl_rsp,
+    input logic i_release_valid,
+    input logic i_release_bank,
     // FRAME BUILDER
-    input  tbl_req_t                     i_bld_tbl_req,
-    output tbl_rsp_t                     o_bld_tbl_rsp,
-    input  logic                         i_bld_done_valid,
-    input  logic                         i_bld_done_bank,
-    output win_req_t                     o_tpl_win_req,
-    input  win_rsp_t                     i_tpl_win_rsp,
+    input tbl_req_t i_bld_tbl_req,
+    output tbl_rsp_t o_bld_tbl_rsp,
+    input logic i_bld_done_valid,
+    input logic i_bld_done_bank,
+    output win_req_t o_tpl_win_req,
+    input win_rsp_t i_tpl_win_rsp,
     // PORT
-    output logic        [           7:0] o_port_ipg,
+    output logic [7:0] o_port_ipg,
     // ANALYZER
-    output an_cfg_t                      o_an_cfg,
-    output an_edges_t                    o_lat_edges,
-    output logic                         o_rx_state_clear,
-    output logic                         o_rx_cnt_clear,
-    output win_req_t                     o_seq_win_req,
-    input  win_rsp_t                     i_seq_win_rsp,
-    output win_req_t                     o_lat_win_req,
-    input  win_rsp_t                     i_lat_win_rsp,
+    output an_cfg_t o_an_cfg,
+    output an_edges_t o_lat_edges,
+    output logic o_rx_state_clear,
+    output logic o_rx_cnt_clear,
+    output win_req_t o_seq_win_req,
+    input win_rsp_t i_seq_win_rsp,
+    output win_req_t o_lat_win_req,
+    input win_rsp_t i_lat_win_rsp,
     // PORT STATISTICS
-    output logic                         o_snapshot,
-    output logic                         o_cnt_clear,
-    output win_req_t                     o_cnt_win_req,
-    input  win_rsp_t                     i_cnt_win_rsp,
+    output logic o_snapshot,
+    output logic o_cnt_clear,
+    output win_req_t o_cnt_win_req,
+    input win_rsp_t i_cnt_win_rsp,
     // CAPTURE
-    output win_req_t                     o_cap_win_req,
-    input  win_rsp_t                     i_cap_win_rsp,
+    output win_req_t o_cap_win_req,
+    input win_rsp_t i_cap_win_rsp,
     // SCHEDULER
-    output mix_cfg_t                     o_mix,
-    output logic        [  TX_SID_W-1:0] o_abs_skip_sel,  // ABS_SKIP_SELECT
-    input  logic        [          31:0] i_abs_skip_count  // count of that stream, 4 cycles after a change
+    output mix_cfg_t o_mix,
+    output logic [TX_SID_W-1:0] o_abs_skip_sel,  // ABS_SKIP_SELECT
+    input logic [31:0] i_abs_skip_count  // count of that stream, 4 cycles after a change
 );
 
   // CONSTANTS
@@ -643,7 +643,10 @@ module vt_regs
       REG_ID: csr_rdata = ID_VALUE;
       REG_VERSION: csr_rdata = VERSION_VALUE;
       REG_CTRL: csr_rdata = {30'd0, csr_r.rx_reset, csr_r.tx_reset};
-      REG_STATUS: csr_rdata = {27'd0, i_tod_stat.jump_wait, active_bank, csr_r.rx_reset, csr_r.tx_reset, commit_busy};
+      REG_STATUS:
+      csr_rdata = {
+        27'd0, i_tod_stat.jump_wait, active_bank, csr_r.rx_reset, csr_r.tx_reset, commit_busy
+      };
       REG_START_KEY_LO: csr_rdata = csr_r.start_key_lo;
       REG_START_KEY_HI: csr_rdata = {16'd0, csr_r.start_key_hi};
       REG_STIME_LO: csr_rdata = i_tod_stat.stime[31:0];
@@ -820,18 +823,18 @@ module vt_regs
 
   // SCHEDULER REGISTERS
   vt_regs_sched u_sched_regs (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_we         (csr_go && op_we_r && (reg_r == REG_SCHED)),
-      .i_word       (op_addr_r[6:2]),
-      .i_wdata      (op_wdata_r[LEN_W-1:0]),
-      .o_rdata      (sched_rdata),
-      .o_mapped     (sched_mapped),
-      .o_read_only  (sched_read_only),
-      .o_wait       (sched_wait),
-      .i_commit     (o_commit),
-      .o_mix        (o_mix),
-      .o_abs_skip_sel(o_abs_skip_sel),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_we            (csr_go && op_we_r && (reg_r == REG_SCHED)),
+      .i_word          (op_addr_r[6:2]),
+      .i_wdata         (op_wdata_r[LEN_W-1:0]),
+      .o_rdata         (sched_rdata),
+      .o_mapped        (sched_mapped),
+      .o_read_only     (sched_read_only),
+      .o_wait          (sched_wait),
+      .i_commit        (o_commit),
+      .o_mix           (o_mix),
+      .o_abs_skip_sel  (o_abs_skip_sel),
       .i_abs_skip_count(i_abs_skip_count)
   );
 

@@ -2,19 +2,19 @@
 module vt_regs_sched
   import vt_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic                 i_we,
-    input  logic     [      4:0] i_word,
-    input  logic     [LEN_W-1:0] i_wdata,
-    output logic     [     31:0] o_rdata,
-    output logic                 o_mapped,
-    output logic                 o_read_only,
-    output logic                 o_wait,  // the count does not yet follow the selection
-    input  logic                 i_commit,
-    output mix_cfg_t             o_mix,
-    output logic  [TX_SID_W-1:0] o_abs_skip_sel,
-    input  logic  [        31:0] i_abs_skip_count
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_we,
+    input  logic     [         4:0] i_word,
+    input  logic     [   LEN_W-1:0] i_wdata,
+    output logic     [        31:0] o_rdata,
+    output logic                    o_mapped,
+    output logic                    o_read_only,
+    output logic                    o_wait,           // the count does not yet follow the selection
+    input  logic                    i_commit,
+    output mix_cfg_t                o_mix,
+    output logic     [TX_SID_W-1:0] o_abs_skip_sel,
+    input  logic     [        31:0] i_abs_skip_count
 );
 
   localparam logic [1:0] GROUP_MIX_LEN = 2'd0;

@@ -24,7 +24,7 @@ module vt_regs_stream
     input  logic                    i_host_en,
     input  logic                    i_host_we,
     input  logic     [TX_SID_W-1:0] i_host_row,
-    input  logic     [         5:0] i_host_word,  // extension flag, word
+    input  logic     [         5:0] i_host_word,       // extension flag, word
     input  logic     [        31:0] i_host_wdata,
     output logic     [        31:0] o_host_rdata
 );

@@ -30,7 +30,7 @@ module vt_sched
     input  logic                         i_jump_wait,
     output logic                         o_jump_go,
     input  logic                         i_jump,
-    input  logic                         i_gate_launch,   // a gated frame started
+    input  logic                         i_gate_launch,    // a gated frame started
     input  logic        [  TX_SID_W-1:0] i_abs_skip_sel,
     output logic        [          31:0] o_abs_skip_count
 );
@@ -67,23 +67,23 @@ module vt_sched
   // ABSOLUTE-TIME STATE
   // A SET or STEP that waits removes the pending absolute-time frames (flush),
   // and its first cycle on the new base (jump) regenerates their streams.
-  logic                  jump_wait_r;
-  logic                  jump_event;
-  logic                  abs_flush;
+  logic jump_wait_r;
+  logic jump_event;
+  logic abs_flush;
   logic [TX_STREAMS-1:0] abs_kind;
   logic [TX_STREAMS-1:0] timed_kind;
   logic [TX_STREAMS-1:0] abs_gen_ok;
   logic [TX_STREAMS-1:0] abs_block_none;
   logic [TX_STREAMS-1:0] abs_block_com;
-  logic                  last_valid;
-  stime_t                last_key;
+  logic last_valid;
+  stime_t last_key;
   logic [TX_STREAMS-1:0] abs_done;
   logic [TX_STREAMS-1:0] cfg_absolute;
-  logic                  abs_place;
-  logic                  abs_placing;
-  logic [  TX_SID_W-1:0] abs_place_stream;
-  stime_t                abs_place_key;
-  tod_t                  g1_tod_key;  // time-of-day key of the stream in the first stage
+  logic abs_place;
+  logic abs_placing;
+  logic [TX_SID_W-1:0] abs_place_stream;
+  stime_t abs_place_key;
+  tod_t g1_tod_key;  // time-of-day key of the stream in the first stage
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -125,15 +125,17 @@ module vt_sched
   // Commands written before a commit act as if before it, even when they
   // leave the queue after it: a start looks at ENABLE, MODE and START_AT as
   // they were in the bank active at the commit.
-  logic [$clog2(CMD_DEPTH + 2)-1:0] before_commit_r;  // queued commands written before the last commit
-  logic                             before_commit;
-  logic [TX_STREAMS-1:0]            snap_startable_r;
-  logic [TX_STREAMS-1:0]            snap_absolute_r;
-  logic [TX_STREAMS-1:0]            snap_timed_r;
-  logic [TX_STREAMS-1:0]            start_startable;
-  logic [TX_STREAMS-1:0]            start_absolute;
-  logic [TX_STREAMS-1:0]            start_timed;
-  logic [TX_STREAMS-1:0]            cfg_timed;
+  logic [$clog2(
+CMD_DEPTH + 2
+)-1:0] before_commit_r;  // queued commands written before the last commit
+  logic before_commit;
+  logic [TX_STREAMS-1:0] snap_startable_r;
+  logic [TX_STREAMS-1:0] snap_absolute_r;
+  logic [TX_STREAMS-1:0] snap_timed_r;
+  logic [TX_STREAMS-1:0] start_startable;
+  logic [TX_STREAMS-1:0] start_absolute;
+  logic [TX_STREAMS-1:0] start_timed;
+  logic [TX_STREAMS-1:0] cfg_timed;
 
   assign before_commit   = (before_commit_r != '0);
   assign start_startable = before_commit ? snap_startable_r : startable_r;
@@ -236,16 +238,16 @@ module vt_sched
   always_comb begin
     rsp_accept = rsp_valid && (i_tbl_rsp.bank == i_gen_bank) && stale_r[rsp_row] && !i_commit &&
         !(i_jump_wait && abs_kind[rsp_row]);
-    rsp_cfg    = cfg_from_row(i_tbl_rsp.rdata);
+    rsp_cfg = cfg_from_row(i_tbl_rsp.rdata);
   end
 
-  logic                  regen_apply;
-  logic [TX_SID_W-1:0]   regen_row_r;
-  refresh_e              regen_action_r;
-  logic                  regen_fresh;
-  stime_t                regen_key;
-  logic                  regen_write;
-  gen_row_t              regen_row;
+  logic                    regen_apply;
+  logic     [TX_SID_W-1:0] regen_row_r;
+  refresh_e                regen_action_r;
+  logic                    regen_fresh;
+  stime_t                  regen_key;
+  logic                    regen_write;
+  gen_row_t                regen_row;
 
   vt_sched_regen u_regen (
       .i_clk      (i_clk),
@@ -297,78 +299,78 @@ module vt_sched
   entry_t head;
 
   vt_sched_queue u_queue (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cand       (queue_cand),
-      .i_ins_valid  (ins_apply),
-      .i_ins        (ins_entry_r),
-      .i_pop        (pop),
-      .i_kill_valid (kill_valid),
-      .i_kill_all   (kill_all),
-      .i_kill_stream(kill_stream),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cand         (queue_cand),
+      .i_ins_valid    (ins_apply),
+      .i_ins          (ins_entry_r),
+      .i_pop          (pop),
+      .i_kill_valid   (kill_valid),
+      .i_kill_all     (kill_all),
+      .i_kill_stream  (kill_stream),
       .i_kill_absolute(abs_flush),
-      .o_head_valid (head_valid),
-      .o_head       (head)
+      .o_head_valid   (head_valid),
+      .o_head         (head)
   );
 
   // GENERATOR STAGES
-  logic       g2_seen;
-  logic [TX_SID_W-1:0] g2_stream;
-  logic       g2_apply;
-  logic       g2_absolute;
-  logic       g2_next_fresh;
-  stime_t     g2_next_key;
-  gen_row_t   g2_row;
+  logic                    g2_seen;
+  logic     [TX_SID_W-1:0] g2_stream;
+  logic                    g2_apply;
+  logic                    g2_absolute;
+  logic                    g2_next_fresh;
+  stime_t                  g2_next_key;
+  gen_row_t                g2_row;
 
   // RELEASE
-  logic                     rel_valid;
-  logic      [TX_SID_W-1:0] rel_stream;
-  stime_t                   rel_key;
-  logic                     rel_last;
-  logic                     rel_first;
-  logic                     rel_gated;
-  logic                     rel_absolute;
-  tod_t                     rel_tod_key;
-  com_row_t                 com_row;
-  logic                     release_hold;
+  logic                    rel_valid;
+  logic     [TX_SID_W-1:0] rel_stream;
+  stime_t                  rel_key;
+  logic                    rel_last;
+  logic                    rel_first;
+  logic                    rel_gated;
+  logic                    rel_absolute;
+  tod_t                    rel_tod_key;
+  com_row_t                com_row;
+  logic                    release_hold;
 
   assign release_hold = kill_valid || start_wait || abs_placing;
 
   vt_sched_release u_release (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_stime     (i_stime),
-      .i_gen_bank  (i_gen_bank),
-      .i_running   (running_r & ~parked_r & ~abs_block_none),
-      .i_stale     (stale_r | abs_block_com),
-      .i_gen_done  (gen_done_r),
-      .i_queued    (queued_r),
-      .i_gen_key   (gen_key_r),
-      .i_com_key   (com_key_r),
-      .i_head_valid(head_valid),
-      .i_head      (head),
-      .i_ins_valid (ins_valid_r),
-      .i_ins_apply (ins_apply),
-      .i_ins_entry (ins_entry_r),
-      .i_ins_pend  (ins_pend_r),
-      .i_hold      (release_hold),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_stime        (i_stime),
+      .i_gen_bank     (i_gen_bank),
+      .i_running      (running_r & ~parked_r & ~abs_block_none),
+      .i_stale        (stale_r | abs_block_com),
+      .i_gen_done     (gen_done_r),
+      .i_queued       (queued_r),
+      .i_gen_key      (gen_key_r),
+      .i_com_key      (com_key_r),
+      .i_head_valid   (head_valid),
+      .i_head         (head),
+      .i_ins_valid    (ins_valid_r),
+      .i_ins_apply    (ins_apply),
+      .i_ins_entry    (ins_entry_r),
+      .i_ins_pend     (ins_pend_r),
+      .i_hold         (release_hold),
       .i_hold_absolute(i_jump_wait),
-      .o_pop       (pop),
-      .o_rel_valid (rel_valid),
-      .o_rel_stream(rel_stream),
-      .o_rel_key   (rel_key),
-      .o_rel_last  (rel_last),
-      .o_rel_first (rel_first),
-      .o_rel_gated (rel_gated),
-      .o_rel_absolute(rel_absolute),
-      .o_rel_tod_key(rel_tod_key),
-      .o_last_valid(last_valid),
-      .o_last_key  (last_key),
-      .o_rel_bank  (o_release_bank),
-      .o_rel_row   (com_row),
-      .o_desc_valid(o_desc_valid),
-      .o_desc      (o_desc),
-      .i_desc_ready(i_desc_ready)
+      .o_pop          (pop),
+      .o_rel_valid    (rel_valid),
+      .o_rel_stream   (rel_stream),
+      .o_rel_key      (rel_key),
+      .o_rel_last     (rel_last),
+      .o_rel_first    (rel_first),
+      .o_rel_gated    (rel_gated),
+      .o_rel_absolute (rel_absolute),
+      .o_rel_tod_key  (rel_tod_key),
+      .o_last_valid   (last_valid),
+      .o_last_key     (last_key),
+      .o_rel_bank     (o_release_bank),
+      .o_rel_row      (com_row),
+      .o_desc_valid   (o_desc_valid),
+      .o_desc         (o_desc),
+      .i_desc_ready   (i_desc_ready)
   );
 
   // COMMITTED STATE RAM
@@ -391,11 +393,11 @@ module vt_sched
   assign can_generate = running_r & ~stale_r & ~gen_done_r & ~parked_r & abs_gen_ok;
 
   // TIMED START AND STOP
-  logic [TX_STREAMS-1:0] start_mask;
-  logic [TX_STREAMS-1:0] stop_mask;
-  logic                  place;
-  logic [  TX_SID_W-1:0] place_stream;
-  stime_t                place_key;
+  logic   [TX_STREAMS-1:0] start_mask;
+  logic   [TX_STREAMS-1:0] stop_mask;
+  logic                    place;
+  logic   [  TX_SID_W-1:0] place_stream;
+  stime_t                  place_key;
 
   always_comb begin
     for (int s = 0; s < TX_STREAMS; s++) begin
@@ -441,57 +443,57 @@ module vt_sched
 
   // ABSOLUTE-TIME KEYS
   vt_sched_abs u_abs (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_stime          (i_stime),
-      .i_tod            (i_tod),
-      .i_inc_ns         (i_inc_ns),
-      .i_inc_frac       (i_inc_frac),
-      .i_slew_active    (i_slew_active),
-      .i_slew_frac      (i_slew_frac),
-      .i_cfg_write      (rsp_accept),
-      .i_cfg_stream     (rsp_row),
-      .i_cfg            (abs_cfg_from_row(i_tbl_rsp.rdata)),
-      .o_cfg_absolute   (cfg_absolute),
-      .o_cfg_timed      (cfg_timed),
-      .i_running        (running_r),
-      .i_start          (start_mask),
-      .i_start_absolute (start_absolute),
-      .i_start_timed    (start_timed),
-      .i_commit         (i_commit),
-      .i_com_read_valid (com_read_valid),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_stime(i_stime),
+      .i_tod(i_tod),
+      .i_inc_ns(i_inc_ns),
+      .i_inc_frac(i_inc_frac),
+      .i_slew_active(i_slew_active),
+      .i_slew_frac(i_slew_frac),
+      .i_cfg_write(rsp_accept),
+      .i_cfg_stream(rsp_row),
+      .i_cfg(abs_cfg_from_row(i_tbl_rsp.rdata)),
+      .o_cfg_absolute(cfg_absolute),
+      .o_cfg_timed(cfg_timed),
+      .i_running(running_r),
+      .i_start(start_mask),
+      .i_start_absolute(start_absolute),
+      .i_start_timed(start_timed),
+      .i_commit(i_commit),
+      .i_com_read_valid(com_read_valid),
       .i_com_read_stream(com_read_row),
       .i_regen          (regen_apply && ((regen_action_r == REFRESH_FRESH) ||
                                          (regen_action_r == REFRESH_ADVANCE))),
-      .i_regen_stream   (regen_row_r),
-      .i_regen_fresh    (regen_action_r == REFRESH_FRESH),
-      .i_regen_placed   (placed_r[regen_row_r]),
-      .i_flush          (i_jump_wait),
-      .i_jump           (jump_event),
-      .i_take           (pick_valid),
-      .i_take_stream    (pick_stream),
-      .i_gen            (g2_seen),
-      .i_gen_stream     (g2_stream),
-      .i_read_stream    (g1_stream),
-      .o_read_tkey      (g1_tod_key),
-      .o_absolute       (abs_kind),
-      .o_timed          (timed_kind),
-      .o_gen_ok         (abs_gen_ok),
-      .o_block_none     (abs_block_none),
-      .o_block_com      (abs_block_com),
-      .o_done           (abs_done),
-      .o_placing        (abs_placing),
-      .o_place          (abs_place),
-      .o_place_stream   (abs_place_stream),
-      .o_place_key      (abs_place_key),
-      .i_last_valid     (last_valid),
-      .i_last_key       (last_key),
-      .i_rel_valid      (rel_valid),
-      .i_rel_stream     (rel_stream),
-      .i_rel_absolute   (rel_absolute),
-      .i_rel_tod_key    (rel_tod_key),
-      .i_skip_sel       (i_abs_skip_sel),
-      .o_skip_count     (o_abs_skip_count)
+      .i_regen_stream(regen_row_r),
+      .i_regen_fresh(regen_action_r == REFRESH_FRESH),
+      .i_regen_placed(placed_r[regen_row_r]),
+      .i_flush(i_jump_wait),
+      .i_jump(jump_event),
+      .i_take(pick_valid),
+      .i_take_stream(pick_stream),
+      .i_gen(g2_seen),
+      .i_gen_stream(g2_stream),
+      .i_read_stream(g1_stream),
+      .o_read_tkey(g1_tod_key),
+      .o_absolute(abs_kind),
+      .o_timed(timed_kind),
+      .o_gen_ok(abs_gen_ok),
+      .o_block_none(abs_block_none),
+      .o_block_com(abs_block_com),
+      .o_done(abs_done),
+      .o_placing(abs_placing),
+      .o_place(abs_place),
+      .o_place_stream(abs_place_stream),
+      .o_place_key(abs_place_key),
+      .i_last_valid(last_valid),
+      .i_last_key(last_key),
+      .i_rel_valid(rel_valid),
+      .i_rel_stream(rel_stream),
+      .i_rel_absolute(rel_absolute),
+      .i_rel_tod_key(rel_tod_key),
+      .i_skip_sel(i_abs_skip_sel),
+      .o_skip_count(o_abs_skip_count)
   );
 
   // GATED FRAMES

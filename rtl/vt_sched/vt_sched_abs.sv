@@ -3,61 +3,61 @@ module vt_sched_abs
   import vt_pkg::*;
   import vt_sched_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  stime_t                         i_stime,
-    input  tod_t                           i_tod,
-    input  logic        [  INC_NS_W-1:0]   i_inc_ns,
-    input  logic        [    FRAC_W-1:0]   i_inc_frac,
-    input  logic                           i_slew_active,
-    input  logic        [    FRAC_W-1:0]   i_slew_frac,
+    input logic i_clk,
+    input logic i_rst_n,
+    input stime_t i_stime,
+    input tod_t i_tod,
+    input logic [INC_NS_W-1:0] i_inc_ns,
+    input logic [FRAC_W-1:0] i_inc_frac,
+    input logic i_slew_active,
+    input logic [FRAC_W-1:0] i_slew_frac,
     // Rows of the active bank
-    input  logic                           i_cfg_write,
-    input  logic        [  TX_SID_W-1:0]   i_cfg_stream,
-    input  abs_cfg_t                       i_cfg,
-    output logic        [TX_STREAMS-1:0]   o_cfg_absolute,
-    output logic        [TX_STREAMS-1:0]   o_cfg_timed,
+    input logic i_cfg_write,
+    input logic [TX_SID_W-1:0] i_cfg_stream,
+    input abs_cfg_t i_cfg,
+    output logic [TX_STREAMS-1:0] o_cfg_absolute,
+    output logic [TX_STREAMS-1:0] o_cfg_timed,
     // Stream events
-    input  logic        [TX_STREAMS-1:0]   i_running,
-    input  logic        [TX_STREAMS-1:0]   i_start,
-    input  logic        [TX_STREAMS-1:0]   i_start_absolute,  // MODE and START_AT the start looks at
-    input  logic        [TX_STREAMS-1:0]   i_start_timed,
-    input  logic                           i_commit,
-    input  logic                           i_com_read_valid,
-    input  logic        [  TX_SID_W-1:0]   i_com_read_stream,
-    input  logic                           i_regen,
-    input  logic        [  TX_SID_W-1:0]   i_regen_stream,
-    input  logic                           i_regen_fresh,
-    input  logic                           i_regen_placed,  // frame 0 of a timed start is placed
-    input  logic                           i_flush,          // SET or STEP pending
-    input  logic                           i_jump,           // first cycle on the new base
+    input logic [TX_STREAMS-1:0] i_running,
+    input logic [TX_STREAMS-1:0] i_start,
+    input logic [TX_STREAMS-1:0] i_start_absolute,  // MODE and START_AT the start looks at
+    input logic [TX_STREAMS-1:0] i_start_timed,
+    input logic i_commit,
+    input logic i_com_read_valid,
+    input logic [TX_SID_W-1:0] i_com_read_stream,
+    input logic i_regen,
+    input logic [TX_SID_W-1:0] i_regen_stream,
+    input logic i_regen_fresh,
+    input logic i_regen_placed,  // frame 0 of a timed start is placed
+    input logic i_flush,  // SET or STEP pending
+    input logic i_jump,  // first cycle on the new base
     // Generator
-    input  logic                           i_take,
-    input  logic        [  TX_SID_W-1:0]   i_take_stream,
-    input  logic                           i_gen,
-    input  logic        [  TX_SID_W-1:0]   i_gen_stream,
-    input  logic        [  TX_SID_W-1:0]   i_read_stream,
-    output tod_t                           o_read_tkey,
-    output logic        [TX_STREAMS-1:0]   o_absolute,
-    output logic        [TX_STREAMS-1:0]   o_timed,
-    output logic        [TX_STREAMS-1:0]   o_gen_ok,
-    output logic        [TX_STREAMS-1:0]   o_block_none,  // no bound on the next key
-    output logic        [TX_STREAMS-1:0]   o_block_com,  // next key bounded by the last released one
-    output logic        [TX_STREAMS-1:0]   o_done,
-    output logic                           o_placing,  // a key is placed: hold the release
-    output logic                           o_place,
-    output logic        [  TX_SID_W-1:0]   o_place_stream,
-    output stime_t                         o_place_key,
-    input  logic                           i_last_valid,
-    input  stime_t                         i_last_key,
+    input logic i_take,
+    input logic [TX_SID_W-1:0] i_take_stream,
+    input logic i_gen,
+    input logic [TX_SID_W-1:0] i_gen_stream,
+    input logic [TX_SID_W-1:0] i_read_stream,
+    output tod_t o_read_tkey,
+    output logic [TX_STREAMS-1:0] o_absolute,
+    output logic [TX_STREAMS-1:0] o_timed,
+    output logic [TX_STREAMS-1:0] o_gen_ok,
+    output logic [TX_STREAMS-1:0] o_block_none,  // no bound on the next key
+    output logic [TX_STREAMS-1:0] o_block_com,  // next key bounded by the last released one
+    output logic [TX_STREAMS-1:0] o_done,
+    output logic o_placing,  // a key is placed: hold the release
+    output logic o_place,
+    output logic [TX_SID_W-1:0] o_place_stream,
+    output stime_t o_place_key,
+    input logic i_last_valid,
+    input stime_t i_last_key,
     // Release
-    input  logic                           i_rel_valid,
-    input  logic        [  TX_SID_W-1:0]   i_rel_stream,
-    input  logic                           i_rel_absolute,
-    input  tod_t                           i_rel_tod_key,
+    input logic i_rel_valid,
+    input logic [TX_SID_W-1:0] i_rel_stream,
+    input logic i_rel_absolute,
+    input tod_t i_rel_tod_key,
     // Skip count
-    input  logic        [  TX_SID_W-1:0]   i_skip_sel,
-    output logic        [    SKIP_W-1:0]   o_skip_count
+    input logic [TX_SID_W-1:0] i_skip_sel,
+    output logic [SKIP_W-1:0] o_skip_count
 );
 
   localparam int GROUP_W = 16;
@@ -95,43 +95,43 @@ module vt_sched_abs
   } skip_limit_e;
 
   // PER-STREAM STATE
-  kind_e                          kind_r         [TX_STREAMS];
-  kind_e                          kind_nxt       [TX_STREAMS];
-  key_state_e                     state_r        [TX_STREAMS];
-  key_state_e                     state_nxt      [TX_STREAMS];
-  skip_limit_e                      skip_limit_r     [TX_STREAMS];
-  skip_limit_e                      skip_limit_nxt   [TX_STREAMS];
-  logic        [TX_STREAMS-1:0]   jump_pending_r;  // regenerate with the skip of a SET or STEP
-  logic        [TX_STREAMS-1:0]   jump_pending_nxt;
-  logic        [TX_STREAMS-1:0]   busy_r;  // an operation is in the pipeline or the divider
-  logic        [TX_STREAMS-1:0]   busy_nxt;
-  logic        [TX_STREAMS-1:0]   void_r;  // the operation in flight is out of date
-  logic        [TX_STREAMS-1:0]   void_nxt;
-  logic        [TX_STREAMS-1:0]   taken_r;  // picked for generation
-  logic        [TX_STREAMS-1:0]   taken_nxt;
-  logic        [TX_STREAMS-1:0]   used_r;  // a key was released or skipped since the start
-  logic        [TX_STREAMS-1:0]   used_nxt;
-  logic        [TX_STREAMS-1:0]   count_clear_r;  // skip count reads 0
-  logic        [TX_STREAMS-1:0]   count_clear_nxt;
-  logic        [TX_STREAMS-1:0]   cfg_absolute_r;
-  logic        [TX_STREAMS-1:0]   cfg_timed_r;
-  tod_t                           tkey_r         [TX_STREAMS];  // key of the next frame
-  tod_t                           tkey_nxt       [TX_STREAMS];
-  logic                           flush_r;
+  kind_e kind_r[TX_STREAMS];
+  kind_e kind_nxt[TX_STREAMS];
+  key_state_e state_r[TX_STREAMS];
+  key_state_e state_nxt[TX_STREAMS];
+  skip_limit_e skip_limit_r[TX_STREAMS];
+  skip_limit_e skip_limit_nxt[TX_STREAMS];
+  logic [TX_STREAMS-1:0] jump_pending_r;  // regenerate with the skip of a SET or STEP
+  logic [TX_STREAMS-1:0] jump_pending_nxt;
+  logic [TX_STREAMS-1:0] busy_r;  // an operation is in the pipeline or the divider
+  logic [TX_STREAMS-1:0] busy_nxt;
+  logic [TX_STREAMS-1:0] void_r;  // the operation in flight is out of date
+  logic [TX_STREAMS-1:0] void_nxt;
+  logic [TX_STREAMS-1:0] taken_r;  // picked for generation
+  logic [TX_STREAMS-1:0] taken_nxt;
+  logic [TX_STREAMS-1:0] used_r;  // a key was released or skipped since the start
+  logic [TX_STREAMS-1:0] used_nxt;
+  logic [TX_STREAMS-1:0] count_clear_r;  // skip count reads 0
+  logic [TX_STREAMS-1:0] count_clear_nxt;
+  logic [TX_STREAMS-1:0] cfg_absolute_r;
+  logic [TX_STREAMS-1:0] cfg_timed_r;
+  tod_t tkey_r[TX_STREAMS];  // key of the next frame
+  tod_t tkey_nxt[TX_STREAMS];
+  logic flush_r;
 
   // SKIP LIMITS
-  tod_t            start_limit_r;  // T + 2,400 ns
-  tod_t            now_limit_r;
-  tod_t            jump_limit_r;  // T(m)
-  logic [  NS_W-1:0] limit_ns_r;
-  logic [  NS_W+1:0] limit_wrap_r;
-  logic [ SEC_W-1:0] limit_sec_r;
+  tod_t start_limit_r;  // T + 2,400 ns
+  tod_t now_limit_r;
+  tod_t jump_limit_r;  // T(m)
+  logic [NS_W-1:0] limit_ns_r;
+  logic [NS_W+1:0] limit_wrap_r;
+  logic [SEC_W-1:0] limit_sec_r;
   logic [FRAC_W-1:0] limit_frac_r;
 
   always_ff @(posedge i_clk) begin
-    limit_sec_r  <= i_tod.sec;
+    limit_sec_r <= i_tod.sec;
     limit_frac_r <= i_tod.frac;
-    limit_ns_r   <= i_tod.ns + START_SKIP_NS;
+    limit_ns_r <= i_tod.ns + START_SKIP_NS;
     limit_wrap_r <= {2'b00, i_tod.ns} + (NS_W + 2)'(START_SKIP_NS) - {2'b00, NS_PER_SEC};
     start_limit_r.frac <= limit_frac_r;
     if (!limit_wrap_r[NS_W+1]) begin
@@ -148,8 +148,8 @@ module vt_sched_abs
   end
 
   // CONFIGURATION CACHE
-  logic                       issue;
-  logic [       TX_SID_W-1:0] issue_stream;
+  logic                        issue;
+  logic [        TX_SID_W-1:0] issue_stream;
   logic [$bits(abs_cfg_t)-1:0] cfg_rdata;
 
   vt_ram_1r1w #(
@@ -182,14 +182,14 @@ module vt_sched_abs
   // COMMITTED KEYS
   // The last key released or skipped, read for the refresh one cycle ahead of
   // its row. A write to the row read in the same cycle is forwarded.
-  logic                  com_we;
-  logic [  TX_SID_W-1:0] com_waddr;
-  tod_t                  com_wdata;
-  logic [     TOD_W-1:0] com_rdata;
-  logic                  com_fwd_r;
-  tod_t                  com_fwd_r_data;
-  tod_t                  com_read;
-  tod_t                  regen_com_r;
+  logic                com_we;
+  logic [TX_SID_W-1:0] com_waddr;
+  tod_t                com_wdata;
+  logic [   TOD_W-1:0] com_rdata;
+  logic                com_fwd_r;
+  tod_t                com_fwd_r_data;
+  tod_t                com_read;
+  tod_t                regen_com_r;
 
   vt_ram_1r1w #(
       .WIDTH(TOD_W),
@@ -225,12 +225,12 @@ module vt_sched_abs
   // The lowest stream with work of each group of 16 is registered, then the
   // groups take turns, starting after the last one served. A winner that has
   // since gone busy is passed over.
-  logic [TX_STREAMS-1:0] want;
-  logic [    GROUPS-1:0] group_any_r;
-  logic [  MEMBER_W-1:0] group_member_r [GROUPS];
-  logic [    GROUPS-1:0] group_take;
-  logic [  TX_SID_W-1:0] group_stream   [GROUPS];
-  logic                  divider_free;
+  logic [ TX_STREAMS-1:0] want;
+  logic [     GROUPS-1:0] group_any_r;
+  logic [   MEMBER_W-1:0] group_member_r                [GROUPS];
+  logic [     GROUPS-1:0] group_take;
+  logic [   TX_SID_W-1:0] group_stream                  [GROUPS];
+  logic                   divider_free;
   logic [GROUP_IDX_W-1:0] turn_r;  // group served first
   logic [GROUP_IDX_W-1:0] issue_group;
 
@@ -248,7 +248,7 @@ module vt_sched_abs
     issue = 1'b0;
     issue_group = '0;
     for (int offset = GROUPS - 1; offset >= 0; offset--) begin
-      if (group_take[GROUP_IDX_W'(turn_r + GROUP_IDX_W'(offset))]) begin
+      if (group_take[GROUP_IDX_W'(turn_r+GROUP_IDX_W'(offset))]) begin
         issue = 1'b1;
         issue_group = GROUP_IDX_W'(turn_r + GROUP_IDX_W'(offset));
       end
@@ -295,8 +295,8 @@ module vt_sched_abs
   // stage 3 picks the new key, stage 4 compares it with STOP and the skip
   // limit, and stage 5 sends it to the converter, the divider or back to the
   // stream.
-  logic                  s0_valid_r;
-  logic [TX_SID_W-1:0]   s0_stream_r;
+  logic                s0_valid_r;
+  logic [TX_SID_W-1:0] s0_stream_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -307,13 +307,13 @@ module vt_sched_abs
     s0_stream_r <= issue_stream;
   end
 
-  logic                  s1_valid_r;
-  logic [TX_SID_W-1:0]   s1_stream_r;
-  key_state_e            s1_op_r;
-  tod_t                  s1_tkey_r;
-  skip_limit_e             s1_limit_r;
-  kind_e                 s1_kind_r;
-  abs_cfg_t              s1_cfg_r;
+  logic                       s1_valid_r;
+  logic        [TX_SID_W-1:0] s1_stream_r;
+  key_state_e                 s1_op_r;
+  tod_t                       s1_tkey_r;
+  skip_limit_e                s1_limit_r;
+  kind_e                      s1_kind_r;
+  abs_cfg_t                   s1_cfg_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -324,19 +324,19 @@ module vt_sched_abs
     s1_stream_r <= s0_stream_r;
     s1_op_r     <= state_r[s0_stream_r];
     s1_tkey_r   <= tkey_r[s0_stream_r];
-    s1_limit_r    <= skip_limit_r[s0_stream_r];
+    s1_limit_r  <= skip_limit_r[s0_stream_r];
     s1_kind_r   <= kind_r[s0_stream_r];
-    s1_cfg_r      <= abs_cfg_t'(cfg_rdata);
+    s1_cfg_r    <= abs_cfg_t'(cfg_rdata);
   end
 
-  logic                  s2_valid_r;
-  logic [TX_SID_W-1:0]   s2_stream_r;
-  key_state_e            s2_op_r;
-  tod_t                  s2_tkey_r;
-  skip_limit_e             s2_limit_r;
-  kind_e                 s2_kind_r;
-  abs_cfg_t              s2_cfg_r;
-  tod_sum_t              s2_sum_r;
+  logic                       s2_valid_r;
+  logic        [TX_SID_W-1:0] s2_stream_r;
+  key_state_e                 s2_op_r;
+  tod_t                       s2_tkey_r;
+  skip_limit_e                s2_limit_r;
+  kind_e                      s2_kind_r;
+  abs_cfg_t                   s2_cfg_r;
+  tod_sum_t                   s2_sum_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -347,23 +347,23 @@ module vt_sched_abs
     s2_stream_r <= s1_stream_r;
     s2_op_r     <= s1_op_r;
     s2_tkey_r   <= s1_tkey_r;
-    s2_limit_r    <= s1_limit_r;
+    s2_limit_r  <= s1_limit_r;
     s2_kind_r   <= s1_kind_r;
     s2_cfg_r    <= s1_cfg_r;
     s2_sum_r    <= tod_sum_terms(s1_tkey_r, s1_cfg_r.period);
   end
 
-  wire unused_s2_mode = s2_cfg_r.absolute ^ s2_cfg_r.start_at;
+  wire                        unused_s2_mode = s2_cfg_r.absolute ^ s2_cfg_r.start_at;
 
-  logic                  s3_valid_r;
-  logic [TX_SID_W-1:0]   s3_stream_r;
-  key_state_e            s3_op_r;
-  tod_t                  s3_key_r;
-  skip_limit_e             s3_limit_r;
-  kind_e                 s3_kind_r;
-  tod_t                  s3_period_r;
-  tod_t                  s3_stop_r;
-  logic                  s3_stop_at_r;
+  logic                       s3_valid_r;
+  logic        [TX_SID_W-1:0] s3_stream_r;
+  key_state_e                 s3_op_r;
+  tod_t                       s3_key_r;
+  skip_limit_e                s3_limit_r;
+  kind_e                      s3_kind_r;
+  tod_t                       s3_period_r;
+  tod_t                       s3_stop_r;
+  logic                       s3_stop_at_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -371,12 +371,12 @@ module vt_sched_abs
     end else begin
       s3_valid_r <= s2_valid_r;
     end
-    s3_stream_r <= s2_stream_r;
-    s3_op_r     <= s2_op_r;
-    s3_limit_r    <= s2_limit_r;
-    s3_kind_r   <= s2_kind_r;
-    s3_period_r <= s2_cfg_r.period;
-    s3_stop_r   <= s2_cfg_r.stop;
+    s3_stream_r  <= s2_stream_r;
+    s3_op_r      <= s2_op_r;
+    s3_limit_r   <= s2_limit_r;
+    s3_kind_r    <= s2_kind_r;
+    s3_period_r  <= s2_cfg_r.period;
+    s3_stop_r    <= s2_cfg_r.stop;
     s3_stop_at_r <= s2_cfg_r.stop_at;
     case (s2_op_r)
       KEY_INIT:    s3_key_r <= s2_cfg_r.start;
@@ -385,15 +385,15 @@ module vt_sched_abs
     endcase
   end
 
-  logic                  s4_valid_r;
-  logic [TX_SID_W-1:0]   s4_stream_r;
-  key_state_e            s4_op_r;
-  tod_t                  s4_key_r;
-  tod_t                  s4_limit_r;
-  tod_t                  s4_period_r;
-  kind_e                 s4_kind_r;
-  logic                  s4_stop_r;
-  logic                  s4_skip_r;
+  logic                      s4_valid_r;
+  logic       [TX_SID_W-1:0] s4_stream_r;
+  key_state_e                s4_op_r;
+  tod_t                      s4_key_r;
+  tod_t                      s4_limit_r;
+  tod_t                      s4_period_r;
+  kind_e                     s4_kind_r;
+  logic                      s4_stop_r;
+  logic                      s4_skip_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -411,8 +411,7 @@ module vt_sched_abs
       SKIP_NOW:  s4_limit_r <= now_limit_r;
       default:   s4_limit_r <= start_limit_r;
     endcase
-    s4_stop_r   <= (s3_kind_r == KIND_ABSOLUTE) && s3_stop_at_r &&
-        !tod_earlier(s3_key_r, s3_stop_r);
+    s4_stop_r <= (s3_kind_r == KIND_ABSOLUTE) && s3_stop_at_r && !tod_earlier(s3_key_r, s3_stop_r);
     case (s3_limit_r)
       SKIP_START: s4_skip_r <= tod_earlier(s3_key_r, start_limit_r);
       SKIP_JUMP:  s4_skip_r <= tod_earlier(s3_key_r, jump_limit_r);
@@ -450,14 +449,14 @@ module vt_sched_abs
   // CONVERTER
   // A slew that speeds the time of day up is taken into the increment and a
   // slowing one is left out, so the predicted column is never late.
-  logic [INC_NS_W+FRAC_W-1:0] fast_inc_r;
-  logic                       conv_valid;
-  logic                       conv_flag;
-  logic [      TX_SID_W-1:0]  conv_stream;
-  logic                       conv_near;
-  stime_t                     conv_key;
+  logic   [INC_NS_W+FRAC_W-1:0] fast_inc_r;
+  logic                         conv_valid;
+  logic                         conv_flag;
+  logic   [       TX_SID_W-1:0] conv_stream;
+  logic                         conv_near;
+  stime_t                       conv_key;
 
-  wire unused_conv_flag = conv_flag;
+  wire                          unused_conv_flag = conv_flag;
 
   always_ff @(posedge i_clk) begin
     fast_inc_r <= {i_inc_ns, i_inc_frac} +
@@ -485,10 +484,10 @@ module vt_sched_abs
   );
 
   // PLACEMENT
-  logic                place_valid_r;
-  logic [TX_SID_W-1:0] place_stream_r;
-  logic                place_near_r;
-  stime_t              place_column_r;  // one column before the predicted one
+  logic                  place_valid_r;
+  logic   [TX_SID_W-1:0] place_stream_r;
+  logic                  place_near_r;
+  stime_t                place_column_r;  // one column before the predicted one
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -508,7 +507,7 @@ module vt_sched_abs
 
   always_comb begin
     o_place_stream = place_stream_r;
-    o_place_key    = (i_last_valid && key_earlier(place_column_r, i_last_key)) ? i_last_key :
+    o_place_key = (i_last_valid && key_earlier(place_column_r, i_last_key)) ? i_last_key :
         place_column_r;
     o_place = place_valid_r && place_near_r && !void_r[place_stream_r] &&
         ((state_r[place_stream_r] == KEY_CONVERT) || (state_r[place_stream_r] == KEY_RETRY));
@@ -551,13 +550,13 @@ module vt_sched_abs
   apply_e                apply_r;
   logic                  apply_live_r;  // the count was written, so the key must follow
   logic                  count_we;
-  logic [  SKIP_W-1:0]   count_wdata;
+  logic   [  SKIP_W-1:0] count_wdata;
   logic                  count_re;
-  logic [TX_SID_W-1:0]   count_raddr;
-  logic [  SKIP_W-1:0]   count_rdata;
+  logic   [TX_SID_W-1:0] count_raddr;
+  logic   [  SKIP_W-1:0] count_rdata;
   logic                  host_read_r;
-  logic [TX_SID_W-1:0]   host_sel_r;
-  logic [  SKIP_W-1:0]   skip_count_r;
+  logic   [TX_SID_W-1:0] host_sel_r;
+  logic   [  SKIP_W-1:0] skip_count_r;
   logic                  div_apply;
 
   assign count_re    = i_rst_n;
@@ -578,14 +577,14 @@ module vt_sched_abs
   );
 
   always_comb begin
-    count_we    = i_rst_n && (apply_r == APPLY_WRITE) && !void_r[div_stream];
+    count_we = i_rst_n && (apply_r == APPLY_WRITE) && !void_r[div_stream];
     count_wdata = (count_clear_r[div_stream] ? '0 : count_rdata) + div_count;
-    div_apply   = count_we;
-    div_ack     = (apply_r == APPLY_KEY) && !(i_rel_valid && i_rel_absolute);
+    div_apply = count_we;
+    div_ack = (apply_r == APPLY_KEY) && !(i_rel_valid && i_rel_absolute);
     com_we      = i_rst_n &&
         ((i_rel_valid && i_rel_absolute) || ((apply_r == APPLY_KEY) && apply_live_r));
-    com_waddr   = (i_rel_valid && i_rel_absolute) ? i_rel_stream : div_stream;
-    com_wdata   = (i_rel_valid && i_rel_absolute) ? i_rel_tod_key : div_last;
+    com_waddr = (i_rel_valid && i_rel_absolute) ? i_rel_stream : div_stream;
+    com_wdata = (i_rel_valid && i_rel_absolute) ? i_rel_tod_key : div_last;
   end
 
   always_ff @(posedge i_clk) begin
@@ -624,16 +623,16 @@ module vt_sched_abs
   logic                scan_even_r;
 
   always_comb begin
-    kind_nxt        = kind_r;
-    state_nxt       = state_r;
-    skip_limit_nxt    = skip_limit_r;
-    jump_pending_nxt   = jump_pending_r;
-    busy_nxt        = busy_r;
-    void_nxt        = void_r;
-    taken_nxt       = taken_r;
-    used_nxt        = used_r;
-    count_clear_nxt = count_clear_r;
-    tkey_nxt        = tkey_r;
+    kind_nxt         = kind_r;
+    state_nxt        = state_r;
+    skip_limit_nxt   = skip_limit_r;
+    jump_pending_nxt = jump_pending_r;
+    busy_nxt         = busy_r;
+    void_nxt         = void_r;
+    taken_nxt        = taken_r;
+    used_nxt         = used_r;
+    count_clear_nxt  = count_clear_r;
+    tkey_nxt         = tkey_r;
 
     if (issue) begin
       busy_nxt[issue_stream] = 1'b1;
@@ -667,7 +666,7 @@ module vt_sched_abs
       busy_nxt[place_stream_r] = 1'b0;
       if (!void_r[place_stream_r] &&
           ((state_r[place_stream_r] == KEY_CONVERT) || (state_r[place_stream_r] == KEY_RETRY))) begin
-        state_nxt[place_stream_r]     = place_near_r ? KEY_READY : KEY_FAR;
+        state_nxt[place_stream_r]        = place_near_r ? KEY_READY : KEY_FAR;
         jump_pending_nxt[place_stream_r] = 1'b0;
       end
     end
@@ -675,7 +674,7 @@ module vt_sched_abs
     if (div_apply) begin
       tkey_nxt[div_stream]        = div_last;
       state_nxt[div_stream]       = KEY_ADVANCE;
-      skip_limit_nxt[div_stream]    = SKIP_NONE;
+      skip_limit_nxt[div_stream]  = SKIP_NONE;
       used_nxt[div_stream]        = 1'b1;
       count_clear_nxt[div_stream] = 1'b0;
     end
@@ -731,13 +730,13 @@ module vt_sched_abs
         end else begin
           kind_nxt[s] = KIND_NONE;
         end
-        state_nxt[s]       = (i_start_absolute[s] || i_start_timed[s]) ? KEY_INIT : KEY_IDLE;
-        skip_limit_nxt[s]    = SKIP_START;
-        jump_pending_nxt[s]   = 1'b0;
-        void_nxt[s]        = busy_r[s];
-        taken_nxt[s]       = 1'b0;
-        used_nxt[s]        = 1'b0;
-        count_clear_nxt[s] = 1'b1;
+        state_nxt[s]        = (i_start_absolute[s] || i_start_timed[s]) ? KEY_INIT : KEY_IDLE;
+        skip_limit_nxt[s]   = SKIP_START;
+        jump_pending_nxt[s] = 1'b0;
+        void_nxt[s]         = busy_r[s];
+        taken_nxt[s]        = 1'b0;
+        used_nxt[s]         = 1'b0;
+        count_clear_nxt[s]  = 1'b1;
       end
     end
 
@@ -761,34 +760,34 @@ module vt_sched_abs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = 0; s < TX_STREAMS; s++) begin
-        kind_r[s]     <= KIND_NONE;
-        state_r[s]    <= KEY_IDLE;
+        kind_r[s]       <= KIND_NONE;
+        state_r[s]      <= KEY_IDLE;
         skip_limit_r[s] <= SKIP_NONE;
       end
-      jump_pending_r   <= '0;
-      busy_r        <= '0;
-      void_r        <= '0;
-      taken_r       <= '0;
-      used_r        <= '0;
-      count_clear_r <= '1;
-      scan_r        <= '0;
-      scan_even_r   <= 1'b0;
-      flush_r       <= 1'b0;
+      jump_pending_r <= '0;
+      busy_r         <= '0;
+      void_r         <= '0;
+      taken_r        <= '0;
+      used_r         <= '0;
+      count_clear_r  <= '1;
+      scan_r         <= '0;
+      scan_even_r    <= 1'b0;
+      flush_r        <= 1'b0;
     end else begin
-      kind_r        <= kind_nxt;
-      state_r       <= state_nxt;
-      skip_limit_r    <= skip_limit_nxt;
-      jump_pending_r   <= jump_pending_nxt;
-      busy_r        <= busy_nxt;
-      void_r        <= void_nxt;
-      taken_r       <= taken_nxt;
-      used_r        <= used_nxt;
-      count_clear_r <= count_clear_nxt;
-      scan_even_r   <= !scan_even_r;
+      kind_r         <= kind_nxt;
+      state_r        <= state_nxt;
+      skip_limit_r   <= skip_limit_nxt;
+      jump_pending_r <= jump_pending_nxt;
+      busy_r         <= busy_nxt;
+      void_r         <= void_nxt;
+      taken_r        <= taken_nxt;
+      used_r         <= used_nxt;
+      count_clear_r  <= count_clear_nxt;
+      scan_even_r    <= !scan_even_r;
       if (scan_even_r) begin
         scan_r <= scan_r + 1'b1;
       end
-      flush_r       <= i_flush;
+      flush_r <= i_flush;
     end
   end
 
@@ -800,7 +799,7 @@ module vt_sched_abs
   always_comb begin
     for (int s = 0; s < TX_STREAMS; s++) begin
       o_absolute[s] = (kind_r[s] == KIND_ABSOLUTE);
-      o_timed[s]    = (kind_r[s] == KIND_TIMED);
+      o_timed[s] = (kind_r[s] == KIND_TIMED);
       // While its next key is being worked out, a stream bounds it by its last
       // released key, except after a SET or STEP, when the keys may have
       // moved anywhere. A far key needs no bound.
@@ -809,7 +808,7 @@ module vt_sched_abs
            (state_r[s] == KEY_IDLE) || flush_r || jump_pending_r[s]);
       o_block_com[s] = (kind_r[s] == KIND_ABSOLUTE) && !o_block_none[s] &&
           (state_r[s] != KEY_READY);
-      o_done[s]     = (kind_r[s] == KIND_ABSOLUTE) && (state_r[s] == KEY_DONE);
+      o_done[s] = (kind_r[s] == KIND_ABSOLUTE) && (state_r[s] == KEY_DONE);
       case (kind_r[s])
         KIND_ABSOLUTE: o_gen_ok[s] = (state_r[s] == KEY_READY) && !taken_r[s];
         KIND_TIMED:    o_gen_ok[s] = (state_r[s] == KEY_LOADED);

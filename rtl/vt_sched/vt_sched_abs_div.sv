@@ -3,19 +3,19 @@ module vt_sched_abs_div
   import vt_pkg::*;
   import vt_sched_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_valid,
-    input  logic   [TX_SID_W-1:0] i_stream,
-    input  tod_t                  i_first,   // first candidate key, earlier than i_limit
-    input  tod_t                  i_period,
-    input  tod_t                  i_limit,
-    output logic                  o_idle,
-    output logic                  o_valid,
-    output logic   [TX_SID_W-1:0] o_stream,
-    output tod_t                  o_last,    // key of the last index skipped
-    output logic   [  SKIP_W-1:0] o_count,   // indices skipped, wrapping
-    input  logic                  i_ack
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_valid,
+    input  logic [TX_SID_W-1:0] i_stream,
+    input  tod_t                i_first,   // first candidate key, earlier than i_limit
+    input  tod_t                i_period,
+    input  tod_t                i_limit,
+    output logic                o_idle,
+    output logic                o_valid,
+    output logic [TX_SID_W-1:0] o_stream,
+    output tod_t                o_last,    // key of the last index skipped
+    output logic [  SKIP_W-1:0] o_count,   // indices skipped, wrapping
+    input  logic                i_ack
 );
 
   // With D = limit - first, the indices first + i * period for i = 0 to
@@ -46,31 +46,31 @@ module vt_sched_abs_div
     DIV_DONE
   } div_state_e;
 
-  div_state_e                 state_r;
-  logic        [TX_SID_W-1:0] stream_r;
-  wide_t                      low_r;     // limit less one fraction unit
-  wide_t                      first_r;
-  wide_t                      rest_r;    // difference, then remainder
-  wide_t                      step_r;    // period times 2^index
-  wide_t                      double_r;
-  logic        [  STEP_W-1:0] index_r;
-  logic        [  SKIP_W-1:0] quot_r;
-  logic                       sub_wait_r;  // operands were set last cycle
+  div_state_e                state_r;
+  logic       [TX_SID_W-1:0] stream_r;
+  wide_t                     low_r;  // limit less one fraction unit
+  wide_t                     first_r;
+  wide_t                     rest_r;  // difference, then remainder
+  wide_t                     step_r;  // period times 2^index
+  wide_t                     double_r;
+  logic       [  STEP_W-1:0] index_r;
+  logic       [  SKIP_W-1:0] quot_r;
+  logic                      sub_wait_r;  // operands were set last cycle
 
   // SHARED SUBTRACTER
   // One cycle forms the carry-select terms, the next picks the difference and
   // its sign.
-  wide_t                      sub_a;
-  wide_t                      sub_b;
-  logic        [    FRAC_W:0] frac_d_r;
-  logic        [    NS_W+1:0] ns_plain_r;
-  logic        [    NS_W+1:0] ns_borrow_r;
-  logic        [    NS_W-1:0] ns_plain_wrap_r;
-  logic        [    NS_W-1:0] ns_borrow_wrap_r;
-  logic        [    WSEC_W:0] sec_plain_r;
-  logic        [    WSEC_W:0] sec_borrow_r;
-  wide_t                      sub_diff;
-  logic                       sub_neg;
+  wide_t                     sub_a;
+  wide_t                     sub_b;
+  logic       [    FRAC_W:0] frac_d_r;
+  logic       [    NS_W+1:0] ns_plain_r;
+  logic       [    NS_W+1:0] ns_borrow_r;
+  logic       [    NS_W-1:0] ns_plain_wrap_r;
+  logic       [    NS_W-1:0] ns_borrow_wrap_r;
+  logic       [    WSEC_W:0] sec_plain_r;
+  logic       [    WSEC_W:0] sec_borrow_r;
+  wide_t                     sub_diff;
+  logic                      sub_neg;
 
   always_comb begin
     sub_a = rest_r;
@@ -122,10 +122,10 @@ module vt_sched_abs_div
   end
 
   // DOUBLE AND HALVE
-  wide_t           doubled;
-  wide_t           halved;
-  logic [NS_W:0]   ns_twice;
-  logic [NS_W+1:0] ns_twice_wrap;
+  wide_t            doubled;
+  wide_t            halved;
+  logic  [  NS_W:0] ns_twice;
+  logic  [NS_W+1:0] ns_twice_wrap;
 
   always_comb begin
     doubled.frac  = {step_r.frac[FRAC_W-2:0], 1'b0};

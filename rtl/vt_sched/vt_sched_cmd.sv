@@ -5,15 +5,15 @@ module vt_sched_cmd
 #(
     parameter int DEPTH = 8
 ) (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
-    input  stime_t      i_stime,
-    input  stream_cmd_t i_cmd,
-    output logic        o_valid,
-    output cmd_t        o_cmd,
-    input  logic        i_ready,
-    output logic        o_accept,
-    output logic [$clog2(DEPTH + 2)-1:0] o_pending  // commands not yet acted on
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  stime_t                              i_stime,
+    input  stream_cmd_t                         i_cmd,
+    output logic                                o_valid,
+    output cmd_t                                o_cmd,
+    input  logic                                i_ready,
+    output logic                                o_accept,
+    output logic        [$clog2(DEPTH + 2)-1:0] o_pending  // commands not yet acted on
 );
 
   // ARRIVAL
@@ -72,7 +72,7 @@ module vt_sched_cmd
   // The host port holds a STREAM_CMD write while this is low. Two commands can
   // still be on their way here when it falls, so it falls two entries early.
   // It is low in reset, because the arrival stage drops a command then.
-  assign o_accept = i_rst_n && (fill < $bits(fill)'(DEPTH - 2));
+  assign o_accept  = i_rst_n && (fill < $bits(fill)'(DEPTH - 2));
   assign o_pending = $bits(o_pending)'(fill) + $bits(o_pending)'(in_valid_r);
 
   // ASSERTIONS

@@ -37,16 +37,16 @@ module vt_sched_pick
   logic [TX_STREAMS-1:0] want_first;
   logic [    GROUPS-1:0] group_first_nxt;  // a stream with nothing pending
   logic [    GROUPS-1:0] group_any_nxt;
-  logic [  MEMBER_W-1:0] group_first_member_nxt[GROUPS];
-  logic [  MEMBER_W-1:0] group_any_member_nxt  [GROUPS];
+  logic [  MEMBER_W-1:0] group_first_member_nxt                            [GROUPS];
+  logic [  MEMBER_W-1:0] group_any_member_nxt                              [GROUPS];
   logic [    GROUPS-1:0] group_first_r;
   logic [    GROUPS-1:0] group_any_r;
-  logic [  MEMBER_W-1:0] group_first_member_r  [GROUPS];
-  logic [  MEMBER_W-1:0] group_any_member_r    [GROUPS];
+  logic [  MEMBER_W-1:0] group_first_member_r                              [GROUPS];
+  logic [  MEMBER_W-1:0] group_any_member_r                                [GROUPS];
   logic [    GROUPS-1:0] take_first;
   logic [    GROUPS-1:0] take_any;
-  logic [  TX_SID_W-1:0] first_stream          [GROUPS];
-  logic [  TX_SID_W-1:0] any_stream            [GROUPS];
+  logic [  TX_SID_W-1:0] first_stream                                      [GROUPS];
+  logic [  TX_SID_W-1:0] any_stream                                        [GROUPS];
   logic                  fast_ok;
   logic                  slow_ok;
   logic                  defer_ok;

@@ -21,43 +21,43 @@ package vt_sched_pkg;
 
   // Generator part of one stream row, as held in the configuration cache.
   typedef struct packed {
-    logic               rate;
-    logic               burst;
-    len_mode_e          len_mode;
-    logic [LEN_W-1:0]   len_a;
-    logic [LEN_W-1:0]   len_b;
-    logic [LEN_W-1:0]   len_step;
-    logic [GAP8_W-1:0]  gap8;
-    logic [47:0]        period;
-    logic [ACC_W-1:0]   period_rem;
-    logic [ACC_W-1:0]   period_den;
-    logic [COUNT_W-1:0] repeat_count;
-    logic [SEQ_W-1:0]   first_seq;
-    logic [BURST_POS_W-1:0] burst_len;   // at least 1
+    logic                    rate;
+    logic                    burst;
+    len_mode_e               len_mode;
+    logic [LEN_W-1:0]        len_a;
+    logic [LEN_W-1:0]        len_b;
+    logic [LEN_W-1:0]        len_step;
+    logic [GAP8_W-1:0]       gap8;
+    logic [47:0]             period;
+    logic [ACC_W-1:0]        period_rem;
+    logic [ACC_W-1:0]        period_den;
+    logic [COUNT_W-1:0]      repeat_count;
+    logic [SEQ_W-1:0]        first_seq;
+    logic [BURST_POS_W-1:0]  burst_len;     // at least 1
     logic [BURST_GAP8_W-1:0] burst_gap8;
-    logic [LFSR_W-1:0]  len_seed;         // nonzero
+    logic [LFSR_W-1:0]       len_seed;      // nonzero
   } cfg_t;
 
   // Generation state, describing the next frame to generate.
   typedef struct packed {
-    logic               fresh;    // next frame is frame 0, taken from the configuration
-    stime_t             key;      // before the clamp
-    logic [LEN_W-1:0]   len_raw;
-    logic [SEQ_W-1:0]   seq;
-    logic [ACC_W-1:0]   acc;
-    logic [COUNT_W-1:0] index;
-    logic [LFSR_W-1:0]  lfsr;     // already advanced for the next frame
+    logic                   fresh;    // next frame is frame 0, taken from the configuration
+    stime_t                 key;      // before the clamp
+    logic [LEN_W-1:0]       len_raw;
+    logic [SEQ_W-1:0]       seq;
+    logic [ACC_W-1:0]       acc;
+    logic [COUNT_W-1:0]     index;
+    logic [LFSR_W-1:0]      lfsr;     // already advanced for the next frame
     logic [BURST_POS_W-1:0] pos;
-    logic [COUNT_W-1:0] bursts;
+    logic [COUNT_W-1:0]     bursts;
   } gen_state_t;
 
   // Generation state fields held in RAM
   typedef struct packed {
-    logic [LEN_W-1:0]   len_raw;
-    logic [SEQ_W-1:0]   seq;
-    logic [ACC_W-1:0]   acc;
+    logic [LEN_W-1:0] len_raw;
+    logic [SEQ_W-1:0] seq;
+    logic [ACC_W-1:0] acc;
     logic [COUNT_W-1:0] index;
-    logic [LFSR_W-1:0]  lfsr;
+    logic [LFSR_W-1:0] lfsr;
     logic [BURST_POS_W-1:0] pos;
     logic [COUNT_W-1:0] bursts;
   } gen_row_t;
@@ -66,29 +66,29 @@ package vt_sched_pkg;
   // Burst position and count are those after the released frame, so a
   // position of 0 means that the frame ended its burst.
   typedef struct packed {
-    logic [LEN_W-1:0]   len;
-    logic [LEN_W-1:0]   len_raw;
-    logic [SEQ_W-1:0]   seq;
+    logic [LEN_W-1:0] len;
+    logic [LEN_W-1:0] len_raw;
+    logic [SEQ_W-1:0] seq;
     logic [COUNT_W-1:0] released;
-    logic [LFSR_W-1:0]  lfsr;
+    logic [LFSR_W-1:0] lfsr;
     logic [BURST_POS_W-1:0] pos;
     logic [COUNT_W-1:0] bursts;
   } com_row_t;
 
   // Per-frame details kept beside the queue, one row per stream and slot.
   typedef struct packed {
-    logic               first;    // frame 0 since the start
-    logic               gated;    // launch also waits for tod_key
-    logic               absolute; // keyed in time of day
-    tod_t               tod_key;
-    logic [SEQ_W-1:0]   seq;
-    logic [LEN_W-1:0]   len;
-    logic [LEN_W-1:0]   len_raw;
-    logic [COUNT_W-1:0] index;
-    logic               last;     // the repeat count ends with this frame
-    logic [LFSR_W-1:0]  lfsr;
-    logic [BURST_POS_W-1:0] pos;  // after this frame
-    logic [COUNT_W-1:0] bursts;   // after this frame
+    logic                   first;     // frame 0 since the start
+    logic                   gated;     // launch also waits for tod_key
+    logic                   absolute;  // keyed in time of day
+    tod_t                   tod_key;
+    logic [SEQ_W-1:0]       seq;
+    logic [LEN_W-1:0]       len;
+    logic [LEN_W-1:0]       len_raw;
+    logic [COUNT_W-1:0]     index;
+    logic                   last;      // the repeat count ends with this frame
+    logic [LFSR_W-1:0]      lfsr;
+    logic [BURST_POS_W-1:0] pos;       // after this frame
+    logic [COUNT_W-1:0]     bursts;    // after this frame
   } pend_t;
 
   typedef struct packed {
@@ -169,12 +169,12 @@ package vt_sched_pkg;
     cfg.period_den   = gen.period_den;
     cfg.repeat_count = gen.repeat_count;
     cfg.first_seq    = gen.first_seq;
-    cfg.burst_len    = row_word(row, WORD_BURST_LEN)[BURST_POS_W-1:0];
+    cfg.burst_len    = row_word(row, WORD_BURST_LEN) [BURST_POS_W-1:0];
     if (cfg.burst_len == '0) begin
       cfg.burst_len = BURST_POS_W'(1);
     end
-    cfg.burst_gap8   = BURST_GAP8_W'(row_word(row, WORD_BURST_GAP)) + BURST_GAP8_W'(PREAMBLE_BYTES);
-    cfg.len_seed     = row_word(row, WORD_LEN_SEED);
+    cfg.burst_gap8 = BURST_GAP8_W'(row_word(row, WORD_BURST_GAP)) + BURST_GAP8_W'(PREAMBLE_BYTES);
+    cfg.len_seed   = row_word(row, WORD_LEN_SEED);
     if (cfg.len_seed == '0) begin
       cfg.len_seed = LFSR_W'(1);
     end
@@ -183,13 +183,13 @@ package vt_sched_pkg;
 
   // Fields the key and length step need, kept in the pipeline registers.
   typedef struct packed {
-    logic              rate;
-    logic              stepped;
-    logic [LEN_W-1:0]  len_a;
-    logic [LEN_W-1:0]  len_b;
-    logic [LEN_W-1:0]  len_step;
-    logic [GAP8_W-1:0] gap8;
-    logic [47:0]       period;
+    logic                    rate;
+    logic                    stepped;
+    logic [LEN_W-1:0]        len_a;
+    logic [LEN_W-1:0]        len_b;
+    logic [LEN_W-1:0]        len_step;
+    logic [GAP8_W-1:0]       gap8;
+    logic [47:0]             period;
     logic [BURST_GAP8_W-1:0] burst_gap8;
   } step_cfg_t;
 
@@ -197,13 +197,13 @@ package vt_sched_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic step_cfg_t step_cfg(input cfg_t cfg);
     step_cfg_t step;
-    step.rate     = cfg.rate;
-    step.stepped  = (cfg.len_mode == LEN_STEPPED);
-    step.len_a    = cfg.len_a;
-    step.len_b    = cfg.len_b;
-    step.len_step = cfg.len_step;
-    step.gap8     = cfg.gap8;
-    step.period   = cfg.period;
+    step.rate       = cfg.rate;
+    step.stepped    = (cfg.len_mode == LEN_STEPPED);
+    step.len_a      = cfg.len_a;
+    step.len_b      = cfg.len_b;
+    step.len_step   = cfg.len_step;
+    step.gap8       = cfg.gap8;
+    step.period     = cfg.period;
     step.burst_gap8 = cfg.burst_gap8;
     return step;
   endfunction
@@ -214,8 +214,8 @@ package vt_sched_pkg;
       input step_cfg_t cfg, input stime_t key, input logic [LEN_W-1:0] len,
       input logic [LEN_W-1:0] len_raw, input logic [SEQ_W-1:0] seq, input logic carry,
       input logic [ACC_W-1:0] acc_next, input logic [COUNT_W-1:0] index,
-      input logic [LFSR_W-1:0] lfsr, input logic burst_end,
-      input logic [BURST_POS_W-1:0] pos_next, input logic [COUNT_W-1:0] bursts_next);
+      input logic [LFSR_W-1:0] lfsr, input logic burst_end, input logic [BURST_POS_W-1:0] pos_next,
+      input logic [COUNT_W-1:0] bursts_next);
     gen_state_t           next;
     stime_t               addend_a;
     stime_t               addend_b;
@@ -261,8 +261,8 @@ package vt_sched_pkg;
   // Random length over len_a to len_b by multiply and shift
   function automatic logic [LEN_W-1:0] random_len(
       input logic [DRAW_W-1:0] draw, input logic [LEN_W-1:0] len_a, input logic [LEN_W-1:0] len_b);
-    logic [LEN_W:0]          span;
-    logic [DRAW_W+LEN_W:0]   product;
+    logic [       LEN_W:0] span;
+    logic [DRAW_W+LEN_W:0] product;
     span    = {1'b0, len_b} - {1'b0, len_a} + 1'b1;
     product = draw * span;
     if (len_b < len_a) begin
@@ -277,8 +277,8 @@ package vt_sched_pkg;
       input logic [MIX_ENTRIES-1:0][MIX_SUM_W-1:0] bound,
       input logic [MIX_ENTRIES-1:0][LEN_W-1:0] lens, input logic [LEN_W-1:0] len_a);
     logic [DRAW_W+MIX_SUM_W-1:0] product;
-    logic [MIX_SUM_W-1:0]        point;
-    logic [LEN_W-1:0]            len;
+    logic [       MIX_SUM_W-1:0] point;
+    logic [           LEN_W-1:0] len;
     product = draw * total;
     point   = product[DRAW_W+:MIX_SUM_W];
     len     = len_a;
@@ -340,9 +340,9 @@ package vt_sched_pkg;
 
   function automatic abs_cfg_t abs_cfg_from_row(input logic [TBL_ROW_W-1:0] row);
     abs_cfg_t cfg;
-    cfg.absolute    = (row_word(row, 0)[1:0] == MODE_ABSOLUTE);
-    cfg.start_at    = row_word(row, WORD_TIME_CTRL)[0];
-    cfg.stop_at     = row_word(row, WORD_TIME_CTRL)[1];
+    cfg.absolute    = (row_word(row, 0) [1:0] == MODE_ABSOLUTE);
+    cfg.start_at    = row_word(row, WORD_TIME_CTRL) [0];
+    cfg.stop_at     = row_word(row, WORD_TIME_CTRL) [1];
     cfg.start.sec   = row_word(row, EXT_START);
     cfg.start.ns    = row_word(row, EXT_START + 1);
     cfg.start.frac  = row_word(row, EXT_START + 2);

@@ -12,8 +12,8 @@ module vt_sched_regen
     input  cfg_t                    i_cfg,
     input  com_row_t                i_com,
     input  logic                    i_running,
-    input  logic                    i_any,  // a frame was released since the start
-    input  stime_t                  i_key,  // last released key, or the first key
+    input  logic                    i_any,        // a frame was released since the start
+    input  stime_t                  i_key,        // last released key, or the first key
     // One cycle later
     output logic                    o_valid,
     output logic     [TX_SID_W-1:0] o_stream,
@@ -27,7 +27,7 @@ module vt_sched_regen
   // ACTION
   logic     [COUNT_W-1:0] released;
   refresh_e               action;
-  logic     [  ACC_W:0]   rate;
+  logic     [    ACC_W:0] rate;
 
   always_comb begin
     released = i_any ? (i_cfg.burst ? i_com.bursts : i_com.released) : '0;
@@ -44,22 +44,22 @@ module vt_sched_regen
   end
 
   // REGENERATION STAGE
-  logic                      valid_r;
-  logic       [TX_SID_W-1:0] stream_r;
-  refresh_e                  action_r;
-  stime_t                    key_r;
-  logic       [   LEN_W-1:0] len_r;
-  logic       [   LEN_W-1:0] len_raw_r;
-  logic       [  LFSR_W-1:0] lfsr_r;
-  logic [BURST_POS_W-1:0]    pos_r;
-  logic       [ COUNT_W-1:0] bursts_r;
-  logic                      burst_r;
-  logic       [   SEQ_W-1:0] seq_r;
-  logic       [ COUNT_W-1:0] released_r;
-  step_cfg_t                 cfg_r;
-  logic                      carry_r;
-  logic       [   ACC_W-1:0] acc_r;
-  gen_state_t                next;
+  logic                         valid_r;
+  logic       [   TX_SID_W-1:0] stream_r;
+  refresh_e                     action_r;
+  stime_t                       key_r;
+  logic       [      LEN_W-1:0] len_r;
+  logic       [      LEN_W-1:0] len_raw_r;
+  logic       [     LFSR_W-1:0] lfsr_r;
+  logic       [BURST_POS_W-1:0] pos_r;
+  logic       [    COUNT_W-1:0] bursts_r;
+  logic                         burst_r;
+  logic       [      SEQ_W-1:0] seq_r;
+  logic       [    COUNT_W-1:0] released_r;
+  step_cfg_t                    cfg_r;
+  logic                         carry_r;
+  logic       [      ACC_W-1:0] acc_r;
+  gen_state_t                   next;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

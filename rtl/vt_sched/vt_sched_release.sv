@@ -3,40 +3,40 @@ module vt_sched_release
   import vt_pkg::*;
   import vt_sched_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  stime_t                    i_stime,
-    input  logic                      i_gen_bank,
-    input  logic     [TX_STREAMS-1:0] i_running,
-    input  logic     [TX_STREAMS-1:0] i_stale,
-    input  logic     [TX_STREAMS-1:0] i_gen_done,
-    input  logic     [           1:0] i_queued    [TX_STREAMS],
-    input  stime_t                    i_gen_key   [TX_STREAMS],
-    input  stime_t                    i_com_key   [TX_STREAMS],
-    input  logic                      i_head_valid,
-    input  entry_t                    i_head,
-    input  logic                      i_ins_valid,
-    input  logic                      i_ins_apply,
-    input  entry_t                    i_ins_entry,
-    input  pend_t                     i_ins_pend,
-    input  logic                      i_hold,
-    input  logic                      i_hold_absolute,  // a SET or STEP waits
-    output logic                      o_pop,
-    output logic                      o_rel_valid,
-    output logic     [  TX_SID_W-1:0] o_rel_stream,
-    output stime_t                    o_rel_key,
-    output logic                      o_rel_last,
-    output logic                      o_rel_first,
-    output logic                      o_rel_gated,
-    output logic                      o_rel_absolute,
-    output tod_t                      o_rel_tod_key,
-    output logic                      o_last_valid,
-    output stime_t                    o_last_key,  // key of the last frame released
-    output logic                      o_rel_bank,
-    output com_row_t                  o_rel_row,
-    output logic                      o_desc_valid,
-    output tx_desc_t                  o_desc,
-    input  logic                      i_desc_ready
+    input logic i_clk,
+    input logic i_rst_n,
+    input stime_t i_stime,
+    input logic i_gen_bank,
+    input logic [TX_STREAMS-1:0] i_running,
+    input logic [TX_STREAMS-1:0] i_stale,
+    input logic [TX_STREAMS-1:0] i_gen_done,
+    input logic [1:0] i_queued[TX_STREAMS],
+    input stime_t i_gen_key[TX_STREAMS],
+    input stime_t i_com_key[TX_STREAMS],
+    input logic i_head_valid,
+    input entry_t i_head,
+    input logic i_ins_valid,
+    input logic i_ins_apply,
+    input entry_t i_ins_entry,
+    input pend_t i_ins_pend,
+    input logic i_hold,
+    input logic i_hold_absolute,  // a SET or STEP waits
+    output logic o_pop,
+    output logic o_rel_valid,
+    output logic [TX_SID_W-1:0] o_rel_stream,
+    output stime_t o_rel_key,
+    output logic o_rel_last,
+    output logic o_rel_first,
+    output logic o_rel_gated,
+    output logic o_rel_absolute,
+    output tod_t o_rel_tod_key,
+    output logic o_last_valid,
+    output stime_t o_last_key,  // key of the last frame released
+    output logic o_rel_bank,
+    output com_row_t o_rel_row,
+    output logic o_desc_valid,
+    output tx_desc_t o_desc,
+    input logic i_desc_ready
 );
 
   localparam int OUT_DEPTH = 4;
@@ -67,7 +67,7 @@ module vt_sched_release
   logic                         out_ready;
   logic                         out_valid;
 
-  wire unused_ins_absolute = i_ins_entry.absolute;
+  wire                          unused_ins_absolute = i_ins_entry.absolute;
 
   // RELEASE DECISION
   always_ff @(posedge i_clk) begin

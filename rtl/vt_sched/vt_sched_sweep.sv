@@ -22,7 +22,7 @@ module vt_sched_sweep
   logic [  TX_SID_W-1:0] row_r;
   logic                  granted;
   logic [TBL_RD_LAT-1:0] track_valid_r;
-  logic [  TX_SID_W-1:0] track_row_r   [TBL_RD_LAT];
+  logic [  TX_SID_W-1:0] track_row_r                                        [TBL_RD_LAT];
 
   // REQUEST
   // The bank copy after a commit takes idle cycles of this port, so the

@@ -3,40 +3,40 @@ module vt_sched_timed
   import vt_pkg::*;
   import vt_sched_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  stime_t                         i_stime,
-    input  tod_t                           i_tod,
-    input  logic        [  INC_NS_W-1:0]   i_inc_ns,
-    input  logic        [    FRAC_W-1:0]   i_inc_frac,
-    input  logic                           i_slew_active,
-    input  logic        [    FRAC_W-1:0]   i_slew_frac,
+    input logic i_clk,
+    input logic i_rst_n,
+    input stime_t i_stime,
+    input tod_t i_tod,
+    input logic [INC_NS_W-1:0] i_inc_ns,
+    input logic [FRAC_W-1:0] i_inc_frac,
+    input logic i_slew_active,
+    input logic [FRAC_W-1:0] i_slew_frac,
     // Table rows read by the sweep
-    input  logic                           i_rsp_valid,
-    input  logic        [  TX_SID_W-1:0]   i_rsp_row,
-    input  logic        [ TBL_ROW_W-1:0]   i_rsp_data,
+    input logic i_rsp_valid,
+    input logic [TX_SID_W-1:0] i_rsp_row,
+    input logic [TBL_ROW_W-1:0] i_rsp_data,
     // Stream state and commands
-    input  logic        [TX_STREAMS-1:0]   i_running,
-    input  logic        [TX_STREAMS-1:0]   i_stale,
-    input  stime_t                         i_gen_key     [TX_STREAMS],
-    input  logic        [TX_STREAMS-1:0]   i_start,
-    input  logic        [TX_STREAMS-1:0]   i_stop,
-    input  logic                           i_hold,
-    input  logic                           i_commit,
-    input  logic        [TX_STREAMS-1:0]   i_park,  // a start parks the stream
-    input  logic        [TX_STREAMS-1:0]   i_absolute,  // running on absolute keys
-    input  logic                           i_place_hold,  // a SET or STEP waits
-    input  logic                           i_jump,  // a SET or STEP moved the time of day
+    input logic [TX_STREAMS-1:0] i_running,
+    input logic [TX_STREAMS-1:0] i_stale,
+    input stime_t i_gen_key[TX_STREAMS],
+    input logic [TX_STREAMS-1:0] i_start,
+    input logic [TX_STREAMS-1:0] i_stop,
+    input logic i_hold,
+    input logic i_commit,
+    input logic [TX_STREAMS-1:0] i_park,  // a start parks the stream
+    input logic [TX_STREAMS-1:0] i_absolute,  // running on absolute keys
+    input logic i_place_hold,  // a SET or STEP waits
+    input logic i_jump,  // a SET or STEP moved the time of day
     // Launch queue head
-    input  logic                           i_head_valid,
-    input  stime_t                         i_head_key,
-    input  logic        [  TX_SID_W-1:0]   i_head_stream,
-    output logic        [TX_STREAMS-1:0]   o_parked,
-    output logic                           o_place,
-    output logic        [  TX_SID_W-1:0]   o_place_stream,
-    output stime_t                         o_place_key,
-    output logic                           o_stop,
-    output logic        [  TX_SID_W-1:0]   o_stop_stream
+    input logic i_head_valid,
+    input stime_t i_head_key,
+    input logic [TX_SID_W-1:0] i_head_stream,
+    output logic [TX_STREAMS-1:0] o_parked,
+    output logic o_place,
+    output logic [TX_SID_W-1:0] o_place_stream,
+    output stime_t o_place_key,
+    output logic o_stop,
+    output logic [TX_SID_W-1:0] o_stop_stream
 );
 
   // Every row read by the sweep goes through two converters. A parked stream
@@ -44,32 +44,32 @@ module vt_sched_timed
   // stop time is near, both well before a frame can come into the window.
   localparam stime_t PLACE_LEAD = STIME_W'(LOOKAHEAD_BYTES + 2 * WORD_BYTES);
 
-  logic   [TX_STREAMS-1:0] parked_r;  // started, waiting for the sweep to place frame 0
-  logic   [TX_STREAMS-1:0] parked_nxt;
-  logic   [TX_STREAMS-1:0] stop_valid_r;  // stop key known
-  logic   [TX_STREAMS-1:0] stop_valid_nxt;
-  logic   [TX_STREAMS-1:0] stop_retake_r;  // a commit came after the stop key was taken
-  logic   [TX_STREAMS-1:0] stop_retake_nxt;
-  stime_t                  stop_key_r     [TX_STREAMS];  // first column at or after the stop time
-  stime_t                  stop_key_nxt   [TX_STREAMS];
+  logic [TX_STREAMS-1:0] parked_r;  // started, waiting for the sweep to place frame 0
+  logic [TX_STREAMS-1:0] parked_nxt;
+  logic [TX_STREAMS-1:0] stop_valid_r;  // stop key known
+  logic [TX_STREAMS-1:0] stop_valid_nxt;
+  logic [TX_STREAMS-1:0] stop_retake_r;  // a commit came after the stop key was taken
+  logic [TX_STREAMS-1:0] stop_retake_nxt;
+  stime_t stop_key_r[TX_STREAMS];  // first column at or after the stop time
+  stime_t stop_key_nxt[TX_STREAMS];
 
   // CONVERTERS
-  tod_t                    start_time;
-  tod_t                    stop_time;
-  logic   [           1:0] time_ctrl;  // STOP_AT, START_AT
-  logic                    start_valid;
-  logic   [  TX_SID_W-1:0] start_row;
-  logic                    start_at;
-  logic                    start_near;
-  stime_t                  start_key;
-  logic                    stop_conv_valid;
-  logic   [  TX_SID_W-1:0] stop_row;
-  logic                    stop_at;
-  logic                    stop_near;
-  stime_t                  stop_conv_key;
+  tod_t start_time;
+  tod_t stop_time;
+  logic [1:0] time_ctrl;  // STOP_AT, START_AT
+  logic start_valid;
+  logic [TX_SID_W-1:0] start_row;
+  logic start_at;
+  logic start_near;
+  stime_t start_key;
+  logic stop_conv_valid;
+  logic [TX_SID_W-1:0] stop_row;
+  logic stop_at;
+  logic stop_near;
+  stime_t stop_conv_key;
 
   always_comb begin
-    time_ctrl       = row_word(i_rsp_data, WORD_TIME_CTRL)[1:0];
+    time_ctrl       = row_word(i_rsp_data, WORD_TIME_CTRL) [1:0];
     start_time.sec  = row_word(i_rsp_data, EXT_START);
     start_time.ns   = row_word(i_rsp_data, EXT_START + 1);
     start_time.frac = row_word(i_rsp_data, EXT_START + 2);
@@ -89,43 +89,43 @@ module vt_sched_timed
   end
 
   vt_sched_tconv u_start_conv (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (i_rsp_valid),
-      .i_row     (i_rsp_row),
-      .i_flag    (time_ctrl[0]),
-      .i_target  (start_time),
-      .i_now     (i_tod),
-      .i_stime   (i_stime),
-      .i_inc_ns  (fast_inc_r[INC_NS_W+FRAC_W-1:FRAC_W]),
-      .i_inc_frac(fast_inc_r[FRAC_W-1:0]),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_rsp_valid),
+      .i_row        (i_rsp_row),
+      .i_flag       (time_ctrl[0]),
+      .i_target     (start_time),
+      .i_now        (i_tod),
+      .i_stime      (i_stime),
+      .i_inc_ns     (fast_inc_r[INC_NS_W+FRAC_W-1:FRAC_W]),
+      .i_inc_frac   (fast_inc_r[FRAC_W-1:0]),
       .i_slew_active(1'b0),
-      .i_slew_frac('0),
-      .o_valid   (start_valid),
-      .o_row     (start_row),
-      .o_flag    (start_at),
-      .o_near    (start_near),
-      .o_key     (start_key)
+      .i_slew_frac  ('0),
+      .o_valid      (start_valid),
+      .o_row        (start_row),
+      .o_flag       (start_at),
+      .o_near       (start_near),
+      .o_key        (start_key)
   );
 
   vt_sched_tconv u_stop_conv (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_valid   (i_rsp_valid),
-      .i_row     (i_rsp_row),
-      .i_flag    (time_ctrl[1]),
-      .i_target  (stop_time),
-      .i_now     (i_tod),
-      .i_stime   (i_stime),
-      .i_inc_ns  (fast_inc_r[INC_NS_W+FRAC_W-1:FRAC_W]),
-      .i_inc_frac(fast_inc_r[FRAC_W-1:0]),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_rsp_valid),
+      .i_row        (i_rsp_row),
+      .i_flag       (time_ctrl[1]),
+      .i_target     (stop_time),
+      .i_now        (i_tod),
+      .i_stime      (i_stime),
+      .i_inc_ns     (fast_inc_r[INC_NS_W+FRAC_W-1:FRAC_W]),
+      .i_inc_frac   (fast_inc_r[FRAC_W-1:0]),
       .i_slew_active(1'b0),
-      .i_slew_frac('0),
-      .o_valid   (stop_conv_valid),
-      .o_row     (stop_row),
-      .o_flag    (stop_at),
-      .o_near    (stop_near),
-      .o_key     (stop_conv_key)
+      .i_slew_frac  ('0),
+      .o_valid      (stop_conv_valid),
+      .o_row        (stop_row),
+      .o_flag       (stop_at),
+      .o_near       (stop_near),
+      .o_key        (stop_conv_key)
   );
 
   // PLACEMENT
@@ -153,15 +153,17 @@ module vt_sched_timed
   // leaving. Commands and commits go first and the head waits for them.
   // An absolute-time stream compares STOP in time of day instead.
   assign o_stop = i_head_valid && stop_valid_r[i_head_stream] && !i_absolute[i_head_stream] &&
-      !key_earlier(i_head_key, stop_key_r[i_head_stream]) && !i_hold;
+      !key_earlier(
+      i_head_key, stop_key_r[i_head_stream]
+  ) && !i_hold;
   assign o_stop_stream = i_head_stream;
 
   // STATE UPDATE
   // Commands win over the sweep on one stream.
   always_comb begin
-    parked_nxt     = parked_r;
-    stop_valid_nxt = stop_valid_r;
-    stop_key_nxt   = stop_key_r;
+    parked_nxt      = parked_r;
+    stop_valid_nxt  = stop_valid_r;
+    stop_key_nxt    = stop_key_r;
     stop_retake_nxt = stop_retake_r;
 
     if (o_place) begin
@@ -200,12 +202,12 @@ module vt_sched_timed
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      parked_r     <= '0;
-      stop_valid_r <= '0;
+      parked_r      <= '0;
+      stop_valid_r  <= '0;
       stop_retake_r <= '0;
     end else begin
-      parked_r     <= parked_nxt;
-      stop_valid_r <= stop_valid_nxt;
+      parked_r      <= parked_nxt;
+      stop_valid_r  <= stop_valid_nxt;
       stop_retake_r <= stop_retake_nxt;
     end
   end
