@@ -146,13 +146,10 @@ placed and routed, and no equivalence check has been run.
 
 ## Known issues
 
-- A single fixed-gap stream keyed one column off its frame grid, beside a
-  rate and a stepped stream, can fall to one release every four cycles: the
-  pick's refill of its second pending slot lands on the stream's next release
-  and is dropped. Its lead at release then falls from 24,456 to 12,928 bytes,
-  and a stream of 64-byte frames at line rate falls behind its keys
-  (`unit_sched_pick`, a known failure). A fix in the pick was tried and
-  withdrawn because it broke the random rounds of `unit_sched`.
+- The scheduler's pick holds one refill register for a stream released with
+  one frame in flight. If two streams need a refill at the same moment, the
+  second falls back to the slow path and could again settle at one release
+  every four cycles. This was found by reading the pick and is not tested.
 - Skipped absolute-time indices are found one stream at a time by a
   sequential divider (up to about 600 cycles a stream), so after a start or a
   SET or STEP of many absolute-time streams with short periods the frames of
@@ -178,7 +175,8 @@ placed and routed, and no equivalence check has been run.
   112,475 registers alone (`make synth_units`), from about 520,000 and
   77,000. The sorted queue is about a third of its area, the absolute-time
   key engine holds 24,576 key bits in flip-flops and the stop keys 12,288.
-  vt_sched.sv is 789 lines, over the 600-line guide.
+  vt_sched.sv and vt_sched_abs.sv are about 800 lines each, over the
+  600-line guide.
 - The deficit idle count is bounded to 0 to 7, not the 0 to 3 of the
   requirements. That range belongs to 10G XGMII, where a start may fall on any
   4-byte boundary. Here a start falls only on an 8-byte column, and 64-byte
