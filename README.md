@@ -136,8 +136,8 @@ every test and leaves the logs in `build/logs/`.
 | Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
 | Mutation runs | of the 26 rows left in the table, 19 caught by their tests and 7 proved equivalent (row 24's proof is run by hand), none waived; of the 30 lines drawn, one did not build and three lines are gone with design changes | `make mutants` |
-| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +0.5 ps beyond the allowance by the synthesis tool's layout estimate; 1,098,043 cells, 209,019 registers, 589 RAM macros; worst path in the scheduler's skip divider (44 cells); before the tool's repair a 22-cell path from the decoder into the sequence analyzer's state RAM address missed by 2,053 ps | `make synth` |
-| Every unit alone, with the same allowance | all meet the clock; beyond the allowance vt_cap +6.4, vt_fbld +76.1, vt_lat +46.9, vt_pstat +34.1, vt_regs +472.2, vt_rx_dec +34.7, vt_sched +44.8 (736,423 cells), vt_seq_an +76.7, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
+| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +10.1 ps beyond the allowance by the synthesis tool's layout estimate; 1,099,244 cells, 209,028 registers, 589 RAM macros; worst path from the stream table's read register into the builder's modifier stage (41 cells); before the tool's repair a 19-cell path from the decoder into the sequence analyzer's state RAM address missed by 2,968 ps | `make synth` |
+| Every unit alone, with the same allowance | all meet the clock; beyond the allowance vt_cap +6.4, vt_fbld +76.1, vt_lat +46.9, vt_pstat +34.1, vt_regs +472.2, vt_rx_dec +34.7, vt_sched +50.5 (741,746 cells), vt_seq_an +76.7, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
 spare slack for area, so a figure near zero beyond the allowance is the
@@ -171,8 +171,8 @@ placed and routed, and no equivalence check has been run.
   it (R3-10). At the reset increment a gated frame can start Q plus one
   fraction unit (0.640000000130 ns) after its key, just over the 0.64 ns of
   the requirements (R3-13).
-- The scheduler has grown with absolute-time mode to 736,423 cells and
-  112,475 registers alone (`make synth_units`), from about 520,000 and
+- The scheduler has grown with absolute-time mode to 741,746 cells and
+  112,478 registers alone (`make synth_units`), from about 520,000 and
   77,000. The sorted queue is about a third of its area, the absolute-time
   key engine holds 24,576 key bits in flip-flops and the stop keys 12,288.
   vt_sched.sv and vt_sched_abs.sv are about 800 lines each, over the
@@ -185,10 +185,10 @@ placed and routed, and no equivalence check has been run.
 - Synthesis holds 256 ps of every period back for placement and wires
   (setup uncertainty 40 + 256 ps), and every unit and the whole engine meet
   the clock with it (`make synth_units`, `make synth`). Some margins beyond
-  the allowance are small: the whole engine +0.5 ps, vt_tod +2.1 ps (its
+  the allowance are small: the whole engine +10.1 ps, vt_tod +2.1 ps (its
   master counter's add-and-wrap loop) and vt_cap +6.4 ps. Before the tool's
-  repair, a 22-cell path from the decoder's record valid into the sequence
-  analyzer's state RAM address missed by 2,053 ps in the whole engine, so the
+  repair, a 19-cell path from the decoder's record valid into the sequence
+  analyzer's state RAM address missed by 2,968 ps in the whole engine, so the
   engine's figure rests on the repair's buffering and sizing. These are
   estimates before layout.
 - The per-stream snapshot doubles the analyzers' RAM.
