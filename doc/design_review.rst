@@ -122,9 +122,8 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
      - High
      - A step first stops the release of absolute-time frames and waits until
        the released ones have launched.
-     - Not built yet (absolute-time mode). The rule is in the specification,
-       and ``top_sched_abs_step.1`` (backward 1 s, forward 1 ms) is a known
-       failure until it lands.
+     - ``top_sched_abs_step.1`` (backward 1 s, forward 1 ms),
+       ``top_sched_abs_set.1``
    * - R2-2
      - With the bank copy at row 10 the host writes stream 200, and the copy
        overwrites it later. A second commit during the copy activates a bank
