@@ -1,22 +1,2 @@
-rtl/common/vt_pkg.sv
-rtl/common/vt_ram_1p.sv
-rtl/common/vt_ram_1r1w.sv
-rtl/common/vt_fifo.sv
-rtl/vt_sched/vt_sched_pkg.sv
-rtl/vt_sched/vt_sched_cmd.sv
-rtl/vt_sched/vt_sched_sweep.sv
-rtl/vt_sched/vt_sched_queue.sv
-rtl/vt_sched/vt_sched_pick.sv
-rtl/vt_sched/vt_sched_len.sv
-rtl/vt_sched/vt_sched_gen.sv
-rtl/vt_sched/vt_sched_regen.sv
-rtl/vt_sched/vt_sched_tconv.sv
-rtl/vt_sched/vt_sched_timed.sv
-rtl/vt_sched/vt_sched_gen_state.sv
-rtl/vt_sched/vt_sched_com_state.sv
-rtl/vt_sched/vt_sched_release.sv
-rtl/vt_sched/vt_sched_abs_div.sv
-rtl/vt_sched/vt_sched_abs.sv
-rtl/vt_sched/vt_sched.sv
-dv/unit/sched/tb_sched.sv
+-f dv/unit/sched/sched.f
 dv/unit/sched_pick/tb_sched_pick.sv
