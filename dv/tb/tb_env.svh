@@ -185,20 +185,47 @@ class tb_env;
   // END-OF-TEST CHECKS
   task check_port_counters(bit check_last_second = 1);
     bit [63:0] value[PC_COUNT];
+    longint unsigned low[4];
+    longint unsigned high[4];
     regs.snapshot_counters(value);
     model.an.take_snapshot(model.rx_state);
-    for (int i = 0; i < PC_COUNT; i++) begin
+    for (int i = 0; i < PC_TX_FRAMES_LAST_SEC; i++) begin
       tb_port_counter_e index = tb_port_counter_e'(i);
-      if (i >= PC_TX_FRAMES_LAST_SEC && !check_last_second) continue;
       tb_report::check(
           value[i] == model.counter[i], $sformatf(
           "[counters] %s reads %0d, model %0d", index.name(), value[i], model.counter[i]));
+    end
+    if (!check_last_second) return;
+
+    // last-second counters, a range where a frame may be counted on either side of a tick
+    if (!model.last_second.expected(tod, last_write_span(), low, high)) begin
+      tb_report::error($sformatf("[counters] last-second counters not modelled: %s",
+                                 model.last_second.problem));
+      return;
+    end
+    for (int i = 0; i < 4; i++) begin
+      tb_port_counter_e index = tb_port_counter_e'(PC_TX_FRAMES_LAST_SEC + i);
+      bit [63:0] seen = value[PC_TX_FRAMES_LAST_SEC+i];
+      tb_report::check(seen >= low[i] && seen <= high[i], $sformatf(
+                       "[counters] %s reads %0d, model %0d to %0d", index.name(), seen, low[i],
+                       high[i]));
+      if (low[i] != high[i])
+        $display("[counters] %s reads %0d, model %0d to %0d", index.name(), seen, low[i], high[i]);
     end
     $display(
         "[counters] tx %0d frames %0d bytes, rx %0d frames %0d bytes, fcs %0d sig %0d untracked %0d",
         value[PC_TX_FRAMES], value[PC_TX_BYTES], value[PC_RX_FRAMES], value[PC_RX_BYTES],
         value[PC_RX_FCS_ERR], value[PC_RX_SIG_ERR], value[PC_RX_UNTRACKED]);
   endtask
+
+  // Cycles in which the last write may have acted: from its first handshake to its response
+  function tb_last_second::span_t last_write_span();
+    tb_last_second::span_t span;
+    span.first = (bus.last_write_addr_cycle < bus.last_write_data_cycle) ?
+        bus.last_write_addr_cycle : bus.last_write_data_cycle;
+    span.last = bus.last_write_resp_cycle;
+    return span;
+  endfunction
 
   // Per-stream results are read from the snapshot
   task take_snapshot(bit [31:0] with_clears = 0);

@@ -230,6 +230,186 @@ class tb_rx_state;
   endfunction
 endclass
 
+// LAST-SECOND PORT COUNTERS
+// Every counted frame keeps the cycles in which the engine may count it: the start cycle at the
+// transmit port, or from the end at the receive port to 64 cycles later for a record. A frame
+// that a second tick may meet on either side widens the latched value to a range.
+class tb_last_second;
+  typedef struct {
+    longint unsigned first;
+    longint unsigned last;
+  } span_t;
+
+  typedef struct {
+    span_t span;
+    bit receive;
+    longint unsigned bytes;
+  } frame_t;
+
+  frame_t frames[$];
+  span_t clears[$];
+  string problem;  // why the values cannot be modelled, empty when they can
+
+  function void reset();
+    frames = {};
+    clears = {};
+  endfunction
+
+  function void add(bit receive, longint unsigned first, longint unsigned last,
+                    longint unsigned bytes);
+    frame_t f;
+    f.span.first = first;
+    f.span.last = last;
+    f.receive = receive;
+    f.bytes = bytes;
+    frames.push_back(f);
+  endfunction
+
+  // A record the model counted but the engine discarded
+  function void drop_newest_record();
+    for (int i = frames.size() - 1; i >= 0; i--) begin
+      if (frames[i].receive) begin
+        frames.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  function void port_clear(span_t written);
+    clears.push_back(written);
+  endfunction
+
+  // Cycles up to horizon whose seconds differ from those of the cycle before
+  static function void ticks_of(tb_tod_model tod, longint unsigned horizon,
+                                ref longint unsigned ticks[$]);
+    bit [127:0] second = 128'(NS_PER_SEC) << 32;
+    ticks = {};
+    foreach (tod.epochs[i]) begin
+      longint unsigned from = tod.epochs[i].cycle;
+      longint unsigned to = (i + 1 < tod.epochs.size()) ? tod.epochs[i+1].cycle : horizon + 1;
+      bit [127:0] value = tod.epochs[i].value;
+      bit [127:0] inc = 128'(tod.epochs[i].inc);
+      bit [127:0] boundary;
+      if (from > horizon) break;
+      if (i > 0 && from > 0 && value / second != tod.at(from - 1) / second) ticks.push_back(from);
+      if (inc == 0) continue;
+      boundary = (value / second + 1) * second;
+      forever begin
+        longint unsigned n = from + longint'((boundary - value + inc - 1) / inc);
+        if (n >= to || n > horizon) break;
+        ticks.push_back(n);
+        boundary += second;
+      end
+    end
+  endfunction
+
+  // Ticks as spans: a time-of-day command still pending moves them within its window
+  function bit tick_spans(tb_tod_model tod, longint unsigned horizon, ref span_t spans[$]);
+    longint unsigned early[$];
+    longint unsigned late[$];
+    spans = {};
+    if (!tod.pending) begin
+      ticks_of(tod, horizon, early);
+      late = early;
+    end else begin
+      tb_tod_model::epoch_t saved[$] = tod.epochs;
+      bit [63:0] saved_inc = tod.base_inc;
+      tod.apply(tod.pending_kind, tod.pending_first, tod.pending_a, tod.pending_b);
+      ticks_of(tod, horizon, early);
+      tod.epochs = saved;
+      tod.base_inc = saved_inc;
+      tod.apply(tod.pending_kind, tod.pending_last, tod.pending_a, tod.pending_b);
+      ticks_of(tod, horizon, late);
+      tod.epochs = saved;
+      tod.base_inc = saved_inc;
+      if (early.size() != late.size()) begin
+        problem = "a pending time-of-day command leaves the number of second ticks open";
+        return 0;
+      end
+    end
+    foreach (early[i]) begin
+      span_t t;
+      t.first = (early[i] < late[i]) ? early[i] : late[i];
+      t.last  = (early[i] < late[i]) ? late[i] : early[i];
+      spans.push_back(t);
+    end
+    return 1;
+  endfunction
+
+  // Frames and bytes of each direction that fall from start to before tick
+  function void count(span_t start, span_t tick, ref longint unsigned low[4],
+                      ref longint unsigned high[4]);
+    foreach (low[i]) begin
+      low[i]  = 0;
+      high[i] = 0;
+    end
+    foreach (frames[i]) begin
+      int index = frames[i].receive ? 2 : 0;
+      bit surely = frames[i].span.first >= start.last && frames[i].span.last < tick.first;
+      bit maybe = frames[i].span.last >= start.first && frames[i].span.first < tick.last;
+      if (surely) begin
+        low[index]++;
+        low[index+1] += frames[i].bytes;
+      end
+      if (maybe) begin
+        high[index]++;
+        high[index+1] += frames[i].bytes;
+      end
+    end
+  endfunction
+
+  // TX_FRAMES, TX_BYTES, RX_FRAMES and RX_BYTES_LAST_SEC of a snapshot taken in snap
+  function bit expected(tb_tod_model tod, span_t snap, output longint unsigned low[4],
+                        output longint unsigned high[4]);
+    span_t ticks[$];
+    int last_sure = -1;
+    bit first_candidate = 1;
+    problem = "";
+    foreach (low[i]) begin
+      low[i]  = 0;
+      high[i] = 0;
+    end
+    if (!tick_spans(tod, snap.last, ticks)) return 0;
+    foreach (ticks[j]) if (ticks[j].last < snap.first) last_sure = j;
+
+    // no tick yet, or one that may still be ahead of the snapshot: nothing latched
+    if (last_sure < 0) first_candidate = 0;
+
+    for (int j = (last_sure < 0) ? 0 : last_sure; j < ticks.size(); j++) begin
+      span_t start;
+      longint unsigned range_low[4];
+      longint unsigned range_high[4];
+      bit cleared_after = 0;
+      bit maybe_cleared = 0;
+      if (j > last_sure && ticks[j].first > snap.last) break;
+
+      // where the second before tick j began
+      start.first = 0;
+      start.last  = 0;
+      if (j > 0) start = ticks[j-1];
+      foreach (clears[c]) begin
+        if (clears[c].first < ticks[j].first) begin
+          if (clears[c].first > start.first) start.first = clears[c].first;
+          if (clears[c].last > start.last) start.last = clears[c].last;
+        end
+        if (clears[c].last >= ticks[j].first && clears[c].first <= snap.last) begin
+          maybe_cleared = 1;
+          if (clears[c].first > ticks[j].last && clears[c].last < snap.first) cleared_after = 1;
+        end
+      end
+      count(start, ticks[j], range_low, range_high);
+      if (cleared_after) foreach (range_high[i]) range_high[i] = 0;
+      if (maybe_cleared) foreach (range_low[i]) range_low[i] = 0;
+      foreach (low[i]) begin
+        if (first_candidate || range_low[i] < low[i]) low[i] = range_low[i];
+        if (first_candidate || range_high[i] > high[i]) high[i] = range_high[i];
+      end
+      first_candidate = 0;
+    end
+    return 1;
+  endfunction
+endclass
+
 class tb_model;
   tb_tod_model tod;
   tb_stream_cfg cfg[NUM_TX_STREAMS];
@@ -246,12 +426,14 @@ class tb_model;
   int unsigned rollover_frames;  // tracked frames whose stamps lie in different seconds
   int unsigned sig_split_one;  // good signatures with one byte in the next receive word
   bit [63:0] counter[PC_COUNT];
+  tb_last_second last_second;
   tb_an_model an;
 
   function new(tb_tod_model tod);
     this.tod = tod;
     an = new();
     an.owner = this;
+    last_second = new();
     for (int s = 0; s < NUM_TX_STREAMS; s++) cfg[s] = new();
     for (int s = 0; s < NUM_RX_STREAMS; s++) rx_state[s] = new();
     whole_reset();
@@ -263,6 +445,7 @@ class tb_model;
     an_max_len = 9216;
     an_sig_offset = 0;
     foreach (counter[i]) counter[i] = 0;
+    last_second.reset();
     sched_reset();
     rx_state_clear();
     tod.reset();

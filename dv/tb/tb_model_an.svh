@@ -12,6 +12,7 @@ localparam int PH_LAST = 127;
 localparam int SIZE_BIN_RUNT = 7;
 localparam int SIZE_BIN_OVERSIZE = 8;
 localparam int GAP_SATURATED = 65535;
+localparam int RECORD_REACH_CYCLES = 64;  // frame end at the port to the record's completion
 
 localparam bit [19:0] REG_AN_LAT_EDGE = 20'h01040;
 localparam bit [19:0] REG_AN_RESERVED = 20'h0107C;
@@ -183,6 +184,11 @@ class tb_an_model;
     hist.rx_size[size_bin(length, length < 64, length > max_len, max_len)]++;
     hist.gap[gap_bin(int'(gap))]++;
     hist.rx_frames++;
+    begin
+      longint unsigned end_cycle = longint'(f.cycle) + (longint'(COLUMN_BYTES * f.column) + 8 +
+                                                        longint'(length)) / WORD_BYTES;
+      owner.last_second.add(1, end_cycle, end_cycle + RECORD_REACH_CYCLES, longint'(length));
+    end
     stale = 1;
     if (logging) begin
       tb_an_checkpoint c = new();
@@ -195,7 +201,8 @@ class tb_an_model;
     end
   endfunction
 
-  function void tx_frame(int length);
+  function void tx_frame(int length, longint unsigned start_cycle);
+    owner.last_second.add(0, start_cycle, start_cycle, longint'(length));
     hist.tx_size[size_bin(length, length < 64, length > MAX_LEN, MAX_LEN)]++;
     hist.tx_frames++;
     if (logging) begin

@@ -239,7 +239,7 @@ class tb_tx_scoreboard extends tb_frame_sink;
     model.counter[PC_TX_BYTES] += d.len;
     if (d.cfg.fcs_err()) model.counter[PC_TX_FCS_ERR]++;
     if (d.cfg.sig_en() && !sig_fit) model.counter[PC_TX_SIG_NOFIT]++;
-    model.an.tx_frame(d.len);
+    model.an.tx_frame(d.len, f.cycle);
 
     if (pcap_on) begin
       bit [31:0] sec;

@@ -618,7 +618,7 @@ class tb_tests;
     end
     $display("[latency] channel delay %0.3f ns, %0d tracked frames", delay_ns, env.tracked_frames);
     for (int s = 0; s < NUM_RX_STREAMS; s++) env.check_stream_results(s, 0);
-    env.check_port_counters(0);
+    env.check_port_counters();
   endtask
 
   // 6. DESIGN-REVIEW CASES
@@ -1061,6 +1061,7 @@ class tb_tests;
 
     // snapshot and clear in one write take the values before the clear
     env.regs.write(REG_CMD, CMD_SNAPSHOT | CMD_PORT_CLEAR);
+    env.model.last_second.port_clear(env.last_write_span());
     for (int i = 0; i < PC_COUNT; i++) env.regs.read64(REG_PORT_COUNTERS + 20'(8 * i), value[i]);
     for (int i = 0; i < PC_TX_FRAMES_LAST_SEC; i++)
       tb_report::check(value[i] == env.model.counter[i], $sformatf(

@@ -221,7 +221,7 @@
     check_skip_count(1, 32'(next_k - 2));
     tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
                      "frames missing or extra after the SETs");
-    env.check_port_counters(0);  // the seconds moved
+    env.check_port_counters();
   endtask
 
   // COMMITS AND STOP TIMES IN MODE 3
@@ -386,7 +386,7 @@
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'hC0, "STREAM_RUNNING of streams stopped before START");
     for (int s = 6; s < 8; s++) check_skip_count(s, env.model.abs_skips[s]);
     tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
-    env.check_port_counters(0);  // the seconds moved
+    env.check_port_counters();
   endtask
 
   // TIME-OF-DAY COMMANDS BEFORE A TIMED START
@@ -549,7 +549,7 @@
     print_sched_summary();
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h2F, "STREAM_RUNNING after the timed starts");
     tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
-    env.check_port_counters(0);  // the seconds moved
+    env.check_port_counters();
   endtask
 
   // A SECOND COMMAND AND A TRANSMIT RESET DURING THE WAIT
@@ -694,7 +694,7 @@
     check_skip_count(1, env.model.abs_skips[1]);
     tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
                      "frames missing or extra after the restart");
-    env.check_port_counters(0);  // the seconds moved
+    env.check_port_counters();
   endtask
 
   // ORDER OF ABSOLUTE-TIME AND SCHEDULE-TIME FRAMES

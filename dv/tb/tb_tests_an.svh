@@ -540,7 +540,10 @@ class tb_tests_an;
                          expected));
       end
       check_port_hist(cut.hist, tx_cut, $sformatf("snapshot %0d", clears));
-      if (clear) env.model.an.port_clear_at_cut(cut, tx_cut);
+      if (clear) begin
+        env.model.an.port_clear_at_cut(cut, tx_cut);
+        env.model.last_second.port_clear(env.last_write_span());
+      end
       clears++;
     end
     env.drain(200000);
@@ -548,7 +551,7 @@ class tb_tests_an;
     env.model.an.stop_log();
     env.print_tx_summary();
     tb_report::check(clears >= 6, $sformatf("only %0d snapshots during traffic", clears));
-    env.check_port_counters(0);
+    env.check_port_counters();
     check_port_hist(env.model.an.hist, env.model.an.hist, "after the traffic");
   endtask
 
@@ -813,6 +816,7 @@ class tb_tests_an;
     env.regs.write(REG_CMD, CMD_PORT_CLEAR);
     foreach (env.model.counter[i]) env.model.counter[i] = 0;
     env.model.an.port_clear();
+    env.model.last_second.port_clear(env.last_write_span());
     env.check_port_counters();
     check_port_hist(env.model.an.hist, env.model.an.hist, "after PORT_CLEAR");
     env.print_tx_summary();
@@ -1053,7 +1057,7 @@ class tb_tests_an;
         tb_tx_desc d = env.tx_sb.expected[0];
         env.model.counter[PC_TX_FRAMES]++;
         env.model.counter[PC_TX_BYTES] += d.len;
-        env.model.an.tx_frame(d.len);
+        env.model.an.tx_frame(d.len, env.tx_mon.start_cycle);
         cut_frames++;
         $display("[tx-reset] frame of %0d bytes, sequence %0d, cut by the reset", d.len, d.seq);
       end else begin
@@ -1170,6 +1174,8 @@ class tb_tests_an;
                        "[rx-reset] a record that ended 16 cycles before the reset was dropped");
 
       // the model goes back to the cut and applies the reset
+      repeat (env.model.an.hist.rx_frames - cut.hist.rx_frames)
+        env.model.last_second.drop_newest_record();
       for (int i = PC_RX_FRAMES; i <= PC_RX_UNTRACKED; i++)
         env.model.counter[i] = cut.hist.counters[i];
       env.model.an.hist.rx_size = cut.hist.rx_size;

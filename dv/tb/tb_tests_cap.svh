@@ -1014,6 +1014,7 @@ class tb_cap_tests;
                           1);
       env.model.counter[PC_RX_FRAMES]--;
       env.model.counter[PC_RX_BYTES] -= cut.data.size();
+      env.model.last_second.drop_newest_record();
       env.model.rx_state_clear();
       cap.rx_reset();
     end

@@ -574,7 +574,7 @@
     check_skip_count(1, skips);
     tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
                      "frames missing or extra after the steps");
-    env.check_port_counters(0);  // the seconds moved
+    env.check_port_counters();
   endtask
 
   // SHADOW COMMIT IN THE CYCLE OF A LAUNCH
@@ -785,7 +785,7 @@
     $display("[sched] launch accuracy over %0d absolute-time frames: largest error %0.4f ns",
              env.tx_sb.gated_free, real'(env.tx_sb.gated_max_error) / 4294967296.0);
     tb_report::check(env.tx_sb.gated_free > n_streams * frames, "too few free-port launches");
-    env.check_port_counters(0);  // the seconds moved
+    env.check_port_counters();
   endtask
 
   // ALL MODES MIXED
