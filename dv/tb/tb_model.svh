@@ -131,6 +131,7 @@ class tb_frame;
   // channel bookkeeping
   bit corrupted;
   bit code_error;  // ended by an error character instead of a terminate
+  bit cut;  // with code_error: ended by the next start instead, so it fills whole columns
   bit duplicated;
   bit reordered;
   int tx_index;
@@ -145,6 +146,7 @@ class tb_frame;
     other.gap = gap;
     other.corrupted = corrupted;
     other.code_error = code_error;
+    other.cut = cut;
     other.duplicated = duplicated;
     other.reordered = reordered;
     other.tx_index = tx_index;

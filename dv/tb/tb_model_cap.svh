@@ -84,6 +84,9 @@ localparam bit [19:0] CAP_RING_BASE = 20'h80000;
 localparam int CAP_RING_BYTES = 65536;
 localparam int CAP_HEADER_BYTES = 16;
 localparam int CAP_SAFE_BYTES = 61440;  // the kept records are whole within this
+localparam int CAP_HELD_RECORDS = 28;
+localparam int CAP_HOLD_MIN_CYCLES = 12;  // after the frame end at the port
+localparam int CAP_HOLD_MAX_CYCLES = 64;
 
 localparam bit [31:0] CAP_CMD_ARM = 32'h1;
 localparam bit [31:0] CAP_CMD_STOP = 32'h2;
@@ -123,6 +126,8 @@ class tb_cap_record;
   int size;
   int length;
   int stored;
+  longint unsigned end_cycle;  // receive word holding the byte that ends the frame
+  bit maybe;  // kept or skipped, the bounds do not tell
   bit [31:0] header[4];
   bit [9:0] classes;  // trigger classes it meets, match included
   tb_bytes_t data;  // header, slice and padding as laid in the ring
@@ -157,8 +162,10 @@ class tb_cap_model;
   int trig_pos;
   int write_pos;
   longint unsigned bytes_written;
-  int unsigned skip_word;
-  int unsigned skip_busy;
+  int unsigned skip_word;  // always 0, kept for the register
+  int unsigned skip_busy;  // frames surely skipped
+  int unsigned unsure;  // frames in history that may have been skipped
+  int unsigned second_in_word;  // records of frames that ended second in their receive word
   byte unsigned ring[CAP_RING_BYTES];
   tb_cap_record history[$];  // records since ARM
   int unsigned class_records[10];  // records of each trigger class, over the test
@@ -201,6 +208,7 @@ class tb_cap_model;
     bytes_written = 0;
     skip_word = 0;
     skip_busy = 0;
+    unsure = 0;
     history = {};
   endfunction
 
@@ -310,18 +318,41 @@ class tb_cap_model;
         WORD_BYTES;
   endfunction
 
+  // Records that may still hold a place when a frame starts in cycle start: at least those
+  // that ended fewer than 12 cycles before, at most those that ended 64 cycles before or later
+  function void held_bounds(longint unsigned start, output int low, output int high);
+    low  = 0;
+    high = 0;
+    for (int r = history.size() - 1; r >= 0; r--) begin
+      if (history[r].end_cycle + CAP_HOLD_MAX_CYCLES < start) break;
+      high++;
+      if (!history[r].maybe && history[r].end_cycle + CAP_HOLD_MIN_CYCLES > start) low++;
+    end
+  endfunction
+
   // RECORD ORDER
   function void receive(tb_frame f, tb_rx_verdict v);
     tb_cap_record r;
     longint word = end_word(f);
-    bit second_in_word = word == last_end_word;
+    bit ends_second = word == last_end_word;
+    int held_low;
+    int held_high;
     last_end_word = word;
     if (!armed) return;
-    if (second_in_word) begin
-      skip_word++;
+
+    // a frame is skipped only when 28 records hold their places as it starts
+    held_bounds(f.cycle, held_low, held_high);
+    if (held_low >= CAP_HELD_RECORDS) begin
+      skip_busy++;
       return;
     end
+    if (ends_second) second_in_word++;
     r = make_record(f, v);
+    r.end_cycle = longint'(word);
+    if (held_high >= CAP_HELD_RECORDS) begin
+      r.maybe = 1;
+      unsure++;
+    end
     foreach (class_records[c]) if (r.classes[c]) class_records[c]++;
     seq_records[r.header[3][31:29]]++;
     r.index = int'(records);

@@ -69,7 +69,7 @@ class tb_tests;
       "fbld_modes": test_fbld_modes();
       "fbld_commit": test_fbld_commit();
       "cap_regs", "cap_classes", "cap_match", "cap_depth", "cap_wrap", "cap_slice",
-          "cap_line_rate", "cap_reset_rx", "cap_burst": begin
+          "cap_line_rate", "cap_reset_rx", "cap_burst", "cap_runt_second", "cap_runt_burst": begin
         tb_cap_tests cap_tests = new(env, vif, template_path);
         cap_tests.run(name);
       end

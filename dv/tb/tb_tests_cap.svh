@@ -95,6 +95,8 @@ class tb_cap_tests;
       "cap_line_rate": test_line_rate();
       "cap_reset_rx": test_reset_rx();
       "cap_burst": test_burst();
+      "cap_runt_second": test_runt_second();
+      "cap_runt_burst": test_runt_burst();
       default: tb_report::error($sformatf("unknown capture test %s", name));
     endcase
     $display("[cap] %0d cycles, %0d ring reads", vif.cyc, ring_reads);
@@ -316,6 +318,19 @@ class tb_cap_tests;
                                         cap.history[r].header[1] == header[1] &&
                                         cap.history[r].header[3] == header[3]))
       r++;
+      // only frames the bounds leave open may be missing between two kept records
+      if (previous >= 0)
+        for (int m = previous + 1; m < r && m < int'(cap.records); m++)
+          if (!cap.history[m].maybe) begin
+            errors++;
+            tb_report::error($sformatf(
+                             "[cap] %s: frame %0d (stamp %0d.%09d) must be kept but is not in the ring",
+                             label,
+                             m,
+                             cap.history[m].header[0],
+                             cap.history[m].header[1]
+                             ));
+          end
       if (r >= int'(cap.records)) begin
         errors++;
         tb_report::error($sformatf(
@@ -909,8 +924,10 @@ class tb_cap_tests;
                      "%0d records of %0d frames at line rate", cap.records, frames));
       if (phase == 2) begin
         $display("[cap] %0d code errors, %0d runts, %0d frames second in their word",
-                 env.channel.code_errors, env.channel.truncated, cap.skip_word);
-        expect_model(cap.skip_word != 0, "no frame ended second in its receive word");
+                 env.channel.code_errors, env.channel.truncated, cap.second_in_word);
+        expect_model(cap.second_in_word != 0, "no frame ended second in its receive word");
+        expect_model(cap.skip_busy == 0 && cap.unsure == 0,
+                     "a frame at the 64-byte spacing may be skipped");
       end
     end
     env.print_tx_summary();
@@ -920,7 +937,7 @@ class tb_cap_tests;
 
   // 8. RUNTS BACK TO BACK
   // The channel holds 600 runts and then sends them with one column between frames.
-  // Records that find the header queue full are counted; the rest equal the model.
+  // Frames that find 28 records held are counted; the rest equal the model.
   task test_burst();
     bit [31:0] busy;
     bit [31:0] seen;
@@ -948,12 +965,19 @@ class tb_cap_tests;
       // every frame is written or counted once
       env.regs.read(REG_CAP_RECORDS, seen);
       env.regs.read(REG_CAP_SKIP_WORD, skipped);
-      tb_report::check(seen + skipped + busy == cap.records + cap.skip_word, $sformatf(
+      tb_report::check(seen + skipped + busy == cap.records + cap.skip_busy, $sformatf(
                        "[cap] runts back to back: %0d records + %0d + %0d skipped, %0d frames",
                        seen,
                        skipped,
                        busy,
-                       cap.records + cap.skip_word
+                       cap.records + cap.skip_busy
+                       ));
+      tb_report::check(skipped == 0, $sformatf("[cap] CAP_SKIP_WORD reads %0d", skipped));
+      tb_report::check(busy >= cap.skip_busy && busy <= cap.skip_busy + cap.unsure, $sformatf(
+                       "[cap] runts back to back: CAP_SKIP_BUSY %0d, model %0d to %0d",
+                       busy,
+                       cap.skip_busy,
+                       cap.skip_busy + cap.unsure
                        ));
       check_ring_by_stamp("runts back to back", (seen < 500) ? int'(seen) : 500);
     end
@@ -1024,6 +1048,155 @@ class tb_cap_tests;
     settle();
     check_stopped_ring("after RX_RESET in a frame");
     env.print_tx_summary();
+    env.check_port_counters();
+  endtask
+
+  // FRAMES PLACED BY THE TEST
+  // A frame for the receive wire at the first free column from column on, which the
+  // channel sends in the order given
+  function void inject(int length, longint unsigned column, bit good_fcs = 1, bit cut = 0,
+                       bit error_end = 0);
+    tb_frame f = new();
+    f.data = new[length];
+    foreach (f.data[i]) f.data[i] = 8'($urandom);
+    if (good_fcs && length >= 4) tb_model::put_fcs(f.data, 0);
+    f.cut = cut;
+    f.code_error = cut || error_end;
+    f.start = column;
+    env.channel.pending.push_back(f);
+  endfunction
+
+  // First column of a word far enough ahead that the channel has not passed it
+  function longint unsigned word_ahead(int cycles);
+    return 4 * (vif.cyc + longint'(cycles));
+  endfunction
+
+  task wait_channel_idle(int extra_cycles = 100);
+    while (env.channel.busy()) env.wait_cycles(1);
+    env.wait_cycles(extra_cycles);
+  endtask
+
+  // 10. RUNT TRIGGER ON A RUNT THAT ENDS SECOND IN ITS WORD
+  // A 64-byte frame ends in column 0 or 1 of a word and a runt starts right after it and ends
+  // in the same word. The runt trigger must fire on that runt, and its record with the
+  // TRIGGER bit must be in the ring.
+  task test_runt_second();
+    int lengths[4] = '{15, 1, 7, 0};
+    int end_columns[4] = '{0, 0, 1, 1};
+    bit error_ends[4] = '{0, 0, 1, 1};
+    setup();
+    foreach (lengths[round]) begin
+      longint unsigned column;
+      int trigger_length = lengths[round];
+      string label = $sformatf("runt of %0d bytes after a frame ending in column %0d",
+                               trigger_length, end_columns[round]);
+      bit [31:0] header2;
+      bit [31:0] trig_pos;
+      configure(64, 4, 3, 10'(1 << CAP_TRIG_RUNT));
+      quiet_command(CAP_CMD_ARM);
+
+      // four frames ahead of PRE, then pairs of a 64-byte frame and a runt in its last word
+      column = word_ahead(40);
+      for (int i = 0; i < 4; i++) begin
+        inject(64 + 8 * i, column);
+        column += 20;
+      end
+      for (int pair = 0; pair < 6; pair++) begin
+        // a frame of 64 bytes takes nine columns and its terminate is in the tenth
+        longint unsigned first = 4 * (column / 4 + 1) + longint'(end_columns[round]) + 3;
+        inject(64, first);
+        inject(trigger_length, first + 10, 0, 0, error_ends[round]);
+        column = first + 40;
+      end
+      wait_channel_idle();
+
+      expect_model(cap.triggered, {label, ": the model did not trigger"});
+      if (!cap.triggered) continue;
+      expect_model(cap.history[cap.trig_index].length == trigger_length &&
+                   cap.trig_index == 5, $sformatf(
+                   "%s: the model triggered on record %0d of %0d bytes", label, cap.trig_index,
+                   cap.history[cap.trig_index].length));
+      expect_model(cap.second_in_word >= 2 * (round + 1), $sformatf(
+                   "%s: %0d runts ended second in their word", label, cap.second_in_word));
+      check_stopped_ring(label);
+
+      // the trigger record itself, read at CAP_TRIG_POS
+      env.regs.read(REG_CAP_TRIG_POS, trig_pos);
+      read_ring_word(int'(trig_pos[15:0]) + 8, header2);
+      tb_report::check(header2[30] && int'(header2[13:0]) == trigger_length, $sformatf(
+                       "[cap] %s: record at CAP_TRIG_POS %0d has word 8 0x%08x", label,
+                       trig_pos[15:0], header2));
+    end
+    env.check_port_counters();
+  endtask
+
+  // 11. MINIMUM RUNTS AT THE DECODER'S HIGHEST RATE
+  // Bursts after quiet periods: empty frames cut by a start in every column (four a cycle),
+  // empty frames ended by an error character (two a cycle), 8-byte runts ended by an error
+  // character, and 64-byte frames at the least spacing. Each frame is written or counted
+  // once; a frame is surely skipped or surely kept where the hold bounds say so, and the
+  // ring holds exactly the kept frames.
+  task test_runt_burst();
+    int burst_frames[4] = '{400, 300, 200, 100};
+    bit [31:0] records;
+    bit [31:0] skipped_word;
+    bit [31:0] busy;
+    int unsigned total = 0;
+    setup();
+    configure(32, 2047, 0, 0);
+    quiet_command(CAP_CMD_ARM);
+    foreach (burst_frames[burst]) begin
+      longint unsigned column = word_ahead(40);
+      int unsigned first_record = cap.records;
+      int unsigned skipped_before = cap.skip_busy;
+      int unsigned unsure_before = cap.unsure;
+      for (int i = 0; i < burst_frames[burst]; i++) begin
+        case (burst)
+          0: inject(0, column + longint'(i), 0, 1);
+          1: inject(0, column + longint'(2 * i), 0, 0, 1);
+          2: inject(8, column + longint'(3 * i), 0, 0, 1);
+          default: inject(64, column + longint'(10 * i));
+        endcase
+      end
+      total += burst_frames[burst];
+      wait_channel_idle(200);
+      $display("[cap] burst %0d: %0d frames, %0d surely kept, %0d open, %0d surely skipped", burst,
+               burst_frames[burst], cap.records - first_record - (cap.unsure - unsure_before),
+               cap.unsure - unsure_before, cap.skip_busy - skipped_before);
+
+      // the specification's bounds, as the model applies them
+      if (burst == 0) begin
+        for (int r = 0; r < 28; r++)
+          expect_model(!cap.history[first_record+r].maybe, $sformatf(
+                       "burst frame %0d may be skipped", r));
+        // frames 28 to 47 start within 11 words of the end of frame 0
+        expect_model(cap.skip_busy - skipped_before >= 20, $sformatf(
+                     "only %0d frames of the cut burst surely skipped", cap.skip_busy -
+                     skipped_before));
+      end
+      if (burst == 3) begin
+        expect_model(cap.skip_busy == skipped_before, "a 64-byte frame is surely skipped");
+        for (int r = first_record; r < int'(cap.records); r++)
+          expect_model(!cap.history[r].maybe, $sformatf("64-byte frame %0d may be skipped", r));
+      end
+    end
+    quiet_command(CAP_CMD_STOP);
+
+    // every frame written or counted once, within the bounds
+    env.regs.read(REG_CAP_RECORDS, records);
+    env.regs.read(REG_CAP_SKIP_WORD, skipped_word);
+    env.regs.read(REG_CAP_SKIP_BUSY, busy);
+    $display("[cap] %0d frames: %0d records, %0d skipped (model %0d to %0d)", total, records, busy,
+             cap.skip_busy, cap.skip_busy + cap.unsure);
+    expect_model(cap.records + cap.skip_busy == total, "the model lost a frame");
+    tb_report::check(skipped_word == 0, $sformatf("[cap] CAP_SKIP_WORD reads %0d", skipped_word));
+    tb_report::check(records + busy == total, $sformatf(
+                     "[cap] %0d records and %0d skipped of %0d frames", records, busy, total));
+    tb_report::check(busy >= cap.skip_busy && busy <= cap.skip_busy + cap.unsure, $sformatf(
+                     "[cap] CAP_SKIP_BUSY %0d, model %0d to %0d", busy, cap.skip_busy,
+                     cap.skip_busy + cap.unsure));
+    if (cap.unsure == 0) check_stopped_ring("runts at the highest rate");
+    else check_ring_by_stamp("runts at the highest rate", int'(records));
     env.check_port_counters();
   endtask
 endclass

@@ -347,8 +347,10 @@ class tb_channel extends tb_frame_sink;
           out_data.push_back(f.data[b]);
           out_ctrl.push_back(0);
         end
-        out_data.push_back(f.code_error ? CH_ERROR : CH_TERM);
-        out_ctrl.push_back(1);
+        if (!f.cut) begin
+          out_data.push_back(f.code_error ? CH_ERROR : CH_TERM);
+          out_ctrl.push_back(1);
+        end
       end
       for (int b = 0; b < COLUMN_BYTES; b++) begin
         if (out_data.size() != 0) begin
