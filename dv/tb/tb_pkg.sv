@@ -17,8 +17,10 @@ package tb_pkg;
   `include "tb_env.svh"
   typedef class tb_tests_an;
   typedef class tb_tests_mix;
+  typedef class tb_tests_rx;
   `include "tb_tests_cap.svh"
   `include "tb_tests.svh"
   `include "tb_tests_an.svh"
   `include "tb_tests_mix.svh"
+  `include "tb_tests_rx.svh"
 endpackage

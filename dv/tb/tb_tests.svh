@@ -98,8 +98,10 @@ class tb_tests;
       "sched_release_rate": test_sched_release_rate();
       default: begin
         tb_tests_an analyzer_tests = new(this);
+        tb_tests_rx rx_tests = new(this);
         bit known;
         analyzer_tests.run(name, known);
+        if (!known) rx_tests.run(name, known);
         if (!known) tb_report::error($sformatf("unknown test %s", name));
       end
     endcase
