@@ -49,11 +49,26 @@ order and no other. Every SET or STEP is expected to act within 2,616 cycles of
 its write response. A test whose next absolute-time key after a SET or STEP would lie less
 than 4 us ahead reports a setup error, because such a frame may be placed
 behind the frames already released and start late by an amount the
-specification leaves open. The last-second port counters are not modelled, so
-tests that move the seconds of the time of day leave them out of the final
-counter check. Frames of a stopped stream that were not yet released may
+specification leaves open. Frames of a stopped stream that were not yet released may
 be missing, but only from the end of the stream. A ToD command is placed in its
 cycle by the first transmit stamp that shows it.
+
+The model derives the second ticks from its time of day, a SET or STEP that
+changes the seconds included, and latches the last-second port counters at
+each of them. A frame is counted in the cycle its start is at the transmit
+port, and a record somewhere from the end of its frame at the receive port to
+64 cycles later, because the specification bounds the analyzers' acceptance
+only through the capture's completion time. A record that may fall on either
+side of a tick therefore widens the expected value into a range, which the
+final counter check of every test applies.
+
+The capture part follows the rule that a frame is skipped only when 28
+records are held as it starts. A record is held from its frame's start to
+between 12 and 64 cycles after its end, so the model marks each frame as
+surely kept, surely skipped or open. Where frames are open, the kept records
+are walked from CAP_FIRST_POS and matched by their stamps, every surely kept
+frame must be among them, and CAP_SKIP_BUSY must lie within the model's
+bounds.
 
 Top-level tests
 ---------------
@@ -214,8 +229,8 @@ Top-level tests
        STOP in traffic that keeps exactly the records its timing allows
    * - ``cap_burst``
      - 600 runts sent back to back from a backlog in the channel: every frame
-       is written or counted once, with records that find the header queue
-       full counted in CAP_SKIP_BUSY, and every kept record, walked from
+       is written or counted once, CAP_SKIP_WORD reads 0, CAP_SKIP_BUSY lies
+       within the model's bounds, and every kept record, walked from
        CAP_FIRST_POS and found in the model by its stamp, equals the model's
    * - ``cap_reset_rx``
      - The receive-path reset mid-capture between frames and inside a
@@ -373,6 +388,20 @@ Top-level tests
        frame at line rate: each frame cut by the error word counts in
        TX_FRAMES, its length in TX_BYTES and one transmit size bin, and every
        port counter and size bin equals the model afterwards
+   * - ``cap_runt_second``
+     - A runt trigger on runts of 0 to 15 bytes that start right after a
+       64-byte frame and end in the same receive word, after frames ending in
+       column 0 and column 1, ended by a terminate and by an error character:
+       the trigger record is the first such runt at or after ``PRE``, with its
+       TRIGGER bit at CAP_TRIG_POS, and the ring equals the model
+   * - ``cap_runt_burst``
+     - Bursts after quiet periods at the decoder's highest rate: empty frames
+       cut by a start in every column, empty and 8-byte runts ended by an
+       error character, and 64-byte frames at the least spacing. The first 28
+       frames of the cut burst are kept and the next 20 skipped, no 64-byte
+       frame is skipped, CAP_RECORDS and CAP_SKIP_BUSY add up to the frames
+       sent within the model's bounds, the ring holds the kept records, and
+       the port counters count every frame
    * - ``an_rx_reset_hist``
      - RX_RESET three times while frames of 64 to 9,216 bytes arrive: RX_FRAMES
        read while it is held names the last record counted, which must come
@@ -381,6 +410,31 @@ Top-level tests
        initial state, the first record after the reset takes the saturated
        gap, and every result, latency bin, port counter and histogram bin
        equals the model at the end
+   * - ``rx_lone_clear``
+     - PORT_CLEAR written with RX_COUNT_CLEAR or RX_STATE_CLEAR at random
+       cycles of a line-rate stream. The port counts a record of the write's
+       cycle after its clear and the analyzers before theirs, so RX_FRAMES
+       read from the next snapshot is the analyzer's IN_ORDER or one more,
+       and both cases must occur. The receive histograms sum to RX_FRAMES
+       each time, and the engine then restarts from a quiet clear and matches
+       the model
+   * - ``tx_cut_hist``
+     - TX_RESET in frames of 65, 127, 128, 1,518, 1,519 and 9,216 bytes: each
+       cut frame counts in TX_FRAMES and with its full length in TX_BYTES and
+       its size bin. A stop in a 9,216-byte and a 1,519-byte frame sends that
+       frame whole and no frame that was not released
+   * - ``rx_reset_hist``
+     - RX_RESET between frames and inside a 9,216-byte frame after stepped
+       lengths of 64 to 1,600 bytes: RX_FRAMES read from a snapshot while
+       the reset is held, SLVERR from the result and histogram windows, latency
+       bins of the initial snapshot in the first cycle after it, one more
+       record in the saturated gap bin, and every port counter, port bin and
+       result of the stream against the model
+   * - ``pstat_last_second_tod``
+     - The last-second counters across a SET to 8 us before a second, a SET
+       within the same second (the latched values must not change), a STEP
+       back and a STEP forward of whole seconds, and a PORT_CLEAR followed by
+       a SET to 5 us before a second, with traffic running through each tick
 
 Unit testbenches
 ----------------
