@@ -63,9 +63,11 @@ side of a tick therefore widens the expected value into a range, which the
 final counter check of every test applies.
 
 The capture part follows the rule that a frame is skipped only when 28
-records are held as it starts. A record is held from its frame's start to
-between 12 and 64 cycles after its end, so the model marks each frame as
-surely kept, surely skipped or open. Where frames are open, the kept records
+records are held as it starts. A record is held from its frame's start until
+its header is in the ring, which is in record order, one a cycle, 12 to 24
+cycles after the frame's end, later by the frames being received and the ring
+reads. The model keeps the earliest and latest cycle of each header and marks
+each frame as surely kept, surely skipped or open. Where frames are open, the kept records
 are walked from CAP_FIRST_POS and matched by their stamps, every surely kept
 frame must be among them, and CAP_SKIP_BUSY must lie within the model's
 bounds.

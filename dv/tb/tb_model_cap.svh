@@ -85,8 +85,11 @@ localparam int CAP_RING_BYTES = 65536;
 localparam int CAP_HEADER_BYTES = 16;
 localparam int CAP_SAFE_BYTES = 61440;  // the kept records are whole within this
 localparam int CAP_HELD_RECORDS = 28;
-localparam int CAP_HOLD_MIN_CYCLES = 12;  // after the frame end at the port
-localparam int CAP_HOLD_MAX_CYCLES = 64;
+localparam int CAP_HOLD_MIN_CYCLES = 12;  // header after the frame end at the port
+localparam int CAP_HOLD_DUE_CYCLES = 24;
+// With at most 28 headers waiting, one a cycle, a header is in no later than this after its
+// frame ended, unless received frames and ring reads hold it
+localparam int CAP_HOLD_MAX_CYCLES = CAP_HOLD_DUE_CYCLES + CAP_HELD_RECORDS;
 
 localparam bit [31:0] CAP_CMD_ARM = 32'h1;
 localparam bit [31:0] CAP_CMD_STOP = 32'h2;
@@ -128,6 +131,8 @@ class tb_cap_record;
   int stored;
   longint unsigned end_cycle;  // receive word holding the byte that ends the frame
   bit maybe;  // kept or skipped, the bounds do not tell
+  longint unsigned release_low;  // earliest and latest cycle its header goes into the ring
+  longint unsigned release_high;
   bit [31:0] header[4];
   bit [9:0] classes;  // trigger classes it meets, match included
   tb_bytes_t data;  // header, slice and padding as laid in the ring
@@ -165,6 +170,8 @@ class tb_cap_model;
   int unsigned skip_word;  // always 0, kept for the register
   int unsigned skip_busy;  // frames surely skipped
   int unsigned unsure;  // frames in history that may have been skipped
+  longint unsigned chain_low;  // release bounds of the newest surely kept and of any record
+  longint unsigned chain_high;
   int unsigned second_in_word;  // records of frames that ended second in their receive word
   byte unsigned ring[CAP_RING_BYTES];
   tb_cap_record history[$];  // records since ARM
@@ -209,6 +216,8 @@ class tb_cap_model;
     skip_word = 0;
     skip_busy = 0;
     unsure = 0;
+    chain_low = 0;
+    chain_high = 0;
     history = {};
   endfunction
 
@@ -318,16 +327,42 @@ class tb_cap_model;
         WORD_BYTES;
   endfunction
 
-  // Records that may still hold a place when a frame starts in cycle start: at least those
-  // that ended fewer than 12 cycles before, at most those that ended 64 cycles before or later
+  // Records that may still hold a place when a frame starts in cycle start
   function void held_bounds(longint unsigned start, output int low, output int high);
     low  = 0;
     high = 0;
     for (int r = history.size() - 1; r >= 0; r--) begin
-      if (history[r].end_cycle + CAP_HOLD_MAX_CYCLES < start) break;
-      high++;
-      if (!history[r].maybe && history[r].end_cycle + CAP_HOLD_MIN_CYCLES > start) low++;
+      if (history[r].end_cycle + CAP_HOLD_MAX_CYCLES + 1000 < start) break;
+      if (history[r].release_high >= start) high++;
+      if (!history[r].maybe && history[r].release_low > start) low++;
     end
+  endfunction
+
+  // First record whose header may still be due at cycle
+  function int first_due(longint unsigned cycle);
+    int r = history.size();
+    while (r > 0 && history[r-1].end_cycle + CAP_HOLD_MAX_CYCLES + 1000 >= cycle) r--;
+    return r;
+  endfunction
+
+  // Headers due while a frame is received wait for its end and then go in record order. At
+  // most 28 wait, so none goes later than 28 cycles after that end.
+  function void wait_for_frame(longint unsigned start, longint unsigned end_cycle);
+    longint unsigned next = end_cycle;
+    for (int r = first_due(start); r < history.size(); r++) begin
+      if (history[r].release_high < start || history[r].release_high >= end_cycle) continue;
+      history[r].release_high = next;
+      if (next < end_cycle + CAP_HELD_RECORDS) next++;
+    end
+    if (history.size() != 0 && chain_high < history[$].release_high)
+      chain_high = history[$].release_high;
+  endfunction
+
+  // A ring read takes one cycle from the headers still due
+  function void ring_read(longint unsigned cycle);
+    for (int r = first_due(cycle); r < history.size(); r++)
+      if (history[r].release_high >= cycle) history[r].release_high++;
+    if (chain_high >= cycle) chain_high++;
   endfunction
 
   // RECORD ORDER
@@ -338,6 +373,7 @@ class tb_cap_model;
     int held_low;
     int held_high;
     last_end_word = word;
+    wait_for_frame(f.cycle, longint'(word));
     if (!armed) return;
 
     // a frame is skipped only when 28 records hold their places as it starts
@@ -353,6 +389,19 @@ class tb_cap_model;
       r.maybe = 1;
       unsure++;
     end
+
+    // release bounds: in record order, 12 to 24 cycles after the end or one after the header
+    // before it; a record that may not exist moves only the latest bound
+    r.release_low = r.end_cycle + CAP_HOLD_MIN_CYCLES;
+    if (!r.maybe) begin
+      if (chain_low + 1 > r.release_low) r.release_low = chain_low + 1;
+      chain_low = r.release_low;
+    end
+    r.release_high = r.end_cycle + CAP_HOLD_DUE_CYCLES;
+    if (chain_high + 1 > r.release_high) r.release_high = chain_high + 1;
+    if (r.release_high > r.end_cycle + CAP_HOLD_MAX_CYCLES)
+      r.release_high = r.end_cycle + CAP_HOLD_MAX_CYCLES;
+    chain_high = r.release_high;
     foreach (class_records[c]) if (r.classes[c]) class_records[c]++;
     seq_records[r.header[3][31:29]]++;
     r.index = int'(records);

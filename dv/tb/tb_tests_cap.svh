@@ -213,6 +213,7 @@ class tb_cap_tests;
   task read_ring_word(int offset, output bit [31:0] data);
     longint unsigned latency;
     env.regs.read(CAP_RING_BASE + 20'(offset & 16'hFFFC), data);
+    cap.ring_read(env.bus.last_read_addr_cycle);
     latency = env.bus.last_read_resp_cycle - env.bus.last_read_addr_cycle;
     if (!env.bus.random_timing && latency > max_ring_latency) max_ring_latency = int'(latency);
     ring_reads++;
