@@ -345,14 +345,14 @@ class tb_cap_model;
     return r;
   endfunction
 
-  // Headers due while a frame is received wait for its end and then go in record order. At
-  // most 28 wait, so none goes later than 28 cycles after that end.
+  // Headers due while a frame is received, its end word included, wait until after it and then
+  // go in record order. At most 28 wait, so none goes later than 28 cycles after that.
   function void wait_for_frame(longint unsigned start, longint unsigned end_cycle);
-    longint unsigned next = end_cycle;
+    longint unsigned next = end_cycle + 1;
     for (int r = first_due(start); r < history.size(); r++) begin
-      if (history[r].release_high < start || history[r].release_high >= end_cycle) continue;
+      if (history[r].release_high < start || history[r].release_high > end_cycle) continue;
       history[r].release_high = next;
-      if (next < end_cycle + CAP_HELD_RECORDS) next++;
+      if (next <= end_cycle + CAP_HELD_RECORDS) next++;
     end
     if (history.size() != 0 && chain_high < history[$].release_high)
       chain_high = history[$].release_high;
@@ -377,7 +377,12 @@ class tb_cap_model;
     if (!armed) return;
 
     // a frame is skipped only when 28 records hold their places as it starts
+    // frames of 64 bytes or more are never skipped, which the specification states as a bound
     held_bounds(f.cycle, held_low, held_high);
+    if (f.data.size() >= 64) begin
+      held_low  = 0;
+      held_high = 0;
+    end
     if (held_low >= CAP_HELD_RECORDS) begin
       skip_busy++;
       return;

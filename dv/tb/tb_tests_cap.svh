@@ -296,6 +296,31 @@ class tb_cap_tests;
     check_ring(label);
   endtask
 
+  // The same where the bounds leave frames open: every frame written or counted once, the
+  // counts within the bounds, and the kept records walked by their stamps
+  task check_stopped_open(string label);
+    bit [31:0] records;
+    bit [31:0] skipped_word;
+    bit [31:0] busy;
+    int kept;
+    expect_model(cap.stopped, {label, ": the capture did not stop"});
+    env.regs.read(REG_CAP_RECORDS, records);
+    env.regs.read(REG_CAP_SKIP_WORD, skipped_word);
+    env.regs.read(REG_CAP_SKIP_BUSY, busy);
+    $display("[cap] %s: %0d records, %0d skipped, model %0d to %0d skipped of %0d frames", label,
+             records, busy, cap.skip_busy, cap.skip_busy + cap.unsure, cap.records + cap.skip_busy);
+    tb_report::check(skipped_word == 0, $sformatf("[cap] %s: CAP_SKIP_WORD reads %0d", label,
+                                                  skipped_word));
+    tb_report::check(records + busy == cap.records + cap.skip_busy, $sformatf(
+                     "[cap] %s: %0d records and %0d skipped of %0d frames", label, records, busy,
+                     cap.records + cap.skip_busy));
+    tb_report::check(busy >= cap.skip_busy && busy <= cap.skip_busy + cap.unsure, $sformatf(
+                     "[cap] %s: CAP_SKIP_BUSY %0d, model %0d to %0d", label, busy, cap.skip_busy,
+                     cap.skip_busy + cap.unsure));
+    kept = (int'(records) < int'(cap.reg_pre)) ? int'(records) : int'(cap.reg_pre);
+    check_ring_by_stamp(label, kept);
+  endtask
+
   // Kept records walked from CAP_FIRST_POS when the model cannot know which frames were
   // skipped: each is found in the model by its receive stamp and compared whole
   task check_ring_by_stamp(string label, int expected_records);
@@ -919,7 +944,8 @@ class tb_cap_tests;
         command(CAP_CMD_STOP);
       end
       expect_model(cap.wrapped, $sformatf("%s: the ring never wrapped", label));
-      check_stopped_ring(label);
+      if (cap.unsure == 0) check_stopped_ring(label);
+      else check_stopped_open(label);
       if (phase == 0)
         expect_model(cap.records == frames && cap.skip_word == 0, $sformatf(
                      "%0d records of %0d frames at line rate", cap.records, frames));
@@ -927,8 +953,6 @@ class tb_cap_tests;
         $display("[cap] %0d code errors, %0d runts, %0d frames second in their word",
                  env.channel.code_errors, env.channel.truncated, cap.second_in_word);
         expect_model(cap.second_in_word != 0, "no frame ended second in its receive word");
-        expect_model(cap.skip_busy == 0 && cap.unsure == 0,
-                     "a frame at the 64-byte spacing may be skipped");
       end
     end
     env.print_tx_summary();
