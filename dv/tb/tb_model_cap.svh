@@ -84,6 +84,12 @@ localparam bit [19:0] CAP_RING_BASE = 20'h80000;
 localparam int CAP_RING_BYTES = 65536;
 localparam int CAP_HEADER_BYTES = 16;
 localparam int CAP_SAFE_BYTES = 61440;  // the kept records are whole within this
+localparam int CAP_HELD_RECORDS = 28;
+localparam int CAP_HOLD_MIN_CYCLES = 12;  // header after the frame end at the port
+localparam int CAP_HOLD_DUE_CYCLES = 24;
+// With at most 28 headers waiting, one a cycle, a header is in no later than this after its
+// frame ended, unless received frames and ring reads hold it
+localparam int CAP_HOLD_MAX_CYCLES = CAP_HOLD_DUE_CYCLES + CAP_HELD_RECORDS;
 
 localparam bit [31:0] CAP_CMD_ARM = 32'h1;
 localparam bit [31:0] CAP_CMD_STOP = 32'h2;
@@ -123,6 +129,10 @@ class tb_cap_record;
   int size;
   int length;
   int stored;
+  longint unsigned end_cycle;  // receive word holding the byte that ends the frame
+  bit maybe;  // kept or skipped, the bounds do not tell
+  longint unsigned release_low;  // earliest and latest cycle its header goes into the ring
+  longint unsigned release_high;
   bit [31:0] header[4];
   bit [9:0] classes;  // trigger classes it meets, match included
   tb_bytes_t data;  // header, slice and padding as laid in the ring
@@ -157,8 +167,12 @@ class tb_cap_model;
   int trig_pos;
   int write_pos;
   longint unsigned bytes_written;
-  int unsigned skip_word;
-  int unsigned skip_busy;
+  int unsigned skip_word;  // always 0, kept for the register
+  int unsigned skip_busy;  // frames surely skipped
+  int unsigned unsure;  // frames in history that may have been skipped
+  longint unsigned chain_low;  // release bounds of the newest surely kept and of any record
+  longint unsigned chain_high;
+  int unsigned second_in_word;  // records of frames that ended second in their receive word
   byte unsigned ring[CAP_RING_BYTES];
   tb_cap_record history[$];  // records since ARM
   int unsigned class_records[10];  // records of each trigger class, over the test
@@ -201,6 +215,9 @@ class tb_cap_model;
     bytes_written = 0;
     skip_word = 0;
     skip_busy = 0;
+    unsure = 0;
+    chain_low = 0;
+    chain_high = 0;
     history = {};
   endfunction
 
@@ -310,18 +327,86 @@ class tb_cap_model;
         WORD_BYTES;
   endfunction
 
+  // Records that may still hold a place when a frame starts in cycle start
+  function void held_bounds(longint unsigned start, output int low, output int high);
+    low  = 0;
+    high = 0;
+    for (int r = history.size() - 1; r >= 0; r--) begin
+      if (history[r].end_cycle + CAP_HOLD_MAX_CYCLES + 1000 < start) break;
+      if (history[r].release_high >= start) high++;
+      if (!history[r].maybe && history[r].release_low > start) low++;
+    end
+  endfunction
+
+  // First record whose header may still be due at cycle
+  function int first_due(longint unsigned cycle);
+    int r = history.size();
+    while (r > 0 && history[r-1].end_cycle + CAP_HOLD_MAX_CYCLES + 1000 >= cycle) r--;
+    return r;
+  endfunction
+
+  // Headers due while a frame is received, its end word included, wait until after it and then
+  // go in record order. At most 28 wait, so none goes later than 28 cycles after that.
+  function void wait_for_frame(longint unsigned start, longint unsigned end_cycle);
+    longint unsigned next = end_cycle + 1;
+    for (int r = first_due(start); r < history.size(); r++) begin
+      if (history[r].release_high < start || history[r].release_high > end_cycle) continue;
+      history[r].release_high = next;
+      if (next <= end_cycle + CAP_HELD_RECORDS) next++;
+    end
+    if (history.size() != 0 && chain_high < history[$].release_high)
+      chain_high = history[$].release_high;
+  endfunction
+
+  // A ring read takes one cycle from the headers still due
+  function void ring_read(longint unsigned cycle);
+    for (int r = first_due(cycle); r < history.size(); r++)
+      if (history[r].release_high >= cycle) history[r].release_high++;
+    if (chain_high >= cycle) chain_high++;
+  endfunction
+
   // RECORD ORDER
   function void receive(tb_frame f, tb_rx_verdict v);
     tb_cap_record r;
     longint word = end_word(f);
-    bit second_in_word = word == last_end_word;
+    bit ends_second = word == last_end_word;
+    int held_low;
+    int held_high;
     last_end_word = word;
+    wait_for_frame(f.cycle, longint'(word));
     if (!armed) return;
-    if (second_in_word) begin
-      skip_word++;
+
+    // a frame is skipped only when 28 records hold their places as it starts
+    // frames of 64 bytes or more are never skipped, which the specification states as a bound
+    held_bounds(f.cycle, held_low, held_high);
+    if (f.data.size() >= 64) begin
+      held_low  = 0;
+      held_high = 0;
+    end
+    if (held_low >= CAP_HELD_RECORDS) begin
+      skip_busy++;
       return;
     end
+    if (ends_second) second_in_word++;
     r = make_record(f, v);
+    r.end_cycle = longint'(word);
+    if (held_high >= CAP_HELD_RECORDS) begin
+      r.maybe = 1;
+      unsure++;
+    end
+
+    // release bounds: in record order, 12 to 24 cycles after the end or one after the header
+    // before it; a record that may not exist moves only the latest bound
+    r.release_low = r.end_cycle + CAP_HOLD_MIN_CYCLES;
+    if (!r.maybe) begin
+      if (chain_low + 1 > r.release_low) r.release_low = chain_low + 1;
+      chain_low = r.release_low;
+    end
+    r.release_high = r.end_cycle + CAP_HOLD_DUE_CYCLES;
+    if (chain_high + 1 > r.release_high) r.release_high = chain_high + 1;
+    if (r.release_high > r.end_cycle + CAP_HOLD_MAX_CYCLES)
+      r.release_high = r.end_cycle + CAP_HOLD_MAX_CYCLES;
+    chain_high = r.release_high;
     foreach (class_records[c]) if (r.classes[c]) class_records[c]++;
     seq_records[r.header[3][31:29]]++;
     r.index = int'(records);

@@ -69,7 +69,7 @@ class tb_tests;
       "fbld_modes": test_fbld_modes();
       "fbld_commit": test_fbld_commit();
       "cap_regs", "cap_classes", "cap_match", "cap_depth", "cap_wrap", "cap_slice",
-          "cap_line_rate", "cap_reset_rx", "cap_burst": begin
+          "cap_line_rate", "cap_reset_rx", "cap_burst", "cap_runt_second", "cap_runt_burst": begin
         tb_cap_tests cap_tests = new(env, vif, template_path);
         cap_tests.run(name);
       end
@@ -98,8 +98,10 @@ class tb_tests;
       "sched_release_rate": test_sched_release_rate();
       default: begin
         tb_tests_an analyzer_tests = new(this);
+        tb_tests_rx rx_tests = new(this);
         bit known;
         analyzer_tests.run(name, known);
+        if (!known) rx_tests.run(name, known);
         if (!known) tb_report::error($sformatf("unknown test %s", name));
       end
     endcase
@@ -618,7 +620,7 @@ class tb_tests;
     end
     $display("[latency] channel delay %0.3f ns, %0d tracked frames", delay_ns, env.tracked_frames);
     for (int s = 0; s < NUM_RX_STREAMS; s++) env.check_stream_results(s, 0);
-    env.check_port_counters(0);
+    env.check_port_counters();
   endtask
 
   // 6. DESIGN-REVIEW CASES
@@ -1061,6 +1063,7 @@ class tb_tests;
 
     // snapshot and clear in one write take the values before the clear
     env.regs.write(REG_CMD, CMD_SNAPSHOT | CMD_PORT_CLEAR);
+    env.model.last_second.port_clear(env.last_write_span());
     for (int i = 0; i < PC_COUNT; i++) env.regs.read64(REG_PORT_COUNTERS + 20'(8 * i), value[i]);
     for (int i = 0; i < PC_TX_FRAMES_LAST_SEC; i++)
       tb_report::check(value[i] == env.model.counter[i], $sformatf(
