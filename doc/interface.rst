@@ -403,36 +403,55 @@ start's skip is still being found regenerates the stream from ``START`` (or
 from its last key), with the indices keyed before ``T(m)`` skipped.
 
 Time-of-day commands with absolute-time frames running
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A SET or STEP written while absolute-time frames are pending is applied as
-follows:
+Absolute-time frames and frame 0 of a timed start are gated frames: their
+launch waits for the time of day. A SET or STEP written while gated frames
+are pending is applied as follows:
 
-1. The release of absolute-time frames stops and the ones not yet released are
-   removed. Schedule-time frames keep being released and sent.
-2. Every such frame already released launches at its key on the old time
-   base. ``STATUS.TOD_WAIT`` is set from the command until this is done.
-   Frame 0 of a timed start is gated on the time of day too. One that is
-   already placed (see timed start) is still released, and the command also
-   waits until it has launched. No frame 0 is placed while a command waits.
+1. The release of gated frames stops. Absolute-time frames not yet released
+   are removed. A placed frame 0 that is not yet released is removed too, and
+   its stream is parked again, so it stays running and keeps its ``START``.
+   No frame 0 is placed while the command waits. Schedule-time frames keep
+   being released and sent.
+2. The command waits until every gated frame already released has started,
+   each at its key on the old time base. ``STATUS.TOD_WAIT`` is set from the
+   command until it takes effect.
 3. The command applies in one cycle ``m``. ``T(m)`` is the new time.
 4. Pending absolute-time frames are generated again from the committed state
    of their streams: the next frame keeps its sequence number, length and key
    index, and indices keyed before ``T(m)`` are skipped. The streams are taken
    by the table sweep in stream order, all of them within 256 cycles plus the
-   time of the skips, which are found one stream at a time.
+   time of the skips, which are found one stream at a time. Parked streams,
+   including those parked again in step 1, are placed on the new time base
+   by the sweep as after a start command (see timed start and stop).
+
+The wait in step 2 is limited to 2,560 cycles. If gated frames released
+before the command have still not started by then, they lose their time-of-day
+gate and start by the port rule at their schedule-time key, and the command
+goes ahead. A SET or STEP therefore takes effect no later than 2,600 cycles
+after its write response, on any port load and at any increment. The limit
+is reached only when the port is overbooked or the time of day runs far from
+its nominal rate, because a released gated frame is at most the lookahead
+ahead of the schedule time.
 
 A backward step therefore never sends a frame twice and holds no
 schedule-time frame, because nothing released waits on the old time. After
 a backward step the next absolute-time frame is held until the time of day
 reaches its key again. After a forward step the indices whose time has passed
-are skipped and counted. The wait in step 2 is at most 2,600 cycles (a placed
-frame 0 is at most 4,096 ns ahead, a released absolute-time frame at most the
-lookahead, and one maximum frame may be on the wire before either), so a SET
-or STEP takes effect no later than 2,616 cycles after its write response. The
-bound holds on a port that is not overbooked and with the increment near
-2.56 ns. SLEW and increment changes apply as before and regenerate nothing: absolute-time keys stay where they are, and
-frames follow the slewed time of day.
+are skipped and counted. Because the wait covers only frames already released,
+it ends soon after the time of day reaches the keys that were in the release
+window at the command, so few keys pass during it.
+
+A frame 0 parked again in step 1 starts at the first legal column at or after
+``START`` by the port rule when ``START`` lies at least 4,096 ns after
+``T(m)``. A ``START`` closer than that, or already passed, places frame 0
+behind the frames released by then, so it never starts before ``START`` and,
+on a port that is not overbooked, no later than ``T(m)`` plus 4,096 ns. The
+same holds for a parked stream that was not yet placed when the command was
+written. SLEW and increment changes apply as before and regenerate nothing:
+absolute-time keys stay where they are, and frames follow the slewed time of
+day.
 
 Timed start and stop
 ~~~~~~~~~~~~~~~~~~~~
@@ -464,12 +483,15 @@ at once (``STREAM_RUNNING`` shows it) and parks it. The first sweep visit with
 
 ``key_0`` = the latest of the column of ``START``, the key an immediate start
 would have given (``START_KEY`` or the command's schedule time plus
-``START_LEAD_BYTES``) and the schedule time of the visit plus 24,640 bytes.
+``START_LEAD_BYTES``) and the key of the last frame released before the
+placement.
 
-The last term keeps frame 0 behind every frame already released. It does not
-act when the command reaches the scheduler at least 4,096 ns before ``START``,
-so then frame 0 starts at the first legal column at or after ``START`` by the
-port rule, and streams with one ``START`` start in stream order. Frame 0 is
+The last term keeps frame 0 behind every frame already released, also behind
+one with the same key. It does not act when the command reaches the scheduler
+at least 4,096 ns before ``START``, so then frame 0 starts at the first legal
+column at or after ``START`` by the port rule, and streams with one ``START``
+start in stream order. A stream parked again by a SET or STEP has no
+immediate-start term. Frame 0 is
 also gated on the time of day, like an absolute-time frame, so it never
 starts before ``START``, whatever the slew or increment. Later frames follow
 its key, not its launch. ``START`` fixes the first key only. Later keys follow ``key_0`` in
