@@ -483,15 +483,13 @@ at once (``STREAM_RUNNING`` shows it) and parks it. The first sweep visit with
 
 ``key_0`` = the latest of the column of ``START``, the key an immediate start
 would have given (``START_KEY`` or the command's schedule time plus
-``START_LEAD_BYTES``) and the key of the last frame released before the
-placement.
+``START_LEAD_BYTES``) and the schedule time of the visit plus 24,640 bytes.
 
-The last term keeps frame 0 behind every frame already released, also behind
-one with the same key. It does not act when the command reaches the scheduler
-at least 4,096 ns before ``START``, so then frame 0 starts at the first legal
-column at or after ``START`` by the port rule, and streams with one ``START``
-start in stream order. A stream parked again by a SET or STEP has no
-immediate-start term. Frame 0 is
+The last term keeps frame 0 behind every frame already released. It does not
+act when the command reaches the scheduler at least 4,096 ns before ``START``,
+so then frame 0 starts at the first legal column at or after ``START`` by the
+port rule, and streams with one ``START`` start in stream order. A stream
+parked again by a SET or STEP has no immediate-start term. Frame 0 is
 also gated on the time of day, like an absolute-time frame, so it never
 starts before ``START``, whatever the slew or increment. Later frames follow
 its key, not its launch. ``START`` fixes the first key only. Later keys follow ``key_0`` in
