@@ -604,10 +604,12 @@ issues.
      - At the reset increment a gated frame can start 0.640000000130 ns after
        its key, above 0.64 ns.
      - Low
-     - None in the design, because the step into column 0 is ``INC - 3Q``,
-       two fraction units more than ``Q``. The specification gives the bound,
-       ``Q + 1`` fraction units, 0.64 ns to within one fraction unit.
-     - ``unit_tx_enc`` (largest lateness at the reset increment)
+     - The reset increment is 2 ns + 0x8F5C28F4, rounded down to a multiple
+       of 4, so ``INC = 4Q`` and every column is ``Q`` = 2,748,779,069
+       fraction units long. The largest error is then 2,748,779,068 units
+       (0.6399999997 ns).
+     - ``unit_tx_enc`` (keys on every fraction phase next to a column edge,
+       largest lateness 2,748,779,068 units)
    * - R3-14
      - The 32-bit ABS_SKIP_COUNT wraps in an ordinary set-up, for example a
        START of 0 with the time of day on PTP time.

@@ -107,8 +107,9 @@ The time of day (ToD) is 32-bit seconds, 32-bit nanoseconds (0 to
 999,999,999) and a 32-bit binary fraction of a nanosecond. Every cycle it
 advances by the increment ``INC = TOD_INC_NS + TOD_INC_FRAC / 2^32`` ns, with
 the nanoseconds carrying into the seconds at 10^9. The reset value of the
-increment is 2 ns + 0x8F5C28F6 (2.56 ns to within 2^-32 ns). The seconds wrap
-modulo 2^32.
+increment is 2 ns + 0x8F5C28F4, which is 1.76 fraction units (0.16 ppb) short
+of 2.56 ns. Its fraction is rounded down to a multiple of 4, so that the four
+columns of a word are equally long (see below). The seconds wrap modulo 2^32.
 
 ``T(n)`` is the ToD of the word at the transmit port in cycle ``n``. After
 reset ``T(0) = 0`` and ``T(n+1) = T(n) + INC(n)``, changed only by the host
@@ -567,9 +568,12 @@ launch error is below 8 bytes (0.64 ns) and never negative. A gated frame on a
 free port starts at the first column at or after both keys. When its
 time-of-day key decides, its error is below the time from the column before
 to its column, which is ``Q``, or ``INC - 3Q`` for column 0 (at most three
-fraction units more than ``Q``). At the reset increment the error is at most
-``Q + 1`` = 2,748,779,070 fraction units, which is 0.64 ns to within one
-fraction unit. A gated frame that waits holds every frame behind it.
+fraction units more than ``Q``). At the reset increment ``INC = 4Q`` exactly,
+with ``Q`` = 2,748,779,069 fraction units, so the error is at most
+2,748,779,068 fraction units (0.6399999997 ns), under 0.64 ns. At other
+increments a column can be longer than 0.64 ns (a slow port clock), and the
+error bound is then that of the column. A gated frame that waits holds every
+frame behind it.
 
 The schedule-time key of a gated frame is the scheduler's prediction of its
 column (see timed start and stop). Where the increment lies outside the
@@ -1483,7 +1487,7 @@ Control and status
    * - 0x050
      - TOD_INC_FRAC
      - RW
-     - 0x8F5C28F6
+     - 0x8F5C28F4
      -
    * - 0x054
      - TOD_SET_SEC

@@ -83,7 +83,7 @@
 #define VT_TOD_INC_NS_MASK          0x000000FFu
 #define VT_TOD_INC_NS_DEFAULT       2u
 #define VT_TOD_INC_FRAC             0x050u
-#define VT_TOD_INC_FRAC_DEFAULT     0x8F5C28F6u
+#define VT_TOD_INC_FRAC_DEFAULT     0x8F5C28F4u
 #define VT_TOD_SET_SEC              0x054u
 #define VT_TOD_SET_NS               0x058u
 #define VT_TOD_STEP_SEC             0x05Cu

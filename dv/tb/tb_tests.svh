@@ -157,7 +157,7 @@ class tb_tests;
     env.regs.check_read(REG_START_KEY_HI, 0, 32'hFFFF, "START_KEY_HI");
     env.regs.check_read(REG_PORT_IPG, 12, 32'hFF, "PORT_IPG");
     env.regs.check_read(REG_TOD_INC_NS, 2, 32'hFF, "TOD_INC_NS");
-    env.regs.check_read(REG_TOD_INC_FRAC, 32'h8F5C28F6, '1, "TOD_INC_FRAC");
+    env.regs.check_read(REG_TOD_INC_FRAC, 32'h8F5C28F4, '1, "TOD_INC_FRAC");
     for (bit [19:0] a = REG_TOD_SET_SEC; a <= REG_TOD_SLEW_CYCLES; a += 4)
       env.regs.check_read(a, 0, '1, "ToD command operand");
     env.regs.check_read(REG_TOD_STATUS, 0, 32'h3, "TOD_STATUS");

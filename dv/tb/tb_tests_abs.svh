@@ -723,9 +723,9 @@
         pps_pulse();
       end else begin
         if (phase == 2) begin
-          env.regs.write(REG_TOD_INC_FRAC, 32'h8F5C_28F6);
+          env.regs.write(REG_TOD_INC_FRAC, 32'h8F5C_28F4);
           env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
-                       env.bus.last_write_resp_cycle + 16, longint'({32'd2, 32'h8F5C_28F6}), 0);
+                       env.bus.last_write_resp_cycle + 16, longint'({32'd2, 32'h8F5C_28F4}), 0);
           env.wait_cycles(20);
           pps_pulse();
         end

@@ -6,7 +6,7 @@ class tb_tod_model;
     bit [63:0]       inc;
   } epoch_t;
 
-  localparam bit [63:0] RESET_INC = {32'd2, 32'h8F5C28F6};
+  localparam bit [63:0] RESET_INC = {32'd2, 32'h8F5C28F4};
 
   epoch_t epochs[$];
   bit [63:0] base_inc;  // TOD_INC, which a slew adds to

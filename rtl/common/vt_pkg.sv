@@ -51,7 +51,7 @@ package vt_pkg;
   localparam int INC_NS_W = 8;
   localparam logic [31:0] NS_PER_SEC = 32'd1_000_000_000;
   localparam logic [INC_NS_W-1:0] INC_NS_DEFAULT = 8'd2;
-  localparam logic [FRAC_W-1:0] INC_FRAC_DEFAULT = 32'h8F5C_28F6;  // 0.56 ns
+  localparam logic [FRAC_W-1:0] INC_FRAC_DEFAULT = 32'h8F5C_28F4;  // a multiple of 4, so four equal columns
 
   typedef struct packed {
     logic [SEC_W-1:0]  sec;
