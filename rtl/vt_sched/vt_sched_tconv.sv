@@ -177,12 +177,12 @@ module vt_sched_tconv
   end
 
   // INCREMENT
-  // A running slew that slows the time of day is taken into the increment, so
-  // that the column is never early while it lasts. A slew that speeds it up
-  // is left out, which can only make the column late. The sum takes two
-  // cycles, low half first, as it changes only by a host write or a slew.
+  // A running slew that speeds the time of day up is taken into the
+  // increment, and a slowing one is left out, so that the column is never
+  // later than the real one. The sum takes two cycles, low half first, as it
+  // changes only by a host write or a slew.
   logic [    FRAC_W-1:0] slew;
-  logic [INC_USED_W-1:0] slew_wide;  // sign-extended
+  logic [INC_USED_W-1:0] slew_wide;
   logic [INC_USED_W-1:0] inc_wide;
   logic [   INC_LOW_W:0] inc_low_r;  // with its carry
   logic [INC_HIGH_W-1:0] inc_high_r;
@@ -193,8 +193,8 @@ module vt_sched_tconv
   wire                   unused_inc = ^i_inc_ns[INC_NS_W-1:INC_USED_W-FRAC_W];
 
   always_comb begin
-    slew      = (i_slew_active && i_slew_frac[FRAC_W-1]) ? i_slew_frac : '0;
-    slew_wide = {{(INC_USED_W - FRAC_W) {slew[FRAC_W-1]}}, slew};
+    slew      = (i_slew_active && !i_slew_frac[FRAC_W-1]) ? i_slew_frac : '0;
+    slew_wide = INC_USED_W'(slew);
     inc_wide  = {i_inc_ns[INC_USED_W-FRAC_W-1:0], i_inc_frac};
   end
 

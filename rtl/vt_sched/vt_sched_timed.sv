@@ -78,16 +78,6 @@ module vt_sched_timed
     stop_time.frac  = '0;
   end
 
-  // A slew that speeds the time of day up is taken into the increment and a
-  // slowing one is left out, so a predicted column is never late. Frame 0 is
-  // gated on the time of day, which makes its launch exact.
-  logic [INC_NS_W+FRAC_W-1:0] fast_inc_r;
-
-  always_ff @(posedge i_clk) begin
-    fast_inc_r <= {i_inc_ns, i_inc_frac} +
-        ((i_slew_active && !i_slew_frac[FRAC_W-1]) ? (INC_NS_W + FRAC_W)'(i_slew_frac) : '0);
-  end
-
   vt_sched_tconv u_start_conv (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -97,10 +87,10 @@ module vt_sched_timed
       .i_target     (start_time),
       .i_now        (i_tod),
       .i_stime      (i_stime),
-      .i_inc_ns     (fast_inc_r[INC_NS_W+FRAC_W-1:FRAC_W]),
-      .i_inc_frac   (fast_inc_r[FRAC_W-1:0]),
-      .i_slew_active(1'b0),
-      .i_slew_frac  ('0),
+      .i_inc_ns     (i_inc_ns),
+      .i_inc_frac   (i_inc_frac),
+      .i_slew_active(i_slew_active),
+      .i_slew_frac  (i_slew_frac),
       .o_valid      (start_valid),
       .o_row        (start_row),
       .o_flag       (start_at),
@@ -117,10 +107,10 @@ module vt_sched_timed
       .i_target     (stop_time),
       .i_now        (i_tod),
       .i_stime      (i_stime),
-      .i_inc_ns     (fast_inc_r[INC_NS_W+FRAC_W-1:FRAC_W]),
-      .i_inc_frac   (fast_inc_r[FRAC_W-1:0]),
-      .i_slew_active(1'b0),
-      .i_slew_frac  ('0),
+      .i_inc_ns     (i_inc_ns),
+      .i_inc_frac   (i_inc_frac),
+      .i_slew_active(i_slew_active),
+      .i_slew_frac  (i_slew_frac),
       .o_valid      (stop_conv_valid),
       .o_row        (stop_row),
       .o_flag       (stop_at),
