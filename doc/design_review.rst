@@ -550,8 +550,15 @@ issues.
        with a slow increment, and a backward step can skip about 2 us of
        absolute-time frames.
      - Medium
-     - Open. The bound is stated for a port that is not overbooked.
-     - None
+     - A placed frame 0 not yet released is removed when the command starts
+       to wait and its stream parked again, to be placed on the new time
+       base, so the wait covers only gated frames already released. The wait
+       is limited to 2,560 cycles, after which the frames still waiting lose
+       their gate and start at their schedule-time key, so a SET or STEP
+       takes effect within 2,600 cycles of its write response at any port
+       load and increment.
+     - ``unit_tx_enc`` (freed gated frames), ``top_sched_tod_overbooked``,
+       ``top_sched_timed_tod.1``
    * - R3-7
      - A second SET or STEP written during a wait replaced the first or
        followed it, depending on a cycle the host cannot see, so two STEPs
@@ -576,8 +583,12 @@ issues.
        timed start 1 to 3 us late.
      - Medium
      - Stop keys are dropped by a SET or STEP and taken again at the next
-       visit. The placement part is open.
-     - ``unit_sched``, ``top_sched_timed_tod.1``
+       visit. Frame 0 is placed behind the last released key instead of
+       beyond the whole lookahead, and a frame 0 removed by a SET or STEP is
+       placed again by the sweep, which restarts at the command. Frame 0
+       then starts at START when START lies at least 4,096 ns after the
+       command takes effect, and otherwise no later than 4,096 ns after it.
+     - ``unit_sched``, ``top_sched_timed_tod.1``, ``top_sched_timed_near_step``
    * - R3-10
      - The column prediction holds within 100 ppm of 2.56 ns, less than a
        port clock 100 ppm off with a servo slew on top.

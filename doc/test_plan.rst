@@ -401,7 +401,10 @@ Unit testbenches
    * - ``tx_enc``
      - Port rule and DIC against a model, frame bytes, FCS, signature stamp
        and CRC, the 64-byte pattern, keys inside the previous frame, resets
-       mid-frame
+       mid-frame. Gated frames keyed one to four fraction units after the
+       column before, in every column, at the reset increment, with the
+       largest lateness required to stay under 0.64 ns, and gated frames
+       freed from the gate starting at their schedule-time key
    * - ``fbld``
      - Builder and signature inserter: template, payload, PRBS31, signature
        placement and fit, the template window during traffic

@@ -92,6 +92,7 @@ package vt_pkg;
   // fraction.
   localparam int TX_GATE_LEAD = TX_STAMP_LEAD + 3;
   localparam int GATE_CARRY_N = 4;
+  localparam int GATE_NUM_W = 12;  // gated frames numbered modulo 2^12
 
   typedef struct packed {
     logic [GATE_CARRY_N-1:0][NS_W:0] ns;     // nanoseconds with a carry of 0 to 3

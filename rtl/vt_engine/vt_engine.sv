@@ -78,6 +78,7 @@ module vt_engine
   tx_evt_t tx_evt;
   logic tod_jump_go;
   logic tod_jump;
+  logic [GATE_NUM_W-1:0] gate_free;
   logic gate_launch;
   logic [TX_SID_W-1:0] abs_skip_sel;
   logic [31:0] abs_skip_count;
@@ -218,6 +219,7 @@ module vt_engine
       .o_jump_go       (tod_jump_go),
       .i_jump          (tod_jump),
       .i_gate_launch   (gate_launch),
+      .o_gate_free     (gate_free),
       .i_abs_skip_sel  (abs_skip_sel),
       .o_abs_skip_count(abs_skip_count)
   );
@@ -264,6 +266,7 @@ module vt_engine
       .i_stime      (stime),
       .i_col_ts     (tx_col_ts),
       .i_gate_time  (tx_gate_time),
+      .i_gate_free  (gate_free),
       .i_ipg        (port_ipg),
       .o_mii_data   (o_tx_mii_data),
       .o_mii_ctrl   (o_tx_mii_ctrl),

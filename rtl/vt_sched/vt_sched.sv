@@ -31,12 +31,12 @@ module vt_sched
     output logic                         o_jump_go,
     input  logic                         i_jump,
     input  logic                         i_gate_launch,    // a gated frame started
+    output logic        [GATE_NUM_W-1:0] o_gate_free,      // gated frames freed from the gate
     input  logic        [  TX_SID_W-1:0] i_abs_skip_sel,
     output logic        [          31:0] o_abs_skip_count
 );
 
   localparam int CMD_DEPTH = 8;
-  localparam int GATED_W = 12;  // gated frames between release and launch
   localparam logic [TX_SID_W-1:0] LAST_STREAM = TX_SID_W'(TX_STREAMS - 1);
 
   // PER-STREAM STATE
@@ -178,6 +178,8 @@ CMD_DEPTH + 2
   logic                kill_all;
   logic                time_stop;
   logic [TX_SID_W-1:0] time_stop_stream;
+  logic                repark;
+  logic [TX_SID_W-1:0] repark_stream;
   logic [TX_SID_W-1:0] kill_stream;
 
   always_comb begin
@@ -199,9 +201,9 @@ CMD_DEPTH + 2
       cmd_pop     = (all_ptr_r == LAST_STREAM);
     end
 
-    kill_valid  = i_commit || start_apply || stop_apply || time_stop;
-    kill_all    = i_commit || (stop_apply && cmd_head.all) || start_all_now;
-    kill_stream = time_stop ? time_stop_stream : cmd_stream;
+    kill_valid = i_commit || start_apply || stop_apply || time_stop || repark;
+    kill_all = i_commit || (stop_apply && cmd_head.all) || start_all_now;
+    kill_stream = time_stop ? time_stop_stream : (repark ? repark_stream : cmd_stream);
   end
 
   always_ff @(posedge i_clk) begin
@@ -333,8 +335,9 @@ CMD_DEPTH + 2
   tod_t                    rel_tod_key;
   com_row_t                com_row;
   logic                    release_hold;
+  logic                    timed_hold;
 
-  assign release_hold = kill_valid || start_wait || abs_placing;
+  assign release_hold = kill_valid || start_wait || abs_placing || timed_hold;
 
   vt_sched_release u_release (
       .i_clk          (i_clk),
@@ -408,37 +411,45 @@ CMD_DEPTH + 2
   end
 
   vt_sched_timed u_timed (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_stime       (i_stime),
-      .i_tod         (i_tod),
-      .i_inc_ns      (i_inc_ns),
-      .i_inc_frac    (i_inc_frac),
-      .i_slew_active (i_slew_active),
-      .i_slew_frac   (i_slew_frac),
-      .i_rsp_valid   (rsp_valid && (i_tbl_rsp.bank == i_gen_bank)),
-      .i_rsp_row     (rsp_row),
-      .i_rsp_data    (i_tbl_rsp.rdata),
-      .i_running     (running_r),
-      .i_stale       (stale_r),
-      .i_gen_key     (gen_key_r),
-      .i_start       (start_mask),
-      .i_stop        (stop_mask),
-      .i_hold        (i_commit || start_apply || stop_apply),
-      .i_commit      (i_commit),
-      .i_park        (start_timed & ~start_absolute),
-      .i_absolute    (abs_kind),
-      .i_place_hold  (i_jump_wait),
-      .i_jump        (jump_event),
-      .i_head_valid  (head_valid),
-      .i_head_key    (head.key),
-      .i_head_stream (head.stream),
-      .o_parked      (parked_r),
-      .o_place       (place),
-      .o_place_stream(place_stream),
-      .o_place_key   (place_key),
-      .o_stop        (time_stop),
-      .o_stop_stream (time_stop_stream)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_stime        (i_stime),
+      .i_tod          (i_tod),
+      .i_inc_ns       (i_inc_ns),
+      .i_inc_frac     (i_inc_frac),
+      .i_slew_active  (i_slew_active),
+      .i_slew_frac    (i_slew_frac),
+      .i_rsp_valid    (rsp_valid && (i_tbl_rsp.bank == i_gen_bank)),
+      .i_rsp_row      (rsp_row),
+      .i_rsp_data     (i_tbl_rsp.rdata),
+      .i_running      (running_r),
+      .i_stale        (stale_r),
+      .i_gen_key      (gen_key_r),
+      .i_start        (start_mask),
+      .i_stop         (stop_mask),
+      .i_hold         (i_commit || start_apply || stop_apply),
+      .i_commit       (i_commit),
+      .i_park         (start_timed & ~start_absolute),
+      .i_absolute     (abs_kind),
+      .i_placed       (placed_r),
+      .i_jump_wait    (i_jump_wait),
+      .i_jump         (jump_event),
+      .i_rel_gated    (rel_valid && rel_gated),
+      .i_gate_launch  (i_gate_launch),
+      .o_jump_go      (o_jump_go),
+      .o_gate_free    (o_gate_free),
+      .o_repark       (repark),
+      .o_repark_stream(repark_stream),
+      .o_release_hold (timed_hold),
+      .i_head_valid   (head_valid),
+      .i_head_key     (head.key),
+      .i_head_stream  (head.stream),
+      .o_parked       (parked_r),
+      .o_place        (place),
+      .o_place_stream (place_stream),
+      .o_place_key    (place_key),
+      .o_stop         (time_stop),
+      .o_stop_stream  (time_stop_stream)
   );
 
   // ABSOLUTE-TIME KEYS
@@ -495,23 +506,6 @@ CMD_DEPTH + 2
       .i_skip_sel(i_abs_skip_sel),
       .o_skip_count(o_abs_skip_count)
   );
-
-  // GATED FRAMES
-  // A SET or STEP may apply once no gated frame is between release and
-  // launch, none is being released, and no placed frame 0 of a timed start
-  // is still to come. Absolute-time frames are held back by the wait itself.
-  logic [GATED_W-1:0] gated_count_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gated_count_r <= '0;
-    end else begin
-      gated_count_r <= gated_count_r + GATED_W'(rel_valid && rel_gated) - GATED_W'(i_gate_launch);
-    end
-  end
-
-  assign o_jump_go = !i_rst_n ||
-      ((gated_count_r == '0) && !(rel_valid && rel_gated) && (placed_r == '0));
 
   vt_sched_pick u_pick (
       .i_clk         (i_clk),
@@ -681,6 +675,18 @@ CMD_DEPTH + 2
       queued_nxt[time_stop_stream]  = '0;
     end
 
+    // A frame 0 removed by a SET or STEP is generated again once placed on
+    // the new time base, with no floor left from the old one.
+    if (repark) begin
+      need_nxt[repark_stream]      = 2'd2;
+      queued_nxt[repark_stream]    = '0;
+      gen_done_nxt[repark_stream]  = 1'b0;
+      gen_fresh_nxt[repark_stream] = 1'b1;
+      gen_key_nxt[repark_stream]   = i_stime;
+      com_key_nxt[repark_stream]   = i_stime;
+      placed_nxt[repark_stream]    = 1'b0;
+    end
+
     if (stop_apply) begin
       for (int s = 0; s < TX_STREAMS; s++) begin
         if (cmd_head.all || (cmd_stream == TX_SID_W'(s))) begin
@@ -780,9 +786,6 @@ CMD_DEPTH + 2
       (queued_r[ins_entry_r.stream] < 2'd2) || (pop && (head.stream == ins_entry_r.stream)))
   else $error("vt_sched: third entry for one stream");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_gate_launch |-> (gated_count_r != '0) || (rel_valid && rel_gated))
-  else $error("vt_sched: gated launch with no gated frame released");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && i_jump_wait |-> !head.absolute)
   else $error("vt_sched: absolute-time frame released while a SET or STEP waits");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) g2_apply |-> !stale_r[g2_stream])

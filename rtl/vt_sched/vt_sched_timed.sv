@@ -1,4 +1,4 @@
-// Timed start and stop: parked streams, frame 0 placement and stop keys.
+// Timed start and stop, and the wait of a SET or STEP on gated frames.
 module vt_sched_timed
   import vt_pkg::*;
   import vt_sched_pkg::*;
@@ -25,8 +25,17 @@ module vt_sched_timed
     input logic i_commit,
     input logic [TX_STREAMS-1:0] i_park,  // a start parks the stream
     input logic [TX_STREAMS-1:0] i_absolute,  // running on absolute keys
-    input logic i_place_hold,  // a SET or STEP waits
+    input logic [TX_STREAMS-1:0] i_placed,  // frame 0 placed and not yet released
+    // SET and STEP
+    input logic i_jump_wait,  // a SET or STEP waits
     input logic i_jump,  // a SET or STEP moved the time of day
+    input logic i_rel_gated,  // a gated frame is released
+    input logic i_gate_launch,  // a gated frame started
+    output logic o_jump_go,
+    output logic [GATE_NUM_W-1:0] o_gate_free,
+    output logic o_repark,
+    output logic [TX_SID_W-1:0] o_repark_stream,
+    output logic o_release_hold,
     // Launch queue head
     input logic i_head_valid,
     input stime_t i_head_key,
@@ -43,6 +52,7 @@ module vt_sched_timed
   // is placed once its start time is near, and the stop key is taken once the
   // stop time is near, both well before a frame can come into the window.
   localparam stime_t PLACE_LEAD = STIME_W'(LOOKAHEAD_BYTES + 2 * WORD_BYTES);
+  localparam logic [GATE_NUM_W-1:0] WAIT_LIMIT = GATE_NUM_W'(2560);
 
   logic [TX_STREAMS-1:0] parked_r;  // started, waiting for the sweep to place frame 0
   logic [TX_STREAMS-1:0] parked_nxt;
@@ -133,7 +143,7 @@ module vt_sched_timed
       o_place_key = place_floor;
     end
     o_place = start_valid && parked_r[start_row] && i_running[start_row] &&
-        !i_stale[start_row] && (!start_at || start_near) && !i_place_hold;
+        !i_stale[start_row] && (!start_at || start_near) && !i_jump_wait;
   end
 
   assign o_place_stream = start_row;
@@ -148,6 +158,95 @@ module vt_sched_timed
   ) && !i_hold;
   assign o_stop_stream = i_head_stream;
 
+  // SET AND STEP WAIT
+  // While a command waits, every placed frame 0 is removed, one stream per
+  // cycle, and its stream parked again. The next stream is found a cycle
+  // ahead and taken only if still placed. The walk starts a cycle after the
+  // wait, because a frame 0 popped just before it is released then.
+  logic                  jump_wait_r;
+  logic                  walk_valid_r;
+  logic [  TX_SID_W-1:0] walk_stream_r;
+  logic [TX_STREAMS-1:0] walk_left;
+  logic                  walk_found;
+  logic [  TX_SID_W-1:0] walk_next;
+
+  always_comb begin
+    walk_left = i_placed;
+    if (o_repark) begin
+      walk_left[o_repark_stream] = 1'b0;
+    end
+    walk_found = 1'b0;
+    walk_next  = '0;
+    for (int s = TX_STREAMS - 1; s >= 0; s--) begin
+      if (walk_left[s]) begin
+        walk_found = 1'b1;
+        walk_next  = TX_SID_W'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jump_wait_r  <= 1'b0;
+      walk_valid_r <= 1'b0;
+    end else begin
+      jump_wait_r  <= i_jump_wait;
+      walk_valid_r <= walk_found;
+    end
+    walk_stream_r <= walk_next;
+  end
+
+  assign o_repark = walk_valid_r && i_jump_wait && jump_wait_r && i_placed[walk_stream_r] &&
+      !i_hold && !o_stop;
+  assign o_repark_stream = walk_stream_r;
+  assign o_release_hold = i_jump_wait && i_head_valid && i_placed[i_head_stream];
+
+  // Gated frames are numbered in release order, which is also their launch
+  // order. The command may apply once every released one has started. At the
+  // wait limit the ones still waiting are freed from the gate instead: the
+  // launch gate ignores the time of day for frames numbered below o_gate_free.
+  // Outside a limit the number follows the launches seen here, which never
+  // run ahead of the gate's own count.
+  logic [GATE_NUM_W-1:0] released_r;  // gated frames released
+  logic [GATE_NUM_W-1:0] launched_r;  // gated frames started
+  logic [GATE_NUM_W-1:0] free_r;
+  logic [GATE_NUM_W-1:0] free_left;
+  logic [GATE_NUM_W-1:0] wait_count_r;
+  logic                  wait_limit;
+  logic                  freeing;
+
+  assign free_left  = free_r - launched_r;
+  assign freeing    = (free_left != '0) && !free_left[GATE_NUM_W-1];
+  assign wait_limit = (wait_count_r == WAIT_LIMIT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      released_r   <= '0;
+      launched_r   <= '0;
+      free_r       <= '0;
+      wait_count_r <= '0;
+    end else begin
+      released_r <= released_r + GATE_NUM_W'(i_rel_gated);
+      launched_r <= launched_r + GATE_NUM_W'(i_gate_launch);
+
+      if (!i_jump_wait || i_jump) begin
+        wait_count_r <= '0;
+      end else if (!wait_limit) begin
+        wait_count_r <= wait_count_r + 1'b1;
+      end
+
+      if (wait_limit) begin
+        free_r <= released_r;
+      end else if (!freeing) begin
+        free_r <= launched_r;
+      end
+    end
+  end
+
+  assign o_gate_free = free_r;
+  assign o_jump_go = !i_rst_n || ((i_placed == '0) &&
+      (wait_limit || ((released_r == launched_r) && !i_rel_gated)));
+
   // STATE UPDATE
   // Commands win over the sweep on one stream.
   always_comb begin
@@ -158,6 +257,10 @@ module vt_sched_timed
 
     if (o_place) begin
       parked_nxt[start_row] = 1'b0;
+    end
+
+    if (o_repark) begin
+      parked_nxt[o_repark_stream] = 1'b1;
     end
 
     // The key is taken once after a start or a commit. A later visit must not
@@ -214,6 +317,15 @@ module vt_sched_timed
   else $error("vt_sched_timed: parked stream not running");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_start & i_stop) == '0)
   else $error("vt_sched_timed: start and stop of one stream in one cycle");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_gate_launch |-> (released_r != launched_r) || i_rel_gated)
+  else $error("vt_sched_timed: gated launch with no gated frame released");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_wait_r |-> !i_rel_gated)
+  else $error("vt_sched_timed: gated frame released while a SET or STEP waits");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_place |-> parked_r[start_row])
+  else $error("vt_sched_timed: frame 0 placed for a stream that is not parked");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_repark |-> !parked_r[o_repark_stream])
+  else $error("vt_sched_timed: stream parked again while parked");
 `endif
 
 endmodule

@@ -4,22 +4,23 @@ module vt_tx_enc
   import vt_crc32_pkg::*;
   import vt_tx_enc_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_beat_valid,
-    input  beat_t                    i_beat,
-    input  frame_info_t              i_info,
-    output logic                     o_beat_ready,
-    input  stime_t                   i_stime,
-    input  ts_t                      i_col_ts     [COL_N],
-    input  gate_time_t               i_gate_time,
-    input  logic        [       7:0] i_ipg,
-    output logic        [MII_DW-1:0] o_mii_data,
-    output logic        [MII_CW-1:0] o_mii_ctrl,
-    output tx_evt_t                  o_evt,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_beat_valid,
+    input beat_t i_beat,
+    input frame_info_t i_info,
+    output logic o_beat_ready,
+    input stime_t i_stime,
+    input ts_t i_col_ts[COL_N],
+    input gate_time_t i_gate_time,
+    input logic [GATE_NUM_W-1:0] i_gate_free,  // gated frames numbered below it are freed
+    input logic [7:0] i_ipg,
+    output logic [MII_DW-1:0] o_mii_data,
+    output logic [MII_CW-1:0] o_mii_ctrl,
+    output tx_evt_t o_evt,
     // A frame with tod_gate was launched: one cycle, LAUNCH_LEAD - 1 cycles
     // before the word with its start is at the port.
-    output logic                     o_gate_launch
+    output logic o_gate_launch
 );
 
   // The patch stage, the FCS engines, the merge and the output register must
@@ -77,6 +78,7 @@ module vt_tx_enc
       .i_info        (info),
       .i_info_ns_prev(info_ns_prev),
       .i_gate_time   (i_gate_time),
+      .i_gate_free   (i_gate_free),
       .o_info_pop    (info_pop),
       .i_frame_ready (frame_ready),
       .o_word        (place_word),

@@ -3,22 +3,23 @@ module vt_tx_enc_launch
   import vt_pkg::*;
   import vt_tx_enc_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  stime_t                    i_stime,
-    input  logic         [       7:0] i_ipg,
-    input  logic         [       4:0] i_half_count,
-    input  logic         [HALF_W-1:0] i_half_first,
-    input  logic         [HALF_W-1:0] i_half_second,
-    output logic         [       1:0] o_half_pop,
-    input  logic                      i_info_valid,
-    input  enc_info_t                 i_info,
-    input  logic         [  NS_W-1:0] i_info_ns_prev,
-    input  gate_time_t                i_gate_time,
-    output logic                      o_info_pop,
-    input  logic                      i_frame_ready,
-    output placed_word_t              o_word,
-    output logic                      o_gate_launch
+    input logic i_clk,
+    input logic i_rst_n,
+    input stime_t i_stime,
+    input logic [7:0] i_ipg,
+    input logic [4:0] i_half_count,
+    input logic [HALF_W-1:0] i_half_first,
+    input logic [HALF_W-1:0] i_half_second,
+    output logic [1:0] o_half_pop,
+    input logic i_info_valid,
+    input enc_info_t i_info,
+    input logic [NS_W-1:0] i_info_ns_prev,
+    input gate_time_t i_gate_time,
+    input logic [GATE_NUM_W-1:0] i_gate_free,  // gated frames numbered below it are freed
+    output logic o_info_pop,
+    input logic i_frame_ready,
+    output placed_word_t o_word,
+    output logic o_gate_launch
 );
 
   localparam int DIC_W = 4;  // one spare bit so the bound check can fail
@@ -97,6 +98,7 @@ module vt_tx_enc_launch
   logic        [      COL_N-1:0] gate_ge;  // column time at or after the key
   logic        [            1:0] gate_col;
   logic                          gate_launch_r;
+  logic                          gate_freed;  // the head starts without its gate
 
   // Decision
   logic                          cur_pop;
@@ -220,7 +222,7 @@ module vt_tx_enc_launch
       key_col_nxt = key_ceil[1:0];
     end
 
-    if (i_info.tod_gate) begin
+    if (i_info.tod_gate && !gate_freed) begin
       if (!gate_ge[COL_N-1]) begin
         key_future_nxt = 1'b1;
       end else if (gate_col > key_col_nxt) begin
@@ -372,6 +374,32 @@ module vt_tx_enc_launch
       gate_launch_r <= 1'b0;
     end else begin
       gate_launch_r <= launch && i_info.tod_gate;
+    end
+  end
+
+  // FREED GATED FRAMES
+  // Gated frames are numbered in launch order, as the scheduler numbers them
+  // in release order. The flags for the head's number and the next one are
+  // registered, and a gated launch in the last cycle selects the second.
+  logic [GATE_NUM_W-1:0] gate_num_r;  // gated frames launched
+  logic [GATE_NUM_W-1:0] free_now;
+  logic [GATE_NUM_W-1:0] free_next;
+  logic                  freed_now_r;
+  logic                  freed_next_r;
+
+  assign free_now   = i_gate_free - gate_num_r;
+  assign free_next  = free_now - 1'b1;
+  assign gate_freed = gate_launch_r ? freed_next_r : freed_now_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gate_num_r   <= '0;
+      freed_now_r  <= 1'b0;
+      freed_next_r <= 1'b0;
+    end else begin
+      gate_num_r   <= gate_num_r + GATE_NUM_W'(launch && i_info.tod_gate);
+      freed_now_r  <= (free_now != '0) && !free_now[GATE_NUM_W-1];
+      freed_next_r <= (free_next != '0) && !free_next[GATE_NUM_W-1];
     end
   end
 
@@ -567,9 +595,11 @@ module vt_tx_enc_launch
 `ifndef SYNTHESIS
   logic halves_ok;
   logic [COL_N-1:0] gate_ge_r;
+  logic gate_freed_r;
 
   always_ff @(posedge i_clk) begin
-    gate_ge_r <= gate_ge;
+    gate_ge_r    <= gate_ge;
+    gate_freed_r <= gate_freed;
   end
   stime_t launch_pos;
   stime_t launch_late;
@@ -585,8 +615,8 @@ module vt_tx_enc_launch
   else $error("vt_tx_enc_launch: DIC out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> !launch_late[STIME_W-1])
   else $error("vt_tx_enc_launch: frame launched before its key");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch && i_info.tod_gate |->
-      gate_ge_r[start_col])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch && i_info.tod_gate &&
+      !gate_freed_r |-> gate_ge_r[start_col])
   else $error("vt_tx_enc_launch: gated frame launched before its time-of-day key");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch && cur_act_r |->
       (int'(cur_rem_r) <= COL_BYTES * int'(start_col)))

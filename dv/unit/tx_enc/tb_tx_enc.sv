@@ -18,6 +18,8 @@ module tb_tx_enc;
   localparam int GATE_PULSE_LEAD = 9;  // o_gate_launch to the start at the port
   localparam longint MIN_LEAD = 8192;  // bytes from release to key
   localparam int LINE_FRAMES = 100_000;
+  // Launch error bound at the reset increment: under 0.64 ns in fraction units
+  localparam longint LATE_BOUND = 64'd2_748_779_069;
   localparam int RANDOM_FRAMES = 1200;
 
   // CLOCK AND RESET
@@ -46,21 +48,23 @@ module tb_tx_enc;
   tx_evt_t evt;
   gate_time_t gate_time;
   logic gate_launch;
+  logic [GATE_NUM_W-1:0] gate_free;
 
   vt_tx_enc u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (tx_rst_n),
-      .i_beat_valid(beat_valid),
-      .i_beat      (beat),
-      .i_info      (info),
-      .o_beat_ready(beat_ready),
-      .i_stime     (stime),
-      .i_col_ts    (col_ts),
-      .i_gate_time (gate_time),
-      .i_ipg       (ipg),
-      .o_mii_data  (mii_data),
-      .o_mii_ctrl  (mii_ctrl),
-      .o_evt       (evt),
+      .i_clk        (clk),
+      .i_rst_n      (tx_rst_n),
+      .i_beat_valid (beat_valid),
+      .i_beat       (beat),
+      .i_info       (info),
+      .o_beat_ready (beat_ready),
+      .i_stime      (stime),
+      .i_col_ts     (col_ts),
+      .i_gate_time  (gate_time),
+      .i_gate_free  (gate_free),
+      .i_ipg        (ipg),
+      .o_mii_data   (mii_data),
+      .o_mii_ctrl   (mii_ctrl),
+      .o_evt        (evt),
       .o_gate_launch(gate_launch)
   );
 
@@ -71,7 +75,7 @@ module tb_tx_enc;
   // segment puts a seconds rollover early in the run.
   typedef struct {
     int unsigned     sec;
-    longint unsigned nf;  // ns * 2^32 + fraction
+    longint unsigned nf;   // ns * 2^32 + fraction
   } mtime_t;
 
   typedef struct {
@@ -135,8 +139,13 @@ module tb_tx_enc;
   function automatic mtime_t tod_of_pos(input longint pos);
     longint word;
     word = pos / WORD_BYTES;
-    return add_units(tod_of_word(word), longint'((pos % WORD_BYTES) / COL_BYTES) *
-                                        longint'(quarter_of_word(word)));
+    return add_units(
+        tod_of_word(
+            word
+        ),
+        longint'((pos % WORD_BYTES) / COL_BYTES) * longint'(quarter_of_word(
+            word))
+    );
   endfunction
 
   function automatic ts_t ts_of_pos(input longint pos);
@@ -145,7 +154,7 @@ module tb_tx_enc;
     time_ = tod_of_pos(pos);
     if (time_.nf[31]) time_ = add_units(time_, longint'(FRAC_ONE));
     ts.sec = time_.sec;
-    ts.ns = 32'(time_.nf >> 32);
+    ts.ns  = 32'(time_.nf >> 32);
     return ts;
   endfunction
 
@@ -212,6 +221,8 @@ module tb_tx_enc;
     bit gated;  // also waits for tod_key
     mtime_t tod_key;
     bit gate_held;  // the model's start set by tod_key
+    bit freed;  // gated, but numbered below the freed count
+    int edge_phase;  // key this many units after the column before, or 0
   endclass
 
   function automatic bit [31:0] crc_bytes(input byte unsigned bytes[$]);
@@ -287,7 +298,9 @@ module tb_tx_enc;
   function automatic longint gate_column(input longint pos, input mtime_t tod_key);
     longint place;
     place = pos;
-    while (!time_ge(tod_of_pos(place), tod_key)) begin
+    while (!time_ge(
+        tod_of_pos(place), tod_key
+    )) begin
       place += COL_BYTES;
     end
     return place;
@@ -305,7 +318,7 @@ module tb_tx_enc;
     ipg_eff = (port_ipg < PORT_IPG_MIN) ? PORT_IPG_MIN : port_ipg;
     if (!model_prev) begin
       place = round_up8(key);
-      if (frame.gated) begin
+      if (frame.gated && !frame.freed) begin
         place = gate_column(place, frame.tod_key);
       end
     end else begin
@@ -323,7 +336,7 @@ module tb_tx_enc;
         inside_keys++;
       end
       place = (key > cand) ? round_up8(key) : cand;
-      if (frame.gated) begin
+      if (frame.gated && !frame.freed) begin
         if (!time_ge(frame.tod_key, tod_of_pos(model_end - model_end % COL_BYTES))) begin
           gate_inside++;
         end
@@ -371,6 +384,11 @@ module tb_tx_enc;
   int gen_gate_pct = 0;  // frames gated on the time of day
   int gen_gate_kind = -1;  // one kind of time-of-day key, or any when negative
   int gate_exact_keys = 0;  // keys equal to a column time
+  int gen_freed = 0;  // gated frames still to generate below the freed count
+  longint gated_generated = 0;
+  longint gated_launched = 0;  // gate pulses seen
+  longint free_until = 0;  // gated frames numbered below it start without the gate
+  int edge_phase = 0;  // fraction units after the column before, for edge keys
 
   // Time-of-day key of a gated frame, placed against its schedule-time key
   function automatic mtime_t pick_tod_key(input frame_c frame);
@@ -397,11 +415,21 @@ module tb_tx_enc;
           pos = model_end - model_end % COL_BYTES - COL_BYTES * $urandom_range(8, 0);
         end
       end
+      // Just after the time of the column before a column a few columns on,
+      // which is the largest lateness the column grid allows
+      5: begin
+        pos = pos + COL_BYTES * $urandom_range(6, 1);
+        edge_phase = (edge_phase % 4) + 1;
+        frame.edge_phase = edge_phase;
+        return add_units(tod_of_pos(pos - COL_BYTES), edge_phase);
+      end
       // A few columns either side of the schedule-time key
       default: pos = pos + COL_BYTES * $urandom_range(40, 0) - COL_BYTES * $urandom_range(12, 0);
     endcase
     if (pos < COL_BYTES) pos = COL_BYTES;
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: delta = 0;
       1: delta = 1;
       2: delta = -1;
@@ -447,12 +475,16 @@ module tb_tx_enc;
     frame.len = pick_len();
     released = longint'(stime) + gen_lead;
     frame.key = (gen_key < released) ? released : gen_key;
-    frame.gated = ($urandom_range(99) < gen_gate_pct);
+    frame.gated = ($urandom_range(99) < gen_gate_pct) || (gen_freed > 0);
     if (frame.gated) begin
-      frame.tod_key = pick_tod_key(frame);
+      frame.freed = (gen_freed > 0);
+      frame.tod_key = frame.freed ?
+          add_units(tod_of_pos(round_up8(frame.key)), 64'd1_000_000 << 32) : pick_tod_key(frame);
+      gated_generated++;
+      if (frame.freed) gen_freed--;
     end
-    frame.start = model_place(frame,
-                              (model_ipg_q.size() != 0) ? model_ipg_q.pop_front() : int'(ipg));
+    frame.start =
+        model_place(frame, (model_ipg_q.size() != 0) ? model_ipg_q.pop_front() : int'(ipg));
     frame.exact = (gen_lead >= MIN_LEAD);
     frame.data = new[frame.len - FCS_BYTES];
     foreach (frame.data[index]) frame.data[index] = 8'($urandom);
@@ -523,7 +555,9 @@ module tb_tx_enc;
     if (drive_beat == 0) begin
       info.desc.key <= stime_t'(drive_frame.key);
       info.desc.tod_gate <= drive_frame.gated;
-      info.desc.tod_key <= drive_frame.gated ? tod_value(drive_frame.tod_key) : tod_t'({$urandom, $urandom, $urandom});
+      info.desc.tod_key <= drive_frame.gated ? tod_value(
+          drive_frame.tod_key
+      ) : tod_t'({$urandom, $urandom, $urandom});
       info.desc.len <= LEN_W'(drive_frame.len);
       info.fcs_err <= drive_frame.fcs_err;
       info.sig_valid <= drive_frame.sig_valid;
@@ -584,6 +618,8 @@ module tb_tx_enc;
   int gate_pulse_count = 0;
   longint signed gate_late_max = 0;
   longint signed gate_late_nominal = 0;  // at the nominal increment
+  int freed_sent = 0;
+  int edge_seen[COL_N] = '{default: 0};  // edge keys one unit after the column before
   int cut_words = 0;
   longint phase_starts[$];
 
@@ -630,21 +666,27 @@ module tb_tx_enc;
       at   = tod_of_pos(mon_start);
       late = time_diff(at, frame.tod_key);
       gated_sent++;
-      if (late < 0) begin
-        fail($sformatf("gated frame at %0d started %0d fraction units before its time-of-day key",
-                       mon_start, -late));
+      if (frame.freed) begin
+        freed_sent++;
+      end else if (late < 0) begin
+        fail($sformatf(
+             "gated frame at %0d started %0d fraction units before its time-of-day key",
+             mon_start,
+             -late
+             ));
       end
       if (frame.gate_held && (mon_start == frame.start)) begin
         // The step into column 0 is the rest of the increment, up to three
         // fraction units more than a quarter.
         if (late >= time_diff(at, tod_of_pos(mon_start - COL_BYTES))) begin
-          fail($sformatf("gated frame at %0d started %0d units after its key, a column late",
-                         mon_start, late));
+          fail($sformatf(
+               "gated frame at %0d started %0d units after its key, a column late", mon_start, late
+               ));
         end
         if (late > gate_late_max) gate_late_max = late;
-        if ((quarter_of_word(mon_start / WORD_BYTES) == INC_NOMINAL >> 2) &&
-            (late > gate_late_nominal)) begin
-          gate_late_nominal = late;
+        if (segment_of(mon_start / WORD_BYTES).inc == INC_NOMINAL) begin
+          if (late > gate_late_nominal) gate_late_nominal = late;
+          if (frame.edge_phase == 1) edge_seen[(mon_start%WORD_BYTES)/COL_BYTES]++;
         end
       end
     end
@@ -698,7 +740,7 @@ module tb_tx_enc;
       if (evt.valid) begin
         fail("event in reset");
       end
-      mon_state = MON_IDLE;
+      mon_state   = MON_IDLE;
       gate_pulses = '0;
       return;
     end
@@ -721,8 +763,11 @@ module tb_tx_enc;
             mon_bytes = {};
             saw_start = 1'b1;
             if (gate_pulses[GATE_PULSE_LEAD] != ((expect_q.size() != 0) && expect_q[0].gated)) begin
-              fail($sformatf("gate pulse %0b %0d cycles before a start", gate_pulses[GATE_PULSE_LEAD],
-                             GATE_PULSE_LEAD));
+              fail($sformatf(
+                   "gate pulse %0b %0d cycles before a start",
+                   gate_pulses[GATE_PULSE_LEAD],
+                   GATE_PULSE_LEAD
+                   ));
             end
             gate_pulses[GATE_PULSE_LEAD] = 1'b0;
           end else if (!control || (value != CC_IDLE)) begin
@@ -778,6 +823,7 @@ module tb_tx_enc;
       gen_left   = 0;
       model_prev = 1'b0;
       model_dic  = 0;
+      gen_freed  = 0;
     end
   endtask
 
@@ -792,6 +838,15 @@ module tb_tx_enc;
       end
       drive_step();
     end
+    // The freed count follows the gate pulses outside a freed phase, as the
+    // scheduler keeps it, and restarts with the transmit path.
+    if (!tx_rst_n) begin
+      gated_launched = 0;
+      free_until = 0;
+    end else if (gate_launch) begin
+      gated_launched++;
+    end
+    gate_free <= GATE_NUM_W'((free_until > gated_launched) ? free_until : gated_launched);
     rst_prev2 <= rst_prev;
     rst_prev  <= tx_rst_n;
     stime     <= blk_rst_n ? stime + stime_t'(WORD_BYTES) : stime_t'(WORD_BYTES);
@@ -876,7 +931,8 @@ module tb_tx_enc;
         64'd10_737_418_240,  // 2.5 ns
         64'd33_930_241_229  // 7.9 ns
     };
-    segments.push_back('{from_word: 0, time_: '{sec: BASE_SEC, nf: BASE_NS << 32}, inc: INC_NOMINAL});
+    segments.push_back('{from_word: 0, time_: '{sec: BASE_SEC, nf: BASE_NS << 32},
+                       inc: INC_NOMINAL});
     wait_cycles(3);
     @(negedge clk);
     blk_rst_n = 1'b1;
@@ -987,6 +1043,36 @@ module tb_tx_enc;
     end
     gen_gate_kind = -1;
 
+    // At the reset increment, keys one to four units after the time of the
+    // column before, in every column, give the largest lateness
+    gen_gate_kind = 5;
+    start_phase(1200, LEN_SHORT, 1, 0, LOOKAHEAD_BYTES);
+    drain("gated frames keyed at column edges");
+    gen_gate_kind = -1;
+    $display("largest lateness at the reset increment %0d fraction units (%0d fs), edge keys %p",
+             gate_late_nominal, (gate_late_nominal * 1_000_000) >>> 32, edge_seen);
+    if (gate_late_nominal > LATE_BOUND) begin
+      fail($sformatf(
+           "lateness %0d fraction units at the reset increment, bound %0d",
+           gate_late_nominal,
+           LATE_BOUND
+           ));
+    end
+    foreach (edge_seen[col]) begin
+      if (edge_seen[col] == 0) fail($sformatf("no edge key held into column %0d", col));
+    end
+
+    // Gated frames freed from the gate start at their schedule-time key,
+    // and the gated frames behind them wait for the time of day again
+    gen_gate_pct = 50;
+    free_until = gated_launched + 30;
+    gen_freed = 30;
+    start_phase(120, LEN_MIX, 1, 5, LOOKAHEAD_BYTES);
+    drain("freed gated frames");
+    $display("freed gated frames %0d sent at their schedule-time key", freed_sent);
+    if (freed_sent != 30) fail($sformatf("%0d freed frames sent, expected 30", freed_sent));
+    gen_gate_pct = 100;
+
     // A seconds rollover under each increment, with gate views also shown in
     // the second before
     gate_unwrap_pct = 50;
@@ -1063,8 +1149,8 @@ module tb_tx_enc;
              frames_sent, inside_keys);
     $display("starts held by the key %0d; split signatures %0d; ready low %0d cycles", late_keys,
              split_sigs, ready_low_cycles);
-    $display("gated frames %0d sent, %0d gate pulses, %0d held by the time-of-day key",
-             gated_sent, gate_pulse_count, gate_held);
+    $display("gated frames %0d sent, %0d gate pulses, %0d held by the time-of-day key", gated_sent,
+             gate_pulse_count, gate_held);
     $display("largest lateness %0d ps; at the nominal increment %0d fraction units, Q being %0d",
              (gate_late_max * 1000) >>> 32, gate_late_nominal, INC_NOMINAL >> 2);
     $display("time-of-day keys on a column time %0d, inside the previous frame %0d",
