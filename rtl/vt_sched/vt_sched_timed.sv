@@ -170,19 +170,40 @@ module vt_sched_timed
   logic                  walk_found;
   logic [  TX_SID_W-1:0] walk_next;
 
+  // The lowest stream left is found in groups of 16, then within the group.
+  localparam int WALK_GROUP = 16;
+  localparam int WALK_GROUPS = TX_STREAMS / WALK_GROUP;
+  localparam int WALK_IN_W = $clog2(WALK_GROUP);
+
+  logic [WALK_GROUPS-1:0] group_any;
+  logic [WALK_IN_W-1:0] group_first[WALK_GROUPS];
+  logic [TX_SID_W-WALK_IN_W-1:0] group_pick;
+
   always_comb begin
     walk_left = i_placed;
     if (o_repark) begin
       walk_left[o_repark_stream] = 1'b0;
     end
-    walk_found = 1'b0;
-    walk_next  = '0;
-    for (int s = TX_STREAMS - 1; s >= 0; s--) begin
-      if (walk_left[s]) begin
-        walk_found = 1'b1;
-        walk_next  = TX_SID_W'(s);
+
+    for (int g = 0; g < WALK_GROUPS; g++) begin
+      group_any[g]   = |walk_left[g*WALK_GROUP+:WALK_GROUP];
+      group_first[g] = '0;
+      for (int i = WALK_GROUP - 1; i >= 0; i--) begin
+        if (walk_left[g*WALK_GROUP+i]) begin
+          group_first[g] = WALK_IN_W'(i);
+        end
       end
     end
+
+    group_pick = '0;
+    for (int g = WALK_GROUPS - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
+        group_pick = (TX_SID_W - WALK_IN_W)'(g);
+      end
+    end
+
+    walk_found = |group_any;
+    walk_next  = {group_pick, group_first[group_pick]};
   end
 
   always_ff @(posedge i_clk) begin
