@@ -396,8 +396,13 @@ Unit testbenches
        cycles from one stream, a commit with 256 streams running
    * - ``sched_pick``
      - The schedule-time wrap case of ``sched`` with stream 0 started one
-       column off its 84-byte frame grid, beside a rate and a stepped stream:
-       the least lead at release stays within eight words of the lookahead
+       column off its 84-byte frame grid, beside a rate and a stepped stream,
+       then 2, 3, 4 and 6 streams of 64-byte frames at a 12-byte gap that
+       share the port at line rate, as rate streams and as burst streams of
+       12 frames taking turns, each started a whole number of columns off its
+       share of the grid: every key against the model, the least lead at
+       release within eight words of the lookahead, and at most 2.7 cycles a
+       release
    * - ``tx_enc``
      - Port rule and DIC against a model, frame bytes, FCS, signature stamp
        and CRC, the 64-byte pattern, keys inside the previous frame, resets

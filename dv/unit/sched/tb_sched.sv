@@ -1295,6 +1295,70 @@ module tb_sched #(
     stop_all();
   endtask
 
+  // Streams of 64-byte frames at a 12-byte gap that share the port at line
+  // rate, started at their share of the 84-byte grid plus whole columns. Even
+  // rounds interleave rate streams frame by frame, odd rounds let burst
+  // streams take turns at line rate, so that releases of several streams find
+  // a free slot at once. Every frame must leave within eight words of
+  // entering the window.
+  task automatic test_shared_line_rate();
+    localparam int BURST = 12;
+    int unsigned     counts   [4] = '{2, 3, 4, 6};
+    int unsigned     stream_of[6] = '{0, 5, 77, 128, 200, 255};
+    int unsigned     count;
+    int unsigned     stream;
+    bit              bursts;
+    longint unsigned base;
+    longint unsigned spacing;
+    longint unsigned offset;
+    for (int round = 0; round < 16; round++) begin
+      count  = counts[(round / 2) % 4];
+      bursts = (round % 2) == 1;
+      clear_cfg();
+      for (int i = 0; i < count; i++) begin
+        stream = stream_of[i];
+        shadow_cfg[stream].enable = 1;
+        shadow_cfg[stream].len_a = 64;
+        if (bursts) begin
+          shadow_cfg[stream].mode = MODE_BURST;
+          shadow_cfg[stream].burst_len = BURST;
+          shadow_cfg[stream].gap = 12;
+          shadow_cfg[stream].burst_gap = 12 + 84 * BURST * (count - 1);
+        end else begin
+          shadow_cfg[stream].mode   = MODE_RATE;
+          shadow_cfg[stream].period = 84 * count;
+        end
+      end
+      do_commit();
+      wait_refresh();
+      frames_before   = sb.frames;
+      first_desc      = desc_cycles.size();
+      sb.check_margin = 1;
+      sb.min_margin   = 64'hFFFF_FFFF;
+      base            = (stime + START_LEAD + 64'd8192) & ~64'd31;
+      spacing         = bursts ? 84 * BURST : 84;
+      for (int i = 0; i < count; i++) begin
+        offset = 8 * (((round / 8 + 1) * (i + 1)) % 4);
+        send_cmd(SCMD_START, 0, stream_of[i], (base + spacing * i + offset) & KEY_MASK);
+      end
+      wait_cycles(1500 + 3000 * 84 / WORD_BYTES);
+      sb.check_margin = 0;
+      interval = release_interval(first_desc + 500, first_desc + 2500);
+      $display("shared line rate, %0d %s streams: %0d frames, %0.3f cycles per release, least lead %0d bytes",
+               count, bursts ? "burst" : "rate", sb.frames - frames_before, interval, sb.min_margin);
+      if (sb.min_margin + 8 * WORD_BYTES < LOOKAHEAD) begin
+        sb.fail($sformatf("shared line rate, %0d %s streams: release fell behind", count,
+                          bursts ? "burst" : "rate"));
+      end
+      if (interval > 2.7) begin
+        sb.fail($sformatf("shared line rate, %0d %s streams: %0.3f cycles per release", count,
+                          bursts ? "burst" : "rate", interval));
+      end
+      if (sb.clamps != 0) sb.fail("shared line rate: clamped keys");
+      stop_all();
+    end
+  endtask
+
   // Random lengths over a narrow and a full range, and weighted lengths from
   // the reset mix table and from a written one. The model checks every length,
   // and the narrow range must come out near uniform.
@@ -1959,6 +2023,11 @@ module tb_sched #(
       "reset": test_reset();
       "pipeline_kill": test_pipeline_kill();
       "wrap": test_wrap();
+      "shared_line_rate": test_shared_line_rate();
+      "pick": begin
+        test_wrap();
+        test_shared_line_rate();
+      end
       default: sb.fail($sformatf("unknown test %s", test_name));
     endcase
 
