@@ -26,35 +26,42 @@ module vt_sched_pick
   localparam int GROUP_W = 16;
   localparam int GROUPS = TX_STREAMS / GROUP_W;
   localparam int MEMBER_W = $clog2(GROUP_W);
+  localparam int REFILL_SLOTS = 4;
 
-  logic                  g1_valid_r;
-  logic [  TX_SID_W-1:0] g1_stream_r;
-  logic                  pre_valid_r;
-  logic [  TX_SID_W-1:0] pre_stream_r;
-  logic                  pre_valid_nxt;
-  logic [  TX_SID_W-1:0] pre_stream_nxt;
-  logic [TX_STREAMS-1:0] want;
-  logic [TX_STREAMS-1:0] want_first;
-  logic [    GROUPS-1:0] group_first_nxt;  // a stream with nothing pending
-  logic [    GROUPS-1:0] group_any_nxt;
-  logic [  MEMBER_W-1:0] group_first_member_nxt                            [GROUPS];
-  logic [  MEMBER_W-1:0] group_any_member_nxt                              [GROUPS];
-  logic [    GROUPS-1:0] group_first_r;
-  logic [    GROUPS-1:0] group_any_r;
-  logic [  MEMBER_W-1:0] group_first_member_r                              [GROUPS];
-  logic [  MEMBER_W-1:0] group_any_member_r                                [GROUPS];
-  logic [    GROUPS-1:0] take_first;
-  logic [    GROUPS-1:0] take_any;
-  logic [  TX_SID_W-1:0] first_stream                                      [GROUPS];
-  logic [  TX_SID_W-1:0] any_stream                                        [GROUPS];
-  logic                  fast_ok;
-  logic                  slow_ok;
-  logic                  defer_ok;
-  logic                  defer_valid_r;
-  logic [  TX_SID_W-1:0] defer_stream_r;
-  logic                  refill_ok;
-  logic                  refill_valid_r;
-  logic [  TX_SID_W-1:0] refill_stream_r;
+  logic                    g1_valid_r;
+  logic [    TX_SID_W-1:0] g1_stream_r;
+  logic                    pre_valid_r;
+  logic [    TX_SID_W-1:0] pre_stream_r;
+  logic                    pre_valid_nxt;
+  logic [    TX_SID_W-1:0] pre_stream_nxt;
+  logic [  TX_STREAMS-1:0] want;
+  logic [  TX_STREAMS-1:0] want_first;
+  logic [      GROUPS-1:0] group_first_nxt;  // a stream with nothing pending
+  logic [      GROUPS-1:0] group_any_nxt;
+  logic [    MEMBER_W-1:0] group_first_member_nxt                                  [      GROUPS];
+  logic [    MEMBER_W-1:0] group_any_member_nxt                                    [      GROUPS];
+  logic [      GROUPS-1:0] group_first_r;
+  logic [      GROUPS-1:0] group_any_r;
+  logic [    MEMBER_W-1:0] group_first_member_r                                    [      GROUPS];
+  logic [    MEMBER_W-1:0] group_any_member_r                                      [      GROUPS];
+  logic [      GROUPS-1:0] take_first;
+  logic [      GROUPS-1:0] take_any;
+  logic [    TX_SID_W-1:0] first_stream                                            [      GROUPS];
+  logic [    TX_SID_W-1:0] any_stream                                              [      GROUPS];
+  logic                    fast_ok;
+  logic                    slow_ok;
+  logic                    defer_ok;
+  logic                    defer_valid_r;
+  logic [    TX_SID_W-1:0] defer_stream_r;
+  logic                    refill_ok;
+  logic [    TX_SID_W-1:0] refill_stream;
+  logic [REFILL_SLOTS-1:0] refill_valid_r;
+  logic [    TX_SID_W-1:0] refill_stream_r                                         [REFILL_SLOTS];
+  logic [REFILL_SLOTS-1:0] refill_ready;
+  logic [REFILL_SLOTS-1:0] refill_live;
+  logic [REFILL_SLOTS-1:0] refill_take;
+  logic [REFILL_SLOTS-1:0] refill_hit;  // a slot already holds the released stream
+  logic [REFILL_SLOTS-1:0] refill_load;
 
   always_comb begin
     for (int s = 0; s < TX_STREAMS; s++) begin
@@ -111,14 +118,30 @@ module vt_sched_pick
         (i_need[defer_stream_r] != '0) && !(g1_valid_r && (g1_stream_r == defer_stream_r));
     slow_ok = pre_valid_r && i_can_generate[pre_stream_r] && (i_need[pre_stream_r] != '0) &&
         !(g1_valid_r && (g1_stream_r == pre_stream_r));
-    refill_ok = refill_valid_r && i_can_generate[refill_stream_r] &&
-        (i_need[refill_stream_r] != '0) && !(g1_valid_r && (g1_stream_r == refill_stream_r));
+    // Refill choice, lowest ready slot first
+    refill_ok = 1'b0;
+    refill_stream = refill_stream_r[0];
+    refill_take = '0;
+    for (int slot = 0; slot < REFILL_SLOTS; slot++) begin
+      refill_live[slot] = refill_valid_r[slot] && i_can_generate[refill_stream_r[slot]] &&
+          (i_need[refill_stream_r[slot]] != '0);
+      refill_ready[slot] = refill_live[slot] &&
+          !(g1_valid_r && (g1_stream_r == refill_stream_r[slot]));
+      refill_hit[slot] = refill_valid_r[slot] && (refill_stream_r[slot] == i_pop_stream);
+    end
+    for (int slot = REFILL_SLOTS - 1; slot >= 0; slot--) begin
+      if (refill_ready[slot]) begin
+        refill_ok     = 1'b1;
+        refill_stream = refill_stream_r[slot];
+        refill_take   = REFILL_SLOTS'(1) << slot;
+      end
+    end
     if (fast_ok) begin
       o_pick_stream = i_pop_stream;
     end else if (defer_ok) begin
       o_pick_stream = defer_stream_r;
     end else if (refill_ok) begin
-      o_pick_stream = refill_stream_r;
+      o_pick_stream = refill_stream;
     end else begin
       o_pick_stream = pre_stream_r;
     end
@@ -148,19 +171,40 @@ module vt_sched_pick
   // that slot free. The picker's own request for the stream comes four cycles
   // later, together with the next release, and is lost in the hand-over, so
   // the stream would settle at one frame per loop. The free slot is therefore
-  // held here and picked two cycles after the release, or later when the
-  // hand-over or a deferred release takes the pick.
+  // held in a refill slot and picked two cycles after the release, or later
+  // when the hand-over or a deferred release takes the pick. Several streams
+  // can be released with one free slot within two cycles, so there are four
+  // slots. A slot stays until its stream has no free slot left or stops.
+  always_comb begin
+    refill_load = '0;
+    if (fast_ok && (i_need[i_pop_stream] == 2'd1) && (refill_hit == '0)) begin
+      for (int slot = REFILL_SLOTS - 1; slot >= 0; slot--) begin
+        if (!refill_valid_r[slot] || !refill_live[slot]) begin
+          refill_load = REFILL_SLOTS'(1) << slot;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      refill_valid_r  <= 1'b0;
-      refill_stream_r <= '0;
-    end else if (fast_ok && (i_need[i_pop_stream] == 2'd1) && !refill_valid_r) begin
-      refill_valid_r  <= 1'b1;
-      refill_stream_r <= i_pop_stream;
+      refill_valid_r <= '0;
     end else begin
-      if ((o_pick_valid && (o_pick_stream == refill_stream_r)) ||
-          !i_can_generate[refill_stream_r] || (i_need[refill_stream_r] == '0)) begin
-        refill_valid_r <= 1'b0;
+      for (int slot = 0; slot < REFILL_SLOTS; slot++) begin
+        if (refill_load[slot]) begin
+          refill_valid_r[slot] <= 1'b1;
+        end else if (!refill_live[slot] ||
+                     (refill_take[slot] && o_pick_valid && !fast_ok && !defer_ok)) begin
+          refill_valid_r[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < REFILL_SLOTS; slot++) begin
+      if (refill_load[slot]) begin
+        refill_stream_r[slot] <= i_pop_stream;
       end
     end
   end
@@ -194,6 +238,14 @@ module vt_sched_pick
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pick_valid && g1_valid_r |-> (o_pick_stream != g1_stream_r))
   else $error("vt_sched: stream picked in two consecutive cycles");
+  for (genvar slot = 0; slot < REFILL_SLOTS; slot++) begin : g_refill_check
+    for (genvar other = slot + 1; other < REFILL_SLOTS; other++) begin : g_other
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          refill_valid_r[slot] && refill_valid_r[other] |->
+          (refill_stream_r[slot] != refill_stream_r[other]))
+      else $error("vt_sched: one stream in two refill slots");
+    end
+  end
 `endif
 
 endmodule
