@@ -29,6 +29,8 @@ rtl/vt_sched/vt_sched_com_state.sv
 rtl/vt_sched/vt_sched_release.sv
 rtl/vt_sched/vt_sched_abs_div.sv
 rtl/vt_sched/vt_sched_abs.sv
+rtl/vt_sched/vt_sched_exec.sv
+rtl/vt_sched/vt_sched_stream_state.sv
 rtl/vt_sched/vt_sched.sv
 rtl/vt_fbld/vt_fbld_pkg.sv
 rtl/vt_fbld/vt_fbld_cfg.sv

@@ -35,34 +35,21 @@ module vt_sched
     output logic        [          31:0] o_abs_skip_count
 );
 
-  localparam int CMD_DEPTH = 8;
   localparam int GATED_W = 12;  // gated frames between release and launch
-  localparam logic [TX_SID_W-1:0] LAST_STREAM = TX_SID_W'(TX_STREAMS - 1);
 
   // PER-STREAM STATE
   logic [TX_STREAMS-1:0] running_r;
-  logic [TX_STREAMS-1:0] running_nxt;
-  logic [TX_STREAMS-1:0] stale_r;  // cached configuration not yet read from the active bank
-  logic [TX_STREAMS-1:0] stale_nxt;
+  logic [TX_STREAMS-1:0] stale_r;
   logic [TX_STREAMS-1:0] startable_r;
-  logic [TX_STREAMS-1:0] startable_nxt;
-  logic [TX_STREAMS-1:0] gen_done_r;  // the last frame of the repeat count is generated
-  logic [TX_STREAMS-1:0] gen_done_nxt;
-  logic [1:0] need_r[TX_STREAMS];  // free pending slots
-  logic [1:0] need_nxt[TX_STREAMS];
-  logic [1:0] queued_r[TX_STREAMS];  // live queue entries
-  logic [1:0] queued_nxt[TX_STREAMS];
-  logic [TX_STREAMS-1:0] gen_fresh_r;  // next frame is frame 0, taken from the configuration
-  logic [TX_STREAMS-1:0] gen_fresh_nxt;
-  stime_t gen_key_r[TX_STREAMS];  // next key before the clamp
-  stime_t gen_key_nxt[TX_STREAMS];
-  logic [TX_STREAMS-1:0] com_any_r;  // a frame was released since the start
-  logic [TX_STREAMS-1:0] com_any_nxt;
-  stime_t com_key_r[TX_STREAMS];  // last released key, or the first key
-  stime_t com_key_nxt[TX_STREAMS];
-  logic [TX_STREAMS-1:0] parked_r;  // started, waiting for the sweep to place frame 0
-  logic [TX_STREAMS-1:0] placed_r;  // frame 0 of a timed start placed and not yet released
-  logic [TX_STREAMS-1:0] placed_nxt;
+  logic [TX_STREAMS-1:0] gen_done_r;
+  logic [1:0] need_r[TX_STREAMS];
+  logic [1:0] queued_r[TX_STREAMS];
+  logic [TX_STREAMS-1:0] gen_fresh_r;
+  stime_t gen_key_r[TX_STREAMS];
+  logic [TX_STREAMS-1:0] com_any_r;
+  stime_t com_key_r[TX_STREAMS];
+  logic [TX_STREAMS-1:0] parked_r;
+  logic [TX_STREAMS-1:0] placed_r;
 
   // ABSOLUTE-TIME STATE
   // A SET or STEP that waits removes the pending absolute-time frames (flush),
@@ -97,120 +84,52 @@ module vt_sched
   assign abs_flush  = i_jump_wait || jump_event;
 
   // STATE RAM PORTS
-  gen_row_t g1_row;
-  logic com_read_valid;
-  logic [TX_SID_W-1:0] com_read_row;
+  gen_row_t                  g1_row;
+  logic                      com_read_valid;
+  logic     [  TX_SID_W-1:0] com_read_row;
 
-  // COMMAND QUEUE
-  logic cmd_head_valid;
-  cmd_t cmd_head;
-  logic cmd_pop;
-  logic [$clog2(CMD_DEPTH + 2)-1:0] cmd_pending;
+  // COMMANDS
+  logic                      start_apply;
+  logic                      stop_apply;
+  logic                      start_wait;
+  logic     [TX_STREAMS-1:0] start_mask;
+  logic     [TX_STREAMS-1:0] stop_mask;
+  stime_t                    start_key;
+  logic     [TX_STREAMS-1:0] start_absolute;
+  logic     [TX_STREAMS-1:0] start_timed;
+  logic     [TX_STREAMS-1:0] cfg_timed;
+  logic                      kill_valid;
+  logic                      kill_all;
+  logic     [  TX_SID_W-1:0] kill_stream;
+  logic                      time_stop;
+  logic     [  TX_SID_W-1:0] time_stop_stream;
 
-  vt_sched_cmd #(
-      .DEPTH(CMD_DEPTH)
-  ) u_cmd (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_stime (i_stime),
-      .i_cmd   (i_cmd),
-      .o_valid (cmd_head_valid),
-      .o_cmd   (cmd_head),
-      .i_ready (cmd_pop),
-      .o_accept(o_cmd_ready),
-      .o_pending(cmd_pending)
+  vt_sched_exec u_exec (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_stime           (i_stime),
+      .i_cmd             (i_cmd),
+      .o_cmd_ready       (o_cmd_ready),
+      .i_commit          (i_commit),
+      .i_running         (running_r),
+      .i_stale           (stale_r),
+      .i_startable       (startable_r),
+      .i_cfg_absolute    (cfg_absolute),
+      .i_cfg_timed       (cfg_timed),
+      .i_time_stop       (time_stop),
+      .i_time_stop_stream(time_stop_stream),
+      .o_start_apply     (start_apply),
+      .o_stop_apply      (stop_apply),
+      .o_start_wait      (start_wait),
+      .o_start           (start_mask),
+      .o_stop            (stop_mask),
+      .o_start_key       (start_key),
+      .o_start_absolute  (start_absolute),
+      .o_start_timed     (start_timed),
+      .o_kill_valid      (kill_valid),
+      .o_kill_all        (kill_all),
+      .o_kill_stream     (kill_stream)
   );
-
-  // COMMAND AND COMMIT ORDER
-  // Commands written before a commit act as if before it, even when they
-  // leave the queue after it: a start looks at ENABLE, MODE and START_AT as
-  // they were in the bank active at the commit.
-  logic [$clog2(
-CMD_DEPTH + 2
-)-1:0] before_commit_r;  // queued commands written before the last commit
-  logic before_commit;
-  logic [TX_STREAMS-1:0] snap_startable_r;
-  logic [TX_STREAMS-1:0] snap_absolute_r;
-  logic [TX_STREAMS-1:0] snap_timed_r;
-  logic [TX_STREAMS-1:0] start_startable;
-  logic [TX_STREAMS-1:0] start_absolute;
-  logic [TX_STREAMS-1:0] start_timed;
-  logic [TX_STREAMS-1:0] cfg_timed;
-
-  assign before_commit   = (before_commit_r != '0);
-  assign start_startable = before_commit ? snap_startable_r : startable_r;
-  assign start_absolute  = before_commit ? snap_absolute_r : cfg_absolute;
-  assign start_timed     = before_commit ? snap_timed_r : cfg_timed;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      before_commit_r <= '0;
-    end else if (i_commit) begin
-      before_commit_r <= cmd_pending;
-    end else if (cmd_pop && before_commit) begin
-      before_commit_r <= before_commit_r - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_commit) begin
-      snap_startable_r <= startable_r;
-      snap_absolute_r  <= cfg_absolute;
-      snap_timed_r     <= cfg_timed;
-    end
-  end
-
-  // COMMAND EXECUTION
-  // A start of every stream acts on all streams in one cycle when no running
-  // stream would stay as it is. Otherwise it walks the streams one per cycle.
-  // Release waits while a start is queued, so a start acts at its arrival.
-  logic [TX_SID_W-1:0] all_ptr_r;
-  logic [TX_SID_W-1:0] all_ptr_nxt;
-  logic [TX_SID_W-1:0] cmd_stream;
-  logic                cmd_is_start;
-  logic                cmd_is_stop;
-  logic                cmd_go;
-  logic                start_apply;
-  logic                start_all_now;
-  logic                stop_apply;
-  logic                start_wait;
-  logic                kill_valid;
-  logic                kill_all;
-  logic                time_stop;
-  logic [TX_SID_W-1:0] time_stop_stream;
-  logic [TX_SID_W-1:0] kill_stream;
-
-  always_comb begin
-    cmd_stream = cmd_head.all ? all_ptr_r : cmd_head.stream;
-    cmd_is_start = (cmd_head.op == SCMD_START);
-    cmd_is_stop = (cmd_head.op == SCMD_STOP);
-    cmd_go       = cmd_head_valid && !i_commit && (cmd_is_stop ||
-        (cmd_is_start && (before_commit || !stale_r[cmd_stream])) || (!cmd_is_start && !cmd_is_stop));
-    start_all_now = cmd_head_valid && !i_commit && cmd_is_start && cmd_head.all && !before_commit &&
-        (all_ptr_r == '0) && (stale_r == '0) && ((running_r & ~startable_r) == '0);
-    start_apply = (cmd_go && cmd_is_start && start_startable[cmd_stream]) || start_all_now;
-    stop_apply = cmd_go && cmd_is_stop;
-    start_wait = cmd_head_valid && cmd_is_start;
-
-    all_ptr_nxt = all_ptr_r;
-    cmd_pop = cmd_go || start_all_now;
-    if (cmd_go && cmd_is_start && cmd_head.all && !start_all_now) begin
-      all_ptr_nxt = all_ptr_r + 1'b1;
-      cmd_pop     = (all_ptr_r == LAST_STREAM);
-    end
-
-    kill_valid  = i_commit || start_apply || stop_apply || time_stop;
-    kill_all    = i_commit || (stop_apply && cmd_head.all) || start_all_now;
-    kill_stream = time_stop ? time_stop_stream : cmd_stream;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      all_ptr_r <= '0;
-    end else begin
-      all_ptr_r <= all_ptr_nxt;
-    end
-  end
 
   // TABLE REFRESH
   // After a reset and after every commit, every row of the active bank is
@@ -393,19 +312,9 @@ CMD_DEPTH + 2
   assign can_generate = running_r & ~stale_r & ~gen_done_r & ~parked_r & abs_gen_ok;
 
   // TIMED START AND STOP
-  logic   [TX_STREAMS-1:0] start_mask;
-  logic   [TX_STREAMS-1:0] stop_mask;
-  logic                    place;
-  logic   [  TX_SID_W-1:0] place_stream;
-  stime_t                  place_key;
-
-  always_comb begin
-    for (int s = 0; s < TX_STREAMS; s++) begin
-      start_mask[s] = start_apply &&
-          (start_all_now ? startable_r[s] : (cmd_stream == TX_SID_W'(s)));
-      stop_mask[s] = stop_apply && (cmd_head.all || (cmd_stream == TX_SID_W'(s)));
-    end
-  end
+  logic                  place;
+  logic   [TX_SID_W-1:0] place_stream;
+  stime_t                place_key;
 
   vt_sched_timed u_timed (
       .i_clk         (i_clk),
@@ -580,174 +489,64 @@ CMD_DEPTH + 2
   assign ins_apply = i_rst_n && ins_valid_r && !(kill_valid && (kill_all || (ins_entry_r.stream == kill_stream))) &&
       !(abs_flush && ins_entry_r.absolute);
 
-  // STREAM STATE UPDATE
-  // Pipeline events first, then commands, then a commit, which win in that
-  // order when they meet on one stream.
-  always_comb begin
-    running_nxt   = running_r;
-    stale_nxt     = stale_r;
-    startable_nxt = startable_r;
-    gen_done_nxt  = gen_done_r;
-    need_nxt      = need_r;
-    queued_nxt    = queued_r;
-    gen_fresh_nxt = gen_fresh_r;
-    gen_key_nxt   = gen_key_r;
-    com_any_nxt   = com_any_r;
-    com_key_nxt   = com_key_r;
-    placed_nxt    = placed_r;
-
-    if (place) begin
-      gen_key_nxt[place_stream] = place_key;
-      com_key_nxt[place_stream] = place_key;
-      placed_nxt[place_stream]  = 1'b1;
-    end
-
-    if (abs_place) begin
-      gen_key_nxt[abs_place_stream] = abs_place_key;
-    end
-
-    if (pop) begin
-      need_nxt[head.stream]   = need_nxt[head.stream] + 1'b1;
-      queued_nxt[head.stream] = queued_nxt[head.stream] - 1'b1;
-    end
-
-    if (pick_valid) begin
-      need_nxt[pick_stream] = need_nxt[pick_stream] - 1'b1;
-    end
-
-    if (ins_apply) begin
-      queued_nxt[ins_entry_r.stream] = queued_nxt[ins_entry_r.stream] + 1'b1;
-      if (ins_pend_r.last) begin
-        gen_done_nxt[ins_entry_r.stream] = 1'b1;
-      end
-    end
-
-    // An absolute-time stream keeps the key of this frame until its next one
-    // is placed.
-    if (g2_apply) begin
-      gen_fresh_nxt[g2_stream] = g2_next_fresh;
-      if (!g2_absolute) begin
-        gen_key_nxt[g2_stream] = g2_next_key;
-      end
-    end
-
-    if (rel_valid) begin
-      com_any_nxt[rel_stream] = 1'b1;
-      com_key_nxt[rel_stream] = rel_key;
-      if (rel_last) begin
-        running_nxt[rel_stream] = 1'b0;
-      end
-      if (rel_first) begin
-        placed_nxt[rel_stream] = 1'b0;
-      end
-    end
-
-    // An absolute-time stream past STOP ends once its frames have left.
-    for (int s = 0; s < TX_STREAMS; s++) begin
-      if (abs_done[s] && (queued_r[s] == '0) &&
-          !(ins_valid_r && (ins_entry_r.stream == TX_SID_W'(s)))) begin
-        running_nxt[s] = 1'b0;
-      end
-    end
-
-    if (rsp_accept) begin
-      startable_nxt[rsp_row] = row_startable(i_tbl_rsp.rdata);
-    end
-
-    if (regen_apply) begin
-      stale_nxt[regen_row_r] = 1'b0;
-      if (regen_action_r == REFRESH_IDLE) begin
-        running_nxt[regen_row_r] = 1'b0;
-      end
-      if ((regen_action_r == REFRESH_FRESH) || (regen_action_r == REFRESH_ADVANCE)) begin
-        gen_fresh_nxt[regen_row_r] = regen_fresh;
-        gen_key_nxt[regen_row_r]   = regen_key;
-      end
-    end
-
-    for (int s = 0; s < TX_STREAMS; s++) begin
-      if (abs_flush && abs_kind[s]) begin
-        need_nxt[s]   = 2'd2;
-        queued_nxt[s] = '0;
-      end
-      if (jump_event && abs_kind[s] && running_r[s]) begin
-        stale_nxt[s] = 1'b1;
-      end
-    end
-
-    if (time_stop) begin
-      running_nxt[time_stop_stream] = 1'b0;
-      need_nxt[time_stop_stream]    = '0;
-      queued_nxt[time_stop_stream]  = '0;
-    end
-
-    if (stop_apply) begin
-      for (int s = 0; s < TX_STREAMS; s++) begin
-        if (cmd_head.all || (cmd_stream == TX_SID_W'(s))) begin
-          running_nxt[s] = 1'b0;
-          need_nxt[s]    = '0;
-          queued_nxt[s]  = '0;
-        end
-      end
-    end
-
-    if (start_apply) begin
-      for (int s = 0; s < TX_STREAMS; s++) begin
-        if (start_all_now ? startable_r[s] : (cmd_stream == TX_SID_W'(s))) begin
-          running_nxt[s]   = 1'b1;
-          gen_done_nxt[s]  = 1'b0;
-          need_nxt[s]      = 2'd2;
-          queued_nxt[s]    = '0;
-          gen_fresh_nxt[s] = 1'b1;
-          gen_key_nxt[s]   = cmd_head.first_key;
-          com_any_nxt[s]   = 1'b0;
-          com_key_nxt[s]   = cmd_head.first_key;
-        end
-      end
-    end
-
-    if (i_commit) begin
-      stale_nxt    = '1;
-      gen_done_nxt = '0;
-      for (int s = 0; s < TX_STREAMS; s++) begin
-        need_nxt[s]   = 2'd2;
-        queued_nxt[s] = '0;
-      end
-    end
-
-    placed_nxt = placed_nxt & running_nxt & ~stop_mask & ~start_mask;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      running_r   <= '0;
-      stale_r     <= '1;
-      startable_r <= '0;
-      gen_done_r  <= '0;
-      gen_fresh_r <= '0;
-      com_any_r   <= '0;
-      placed_r    <= '0;
-      for (int s = 0; s < TX_STREAMS; s++) begin
-        need_r[s]   <= '0;
-        queued_r[s] <= '0;
-      end
-    end else begin
-      running_r   <= running_nxt;
-      stale_r     <= stale_nxt;
-      startable_r <= startable_nxt;
-      gen_done_r  <= gen_done_nxt;
-      gen_fresh_r <= gen_fresh_nxt;
-      com_any_r   <= com_any_nxt;
-      placed_r    <= placed_nxt;
-      need_r      <= need_nxt;
-      queued_r    <= queued_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    gen_key_r <= gen_key_nxt;
-    com_key_r <= com_key_nxt;
-  end
+  // STREAM STATE
+  vt_sched_stream_state u_stream_state (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_place           (place),
+      .i_place_stream    (place_stream),
+      .i_place_key       (place_key),
+      .i_abs_place       (abs_place),
+      .i_abs_place_stream(abs_place_stream),
+      .i_abs_place_key   (abs_place_key),
+      .i_pop             (pop),
+      .i_pop_stream      (head.stream),
+      .i_pick_valid      (pick_valid),
+      .i_pick_stream     (pick_stream),
+      .i_ins_valid       (ins_valid_r),
+      .i_ins_apply       (ins_apply),
+      .i_ins_stream      (ins_entry_r.stream),
+      .i_ins_last        (ins_pend_r.last),
+      .i_gen_apply       (g2_apply),
+      .i_gen_stream      (g2_stream),
+      .i_gen_absolute    (g2_absolute),
+      .i_gen_next_fresh  (g2_next_fresh),
+      .i_gen_next_key    (g2_next_key),
+      .i_rel_valid       (rel_valid),
+      .i_rel_stream      (rel_stream),
+      .i_rel_key         (rel_key),
+      .i_rel_last        (rel_last),
+      .i_rel_first       (rel_first),
+      .i_rsp_accept      (rsp_accept),
+      .i_rsp_row         (rsp_row),
+      .i_rsp_startable   (row_startable(i_tbl_rsp.rdata)),
+      .i_regen_apply     (regen_apply),
+      .i_regen_stream    (regen_row_r),
+      .i_regen_action    (regen_action_r),
+      .i_regen_fresh     (regen_fresh),
+      .i_regen_key       (regen_key),
+      .i_abs_kind        (abs_kind),
+      .i_abs_done        (abs_done),
+      .i_abs_flush       (abs_flush),
+      .i_jump            (jump_event),
+      .i_time_stop       (time_stop),
+      .i_time_stop_stream(time_stop_stream),
+      .i_start           (start_mask),
+      .i_stop            (stop_mask),
+      .i_start_key       (start_key),
+      .i_commit          (i_commit),
+      .o_running         (running_r),
+      .o_stale           (stale_r),
+      .o_startable       (startable_r),
+      .o_gen_done        (gen_done_r),
+      .o_need            (need_r),
+      .o_queued          (queued_r),
+      .o_gen_fresh       (gen_fresh_r),
+      .o_gen_key         (gen_key_r),
+      .o_com_any         (com_any_r),
+      .o_com_key         (com_key_r),
+      .o_placed          (placed_r)
+  );
 
   assign o_running = running_r;
 
@@ -776,24 +575,12 @@ CMD_DEPTH + 2
       head.key, order_key_r
   ))
   else $error("vt_sched: released key earlier than the previous one");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ins_apply |->
-      (queued_r[ins_entry_r.stream] < 2'd2) || (pop && (head.stream == ins_entry_r.stream)))
-  else $error("vt_sched: third entry for one stream");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_gate_launch |-> (gated_count_r != '0) || (rel_valid && rel_gated))
   else $error("vt_sched: gated launch with no gated frame released");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && i_jump_wait |-> !head.absolute)
   else $error("vt_sched: absolute-time frame released while a SET or STEP waits");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) g2_apply |-> !stale_r[g2_stream])
-  else $error("vt_sched: generated frame of a stale stream");
-
-  for (genvar s = 0; s < TX_STREAMS; s++) begin : g_stream
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_r[s] <= 2'd2)
-    else $error("vt_sched: stream %0d holds more than two entries", s);
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queued_r[s]) + 32'(need_r[s]) <= 2)
-    else $error("vt_sched: stream %0d pending count past two", s);
-  end
 `endif
 
 endmodule
