@@ -212,6 +212,40 @@ and fixed.
      - High
      - Both are written as one balanced XOR tree per CRC bit.
      - Synthesis of each unit alone
+   * - Two streams released with one free slot each within two cycles. The
+       pick's single refill register took the first, and the second fell back
+       to the picker, whose request is lost in the hand-over, so that stream
+       could settle at one release every four cycles, below line rate for
+       64-byte frames. Found by reading.
+     - Medium
+     - The pick holds four refill slots, each for one stream and kept until its
+       stream has no free slot left.
+     - ``unit_sched_pick`` (shared line rate). That case passed before the fix
+       as well, so it does not reproduce the fault.
+
+Scheduler state kept in flip-flops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler keeps a per-stream value in RAM where a cycle reads it for one
+or two streams. This holds for the configuration cache, the generation state
+(three one-port banks), the committed state and the pending-frame data of the
+launch queue. The following stay in flip-flops, because a cycle reads or
+writes them for every stream:
+
+- The next key and the last released key (256 x 48 bits each). In every cycle
+  the release compares the floor key of each stream with nothing queued
+  against the head, and a start of every stream writes all of them at once.
+- The free and queued slot counts, which the pick and the release look at for
+  every stream in each cycle.
+- The running, stale, done, fresh, parked and placed bits, which a commit, a
+  start or a stop of every stream sets or clears together.
+- The live-bank table of the generation state (256 x 2 bits), with one read
+  and two writes in a cycle.
+- The pick's four refill slots.
+
+The sorted launch queue keeps its structure. The stop keys of timed start and
+stop (256 x 48 bits) are read for the head's stream only but are still held
+in flip-flops, in the timed start and stop unit.
 
 Header modifiers and IPv4 correction
 ------------------------------------
