@@ -1189,16 +1189,31 @@ with the FCS when it lies within ``S``.
 Frames that are not written
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-While the capture runs, every delineated frame gives a record, except in two
-cases. Each is counted and the frame takes no room in the ring.
+While the capture runs, every delineated frame gives a record, however many
+frames end in one receive word. The records of a word follow each other in the
+order in which their frames end. A frame is skipped only when the capture
+already holds 28 records as it starts. It is counted in CAP_SKIP_BUSY, takes
+no room in the ring, gets no record number and never triggers.
 
-* A frame that ends in the same receive word as an earlier frame is counted
-  in CAP_SKIP_WORD. Its end is the byte that ends it under Delineation. Only
-  frames of 23 bytes or less can end second in a word.
-* A frame that starts while the capture holds 28 records whose headers are not
-  yet written is counted in CAP_SKIP_BUSY. This does not happen with frames of
-  64 bytes or more at any gap, so with 64-byte frames at line rate and any
-  slice every frame is written.
+A record is held from the start of its frame until its header is in the ring.
+It is released at least 12 and at most 64 cycles after its frame ended at the
+receive port. A frame that starts fewer than 12 cycles after another frame
+ended still finds that record held. Frames that start in one word take their
+places in column order. Headers enter the ring at no more than one a cycle.
+These rules give the following bounds:
+
+* Frames of 64 bytes or more are never skipped, at any gap and any slice.
+* A frame that starts after 64 cycles in which no frame ended or was being
+  received is kept, and so are the 27 frames after it, whatever their lengths
+  and spacing.
+* At the decoder's highest rate, a start in byte 0 of every column so that
+  each start cuts the frame before it, a burst keeps its first 28 frames. The
+  frames after them that start fewer than 12 cycles after the burst's first
+  frame ended are all skipped.
+* Runts that keep ending at more than one a cycle on average are skipped once
+  the 28 places are taken, and about one a cycle is then kept.
+
+CAP_SKIP_WORD is kept at its address for software and always reads 0.
 
 Arming, triggers and stop
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1916,12 +1931,12 @@ Other offsets in 0x200-0x2FF are unmapped.
      - CAP_SKIP_WORD
      - RO
      - 0
-     - Frames not written, ended second in a receive word, since ARM
+     - Always 0
    * - 0x258
      - CAP_SKIP_BUSY
      - RO
      - 0
-     - Frames not written, header queue full, since ARM
+     - Frames not written because 28 records were held, since ARM
 
 The counts wrap at 2^32. Every status and count register is cleared by ARM.
 
