@@ -1196,11 +1196,14 @@ already holds 28 records as it starts. It is counted in CAP_SKIP_BUSY, takes
 no room in the ring, gets no record number and never triggers.
 
 A record is held from the start of its frame until its header is in the ring.
-It is released at least 12 and at most 64 cycles after its frame ended at the
-receive port. A frame that starts fewer than 12 cycles after another frame
-ended still finds that record held. Frames that start in one word take their
-places in column order. Headers enter the ring at no more than one a cycle.
-These rules give the following bounds:
+Frames that start in one word take their places in column order. Headers go
+into the ring one at a time and in record order, at least 12 cycles after
+their frame ended at the receive port, so a frame that starts fewer than 12
+cycles after another frame ended still finds that record held. Each header
+goes in no later than 24 cycles after its frame ended or one cycle after the
+header before it. Frame bytes and ring reads come first, so a header can also
+wait until the frame being received has ended, and one cycle for each ring
+read. These rules give the following bounds:
 
 * Frames of 64 bytes or more are never skipped, at any gap and any slice.
 * A frame that starts after 64 cycles in which no frame ended or was being
