@@ -314,9 +314,13 @@ part of the specification.
    * - Runts cut by starts can end five frames in one receive word, which
        asked for five records and ten header columns in one cycle.
      - Medium
-     - Only the first frame that ends in a word is captured. The others, 23
-       bytes or shorter, are counted in CAP_SKIP_WORD.
-     - ``unit_cap`` (short frames)
+     - The decoder's word view gives every frame end of the word, each new
+       frame takes ring space in the column of its start, and the records of
+       a word wait in a queue of 28 and are judged one a cycle. A frame is
+       skipped only when it starts while 28 records are held, and is counted
+       in CAP_SKIP_BUSY. CAP_SKIP_WORD reads 0.
+     - ``unit_cap`` (short frames, runt second in a word, runt bursts),
+       ``unit_rx_dec`` (word view)
    * - An ARM while records of the previous run were in flight let their
        headers land in the new run's ring.
      - High

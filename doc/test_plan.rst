@@ -411,10 +411,13 @@ Unit testbenches
        signatures split across words, settings timing, reset mid-frame, and
        the word view for capture of every word four cycles after the port
    * - ``cap``
-     - Capture behind the decoder against a model of the ring: 64-byte frames
-       at line rate, the field match at five offsets, wrap under a trigger,
-       runts ending second in a word, one header-only record per word with
-       PRE = 2047, STOP, ARM while running, receive-path reset, window reads
+     - Capture behind the decoder against a model of the ring and of the 28
+       held records: 64-byte frames at line rate, the field match at five
+       offsets, wrap under a trigger, runts ending second in a word, one
+       header-only record per word with PRE = 2047, STOP, ARM while running,
+       receive-path reset, window reads, the runt trigger fired by a runt that
+       ends second in its word, and bursts of 28 and 44 runts with a start in
+       every column (all kept, then 28 kept and 16 counted in CAP_SKIP_BUSY)
    * - ``analyzer``
      - Sequence and latency pipelines at one record per cycle, forwarding,
        clears in the pipeline, sequence wrap, window reads during traffic

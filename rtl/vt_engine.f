@@ -55,6 +55,7 @@ rtl/vt_lat/vt_lat.sv
 rtl/vt_cap/vt_cap_pkg.sv
 rtl/vt_cap/vt_cap_front.sv
 rtl/vt_cap/vt_cap_ring.sv
+rtl/vt_cap/vt_cap_queue.sv
 rtl/vt_cap/vt_cap_rec.sv
 rtl/vt_cap/vt_cap_regs.sv
 rtl/vt_cap/vt_cap.sv

@@ -315,7 +315,7 @@
 #define VT_CAP_WRITE_POS            0x248u
 #define VT_CAP_RECORDS              0x24Cu
 #define VT_CAP_TRIG_INDEX           0x250u
-#define VT_CAP_SKIP_WORD            0x254u
+#define VT_CAP_SKIP_WORD            0x254u  /* always reads 0 */
 #define VT_CAP_SKIP_BUSY            0x258u
 
 /* CAPTURE RECORD HEADER, byte offsets in a record */

@@ -325,17 +325,19 @@ package vt_pkg;
   // RECEIVE WORD FOR CAPTURE
   // The decoder's delineated word, four cycles after the receive port. Frame
   // data always begins on a column, so the byte positions below are multiples
-  // of 8 except for a frame cut in its preamble.
+  // of 8 except for a frame cut in its preamble. Frame ends fill the lanes in
+  // order, as the port records do, and only lane 0 can hold a frame that
+  // began in an earlier word.
   localparam int WORD_POS_W = 6;  // byte position in a word, 0 to 32
+  typedef logic [STAT_LANES-1:0][WORD_POS_W-1:0] lane_pos_t;
 
   typedef struct packed {
     logic                  valid;
     logic [MII_DW-1:0]     data;
-    logic                  end_valid;  // a frame ends in this word
-    logic [WORD_POS_W-1:0] end_start;  // its first data byte here, 0 if it began earlier
-    logic [WORD_POS_W-1:0] end_pos;    // the byte that ends it
-    logic [LEN_W-1:0]      end_base;   // its data bytes in earlier words
-    logic [2:0]            end_later;  // frames that end after it in this word
+    logic [STAT_LANES-1:0] end_valid;  // a frame ends in this word
+    lane_pos_t             end_start;  // its first data byte here, 0 if it began earlier
+    lane_pos_t             end_pos;    // the byte that ends it
+    logic [LEN_W-1:0]      end_base;   // data bytes of lane 0 in earlier words
     logic                  open;       // a frame runs into the next word
     logic [LEN_W-1:0]      open_len;   // its data bytes up to the end of this word
   } rx_word_t;

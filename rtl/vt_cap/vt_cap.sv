@@ -4,11 +4,11 @@ module vt_cap
   import vt_cap_pkg::*;
 (
     input  logic         i_clk,
-    input  logic         i_rst_n,       // whole block, configuration registers
-    input  logic         i_path_rst_n,  // receive path
+    input  logic         i_rst_n,                   // whole block, configuration registers
+    input  logic         i_path_rst_n,              // receive path
     input  rx_word_t     i_word,
-    input  logic         i_rec_valid,
-    input  rx_rec_t      i_rec,
+    input  logic         i_rec_valid [STAT_LANES],
+    input  rx_rec_t      i_rec       [STAT_LANES],
     input  seq_verdict_t i_verdict,
     input  logic         i_range_err,
     input  win_req_t     i_win_req,
@@ -25,8 +25,7 @@ module vt_cap
   logic      [     TAG_W-1:0] tag;
   logic                       restart;
   logic      [  CREDIT_W-1:0] credits;
-  logic      [           1:0] alloc;
-  logic      [           2:0] skip_word;
+  logic      [   ALLOC_W-1:0] alloc;
 
   // RING ACCESS
   logic                       col_we    [COL_N];
@@ -45,13 +44,13 @@ module vt_cap
   // FRAMES AWAITING THEIR RECORD
   localparam int ENTRY_DEPTH = 16;
 
-  logic                                   front_entry_valid;
-  cap_entry_t                             front_entry;
-  logic                                   entry_ready;
-  logic                                   entry_valid;
-  cap_entry_t                             entry;
-  logic                                   entry_pop;
-  logic       [$clog2(ENTRY_DEPTH+1)-1:0] entry_count;
+  logic                                     front_entry_valid;
+  cap_entries_t                             front_entry;
+  logic                                     entry_ready;
+  logic                                     entry_valid;
+  cap_entries_t                             entry;
+  logic                                     entry_pop;
+  logic         [$clog2(ENTRY_DEPTH+1)-1:0] entry_count;
 
   vt_cap_regs u_regs (
       .i_clk       (i_clk),
@@ -81,7 +80,6 @@ module vt_cap
       .i_cfg        (cfg),
       .i_credits    (credits),
       .o_alloc      (alloc),
-      .o_skip_word  (skip_word),
       .o_col_we     (col_we),
       .o_col_addr   (col_addr),
       .o_col_data   (col_data),
@@ -90,7 +88,7 @@ module vt_cap
   );
 
   vt_fifo #(
-      .WIDTH($bits(cap_entry_t)),
+      .WIDTH($bits(cap_entries_t)),
       .DEPTH(ENTRY_DEPTH)
   ) u_entries (
       .i_clk  (i_clk),
@@ -119,7 +117,6 @@ module vt_cap
       .i_entry      (entry),
       .o_entry_pop  (entry_pop),
       .i_alloc      (alloc),
-      .i_skip_word  (skip_word),
       .o_credits    (credits),
       .o_run        (run),
       .o_tag        (tag),

@@ -17,6 +17,7 @@ package vt_cap_pkg;
   localparam int TAG_W = 3;  // run number, steps at every ARM
   localparam int CREDITS = 28;  // records started and not yet in the ring, 4,032 bits of queue
   localparam int CREDIT_W = 6;
+  localparam int ALLOC_W = 3;  // records started in one word, 0 to 4
   localparam int COUNT_W = 32;
   localparam int PRE_W = 11;
   localparam int POST_W = 12;
@@ -57,14 +58,35 @@ package vt_cap_pkg;
     logic [SLOT_BYTES-1:0][7:0] slot_mask;
   } cap_cfg_t;
 
-  // One frame whose record the decoder will deliver on its first lane
+  // One frame whose record the decoder will deliver on one of its lanes
   typedef struct packed {
     logic                  credit;  // ring space taken
-    logic                  busy;    // not written, record queue full
+    logic                  busy;    // not written, 28 records held
     logic [TAG_W-1:0]      tag;
     logic [RING_COL_W-1:0] pos;
     logic                  match;
   } cap_entry_t;
+
+  // Frames that end in one word, in the decoder's lane order
+  typedef cap_entry_t [STAT_LANES-1:0] cap_entries_t;
+
+  // Record joined with its verdicts, waiting to be judged
+  typedef struct packed {
+    logic [TAG_W-1:0]      tag;
+    logic [RING_COL_W-1:0] pos;
+    logic                  match;
+    logic [LEN_W-1:0]      len;
+    rx_ts_t                rx_ts;
+    logic                  fcs_err;
+    logic                  runt;
+    logic                  oversize;
+    logic                  code_err;
+    logic                  sig_ok;
+    logic [SIG_SID_W-1:0]  stream;
+    seq_class_e            seq_class;
+    logic                  lost;
+    logic                  range_err;
+  } cap_item_t;
 
   // Header write waiting for its ring banks
   typedef struct packed {
@@ -87,7 +109,6 @@ package vt_cap_pkg;
     logic [RING_COL_W-1:0] write_pos;
     logic [COUNT_W-1:0]    records;
     logic [COUNT_W-1:0]    trig_index;
-    logic [COUNT_W-1:0]    skip_word;
     logic [COUNT_W-1:0]    skip_busy;
   } cap_stat_t;
 

@@ -13,18 +13,17 @@ module vt_cap_rec
     // The pattern belongs to the front end, and the gap, sequence, transmit
     // time and verdict stream to the analyzers.
     input  cap_cfg_t                      i_cfg,
-    // decoder record of the first lane and its verdicts
-    input  logic                          i_rec_valid,
-    input  rx_rec_t                       i_rec,
+    // decoder records of one word and the verdicts of lane 0
+    input  logic                          i_rec_valid  [STAT_LANES],
+    input  rx_rec_t                       i_rec        [STAT_LANES],
     input  seq_verdict_t                  i_verdict,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                          i_range_err,
     // front end
     input  logic                          i_entry_valid,
-    input  cap_entry_t                    i_entry,
+    input  cap_entries_t                  i_entry,
     output logic                          o_entry_pop,
-    input  logic         [           1:0] i_alloc,
-    input  logic         [           2:0] i_skip_word,
+    input  logic         [   ALLOC_W-1:0] i_alloc,
     output logic         [  CREDIT_W-1:0] o_credits,
     output logic                          o_run,
     output logic         [     TAG_W-1:0] o_tag,
@@ -38,18 +37,46 @@ module vt_cap_rec
     output cap_stat_t                     o_stat
 );
 
+  localparam int LANE_N = STAT_LANES;
+
   // RECORD DELAY
-  // The record waits for its sequence verdict, which is registered on entry.
-  // The latency verdict comes one cycle earlier and waits one cycle more.
+  // The records wait for the sequence verdict of lane 0, which is registered
+  // on entry. The latency verdict comes one cycle earlier and waits one cycle
+  // more. Later lanes are runts and carry no verdict or signature.
   localparam int JOIN_LAG = SEQ_LAG + 1;
   localparam int RANGE_WAIT = JOIN_LAG - LAT_LAG;
 
-  logic                          rec_valid_r                            [JOIN_LAG];
-  rx_rec_t                       rec_r                                  [JOIN_LAG];
+  typedef struct packed {
+    logic [LEN_W-1:0]     len;
+    rx_ts_t               rx_ts;
+    logic                 fcs_err;
+    logic                 runt;
+    logic                 oversize;
+    logic                 code_err;
+    logic                 sig_ok;
+    logic [SIG_SID_W-1:0] stream;
+  } rec_part_t;
+
+  rec_part_t                     part                                   [  LANE_N];
+  logic                          rec_valid_r                            [JOIN_LAG] [LANE_N];
+  rec_part_t                     rec_r                                  [JOIN_LAG] [LANE_N];
   logic         [RANGE_WAIT-1:0] range_err_r;
   // verilator lint_off UNUSEDSIGNAL
   seq_verdict_t                  verdict_r;  // the stream is not needed
   // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int lane = 0; lane < LANE_N; lane++) begin
+      part[lane].len      = i_rec[lane].len;
+      part[lane].rx_ts    = i_rec[lane].rx_ts;
+      part[lane].fcs_err  = i_rec[lane].fcs_err;
+      part[lane].runt     = (lane != 0) || i_rec[lane].runt;
+      part[lane].oversize = i_rec[lane].oversize;
+      part[lane].code_err = i_rec[lane].code_err;
+      part[lane].sig_ok   = (lane == 0) && i_rec[lane].sig_ok;
+      part[lane].stream   = (lane == 0) ? i_rec[lane].stream : '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -65,7 +92,7 @@ module vt_cap_rec
   end
 
   always_ff @(posedge i_clk) begin
-    rec_r[0] <= i_rec;
+    rec_r[0] <= part;
     for (int stage = 1; stage < JOIN_LAG; stage++) begin
       rec_r[stage] <= rec_r[stage-1];
     end
@@ -73,25 +100,73 @@ module vt_cap_rec
   end
 
   // JOIN
-  logic                        join_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  rx_rec_t                     rec;
-  // verilator lint_on UNUSEDSIGNAL
-  logic       [   CLASS_N-1:0] classes;
-  logic                        lost;
-  logic       [     LEN_W-1:0] stored;
-  logic       [RING_COL_W-1:0] size;
-  logic       [  RING_COL_W:0] end_pos;
-  seq_class_e                  seq_class;
+  logic      join_valid[LANE_N];
+  rec_part_t joined    [LANE_N];
+  cap_item_t item      [LANE_N];
+  logic      item_push [LANE_N];
 
-  assign join_valid  = rec_valid_r[JOIN_LAG-1];
-  assign rec         = rec_r[JOIN_LAG-1];
-  assign o_entry_pop = join_valid;
-  assign seq_class   = rec.runt ? SEQ_NONE : verdict_r.cls;
-  assign lost        = !rec.runt && (verdict_r.cls == SEQ_IN_ORDER) && (verdict_r.lost_added != '0);
-  assign stored      = (rec.len < i_cfg.slice) ? rec.len : i_cfg.slice;
-  assign size        = RING_COL_W'(HDR_COLS) + RING_COL_W'((stored + LEN_W'(COL_BYTES - 1)) >> 3);
-  assign end_pos     = {1'b0, i_entry.pos} + {1'b0, size};
+  always_comb begin
+    for (int lane = 0; lane < LANE_N; lane++) begin
+      join_valid[lane] = rec_valid_r[JOIN_LAG-1][lane];
+      joined[lane] = rec_r[JOIN_LAG-1][lane];
+      item[lane] = '0;
+      item[lane].tag = i_entry[lane].tag;
+      item[lane].pos = i_entry[lane].pos;
+      item[lane].match = i_entry[lane].match;
+      item[lane].len = joined[lane].len;
+      item[lane].rx_ts = joined[lane].rx_ts;
+      item[lane].fcs_err = joined[lane].fcs_err;
+      item[lane].runt = joined[lane].runt;
+      item[lane].oversize = joined[lane].oversize;
+      item[lane].code_err = joined[lane].code_err;
+      item[lane].sig_ok = joined[lane].sig_ok;
+      item[lane].stream = joined[lane].stream;
+      item[lane].seq_class = SEQ_NONE;
+      if (lane == 0 && !joined[lane].runt) begin
+        item[lane].seq_class = verdict_r.cls;
+        item[lane].lost = (verdict_r.cls == SEQ_IN_ORDER) && (verdict_r.lost_added != '0);
+        item[lane].range_err = range_err_r[RANGE_WAIT-1];
+      end
+      item_push[lane] = join_valid[lane] && i_entry[lane].credit;
+    end
+  end
+
+  assign o_entry_pop = join_valid[0];
+
+  // RECORD QUEUE
+  // The frames of one word join together and are judged one a cycle, in
+  // lane order. Every queued record holds a credit, so the queue never
+  // overflows.
+  localparam int ITEM_COUNT_W = $clog2(CREDITS + 1);
+
+  logic                         judge_valid;
+  cap_item_t                    rec;
+  logic      [ITEM_COUNT_W-1:0] item_count;
+
+  vt_cap_queue #(
+      .WIDTH ($bits(cap_item_t)),
+      .DEPTH (CREDITS),
+      .PUSH_N(LANE_N)
+  ) u_items (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (item_push),
+      .i_data (item),
+      .o_valid(judge_valid),
+      .i_pop  (judge_valid),
+      .o_data (rec),
+      .o_count(item_count)
+  );
+
+  // JUDGE
+  logic [   CLASS_N-1:0] classes;
+  logic [     LEN_W-1:0] stored;
+  logic [RING_COL_W-1:0] size;
+  logic [  RING_COL_W:0] end_pos;
+
+  assign stored  = (rec.len < i_cfg.slice) ? rec.len : i_cfg.slice;
+  assign size    = RING_COL_W'(HDR_COLS) + RING_COL_W'((stored + LEN_W'(COL_BYTES - 1)) >> 3);
+  assign end_pos = {1'b0, rec.pos} + {1'b0, size};
 
   always_comb begin
     classes = '0;
@@ -99,12 +174,12 @@ module vt_cap_rec
     classes[CLASS_RUNT] = rec.runt;
     classes[CLASS_OVERSIZE] = rec.oversize;
     classes[CLASS_CODE] = rec.code_err;
-    classes[CLASS_LOST] = lost;
-    classes[CLASS_DUPLICATE] = (seq_class == SEQ_DUPLICATE);
-    classes[CLASS_REORDERED] = (seq_class == SEQ_REORDERED);
-    classes[CLASS_LATE] = (seq_class == SEQ_LATE);
-    classes[CLASS_LAT_RANGE] = !rec.runt && range_err_r[RANGE_WAIT-1];
-    classes[CLASS_MATCH] = i_entry.match && ({1'b0, rec.len} >= i_cfg.match_need);
+    classes[CLASS_LOST] = rec.lost;
+    classes[CLASS_DUPLICATE] = (rec.seq_class == SEQ_DUPLICATE);
+    classes[CLASS_REORDERED] = (rec.seq_class == SEQ_REORDERED);
+    classes[CLASS_LATE] = (rec.seq_class == SEQ_LATE);
+    classes[CLASS_LAT_RANGE] = rec.range_err;
+    classes[CLASS_MATCH] = rec.match && ({1'b0, rec.len} >= i_cfg.match_need);
   end
 
   // RUN STATE
@@ -119,20 +194,28 @@ module vt_cap_rec
   logic [RING_COL_W-1:0] write_pos_r;
   logic [RING_COL_W-1:0] trig_pos_r;
   logic [   COUNT_W-1:0] trig_index_r;
-  logic [   COUNT_W-1:0] skip_word_r;
   logic [   COUNT_W-1:0] skip_busy_r;
   logic                  restart_r;
 
   logic                  kept;
-  logic                  busy_count;
+  logic [   ALLOC_W-1:0] busy_count;
   logic                  trig_hit;
   logic                  post_stop;
   logic                  host_stop;
   logic                  stop_now;
   logic [   COUNT_W-1:0] records_next;
 
-  assign kept = join_valid && !i_arm && run_r && i_entry.credit && (i_entry.tag == tag_r);
-  assign busy_count = join_valid && !i_arm && run_r && i_entry.busy && (i_entry.tag == tag_r);
+  assign kept = judge_valid && !i_arm && run_r && (rec.tag == tag_r);
+
+  always_comb begin
+    busy_count = '0;
+    for (int lane = 0; lane < LANE_N; lane++) begin
+      if (join_valid[lane] && !i_arm && run_r && i_entry[lane].busy && (i_entry[lane].tag == tag_r)) begin
+        busy_count = busy_count + 1'b1;
+      end
+    end
+  end
+
   assign trig_hit = kept && !triggered_r && (records_r >= COUNT_W'(i_cfg.pre)) &&
       ((|(classes & i_cfg.trig_mask)) || host_pending_r);
   assign post_stop = kept && ((trig_hit && (i_cfg.post == '0)) ||
@@ -154,7 +237,6 @@ module vt_cap_rec
       write_pos_r    <= '0;
       trig_pos_r     <= '0;
       trig_index_r   <= '0;
-      skip_word_r    <= '0;
       skip_busy_r    <= '0;
       restart_r      <= 1'b0;
     end else begin
@@ -171,7 +253,6 @@ module vt_cap_rec
         write_pos_r    <= '0;
         trig_pos_r     <= '0;
         trig_index_r   <= '0;
-        skip_word_r    <= '0;
         skip_busy_r    <= '0;
       end else begin
         records_r <= records_next;
@@ -184,7 +265,7 @@ module vt_cap_rec
         if (trig_hit) begin
           triggered_r    <= 1'b1;
           host_pending_r <= 1'b0;
-          trig_pos_r     <= i_entry.pos;
+          trig_pos_r     <= rec.pos;
           trig_index_r   <= records_r;
         end else if (i_trigger && run_r && !triggered_r) begin
           host_pending_r <= 1'b1;
@@ -196,12 +277,7 @@ module vt_cap_rec
           run_r  <= 1'b0;
           stop_r <= 1'b1;
         end
-        if (run_r) begin
-          skip_word_r <= skip_word_r + COUNT_W'(i_skip_word);
-        end
-        if (busy_count) begin
-          skip_busy_r <= skip_busy_r + 1'b1;
-        end
+        skip_busy_r <= skip_busy_r + COUNT_W'(busy_count);
       end
     end
   end
@@ -288,7 +364,7 @@ module vt_cap_rec
       .i_en   (hist_we || hist_re),
       .i_we   (hist_we),
       .i_addr (hist_re ? look_index_r : records_r[HIST_W-1:0]),
-      .i_wdata(i_entry.pos),
+      .i_wdata(rec.pos),
       .o_rdata(hist_rdata)
   );
 
@@ -300,7 +376,7 @@ module vt_cap_rec
   always_comb begin
     hdr_len_word = '0;
     hdr_len_word[LEN_W-1:0] = rec.len;
-    hdr_len_word[14] = lost;
+    hdr_len_word[14] = rec.lost;
     hdr_len_word[15] = classes[CLASS_LAT_RANGE];
     hdr_len_word[16+:LEN_W] = stored;
     hdr_len_word[30] = trig_hit;
@@ -313,7 +389,7 @@ module vt_cap_rec
     hdr_info_word[26] = rec.oversize;
     hdr_info_word[27] = rec.code_err;
     hdr_info_word[28] = rec.sig_ok;
-    hdr_info_word[31:29] = seq_class;
+    hdr_info_word[31:29] = rec.seq_class;
 
     header = {hdr_info_word, hdr_len_word, rec.rx_ts.ns, rec.rx_ts.sec};
   end
@@ -330,7 +406,7 @@ module vt_cap_rec
   logic     [QUEUE_COUNT_W-1:0] queue_count;
   logic                         queue_ready;
 
-  assign queue_in = '{tag: tag_r, pos: i_entry.pos, data: header};
+  assign queue_in = '{tag: tag_r, pos: rec.pos, data: header};
 
   vt_fifo #(
       .WIDTH($bits(cap_hdr_t)),
@@ -381,7 +457,7 @@ module vt_cap_rec
   logic [CREDIT_W-1:0] outstanding_r;
   logic                drop;
 
-  assign drop = join_valid && i_entry.credit && !kept;
+  assign drop = judge_valid && !kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -415,7 +491,8 @@ module vt_cap_rec
     end
   end
 
-  assign stopped_shown = stop_r && settle_r[SETTLE-1] && (queue_count == '0) && !out_valid_r;
+  assign stopped_shown = stop_r && settle_r[SETTLE-1] && (item_count == '0) && (queue_count == '0) &&
+      !out_valid_r;
 
   always_comb begin
     o_stat                 = '0;
@@ -428,19 +505,27 @@ module vt_cap_rec
     o_stat.write_pos       = write_pos_r;
     o_stat.records         = records_r;
     o_stat.trig_index      = trig_index_r;
-    o_stat.skip_word       = skip_word_r;
     o_stat.skip_busy       = skip_busy_r;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) join_valid |-> i_entry_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) join_valid[0] |-> i_entry_valid)
   else $error("vt_cap_rec: decoder record without a front-end frame");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) verdict_r.valid |-> join_valid && !rec.runt)
+  for (genvar lane = 0; lane < LANE_N; lane++) begin : g_lane_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        join_valid[0] && (i_entry[lane].credit || i_entry[lane].busy) |-> join_valid[lane])
+    else $error("vt_cap_rec: front-end frame without a decoder record");
+    if (lane > 0) begin : g_later
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) join_valid[lane] |-> join_valid[lane-1])
+      else $error("vt_cap_rec: decoder lanes out of order");
+    end
+  end
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) verdict_r.valid |-> join_valid[0] && !joined[0].runt)
   else $error("vt_cap_rec: sequence verdict without its record");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) join_valid && !rec.runt |-> verdict_r.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) join_valid[0] && !joined[0].runt |-> verdict_r.valid)
   else $error("vt_cap_rec: record without its sequence verdict");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept |-> i_entry.pos == write_pos_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept |-> rec.pos == write_pos_r)
   else $error("vt_cap_rec: record does not start where the last one ended");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) kept |-> queue_ready)
   else $error("vt_cap_rec: header queue overflow");

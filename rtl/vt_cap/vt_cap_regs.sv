@@ -115,7 +115,8 @@ module vt_cap_regs
       REG_WRITE_POS: reg_rdata = {16'd0, i_stat.write_pos, 3'd0};
       REG_RECORDS: reg_rdata = i_stat.records;
       REG_TRIG_INDEX: reg_rdata = i_stat.trig_index;
-      REG_SKIP_WORD: reg_rdata = i_stat.skip_word;
+      // kept for software, always 0
+      REG_SKIP_WORD: reg_rdata = '0;
       REG_SKIP_BUSY: reg_rdata = i_stat.skip_busy;
       default: reg_rdata = '0;
     endcase

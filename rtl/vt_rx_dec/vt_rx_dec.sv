@@ -101,17 +101,14 @@ module vt_rx_dec
   );
 
   // WORD FOR CAPTURE
-  // Lanes are filled in order, so every lane after the first is a later end.
   always_comb begin
-    o_word.valid     = end_word_valid;
-    o_word.data      = end_word_data;
-    o_word.end_valid = end_valid[0];
-    o_word.end_start = end_data_start[0];
-    o_word.end_pos   = end_pos[0];
-    o_word.end_base  = end_len_base[0];
-    o_word.end_later = '0;
-    for (int lane = 1; lane < LANE_N; lane++) begin
-      o_word.end_later = o_word.end_later + 3'(end_valid[lane]);
+    o_word.valid    = end_word_valid;
+    o_word.data     = end_word_data;
+    o_word.end_base = end_len_base[0];
+    for (int lane = 0; lane < LANE_N; lane++) begin
+      o_word.end_valid[lane] = end_valid[lane];
+      o_word.end_start[lane] = end_data_start[lane];
+      o_word.end_pos[lane]   = end_pos[lane];
     end
     o_word.open     = open;
     o_word.open_len = open_len;

@@ -11,6 +11,7 @@ rtl/vt_rx_dec/vt_rx_dec.sv
 rtl/vt_cap/vt_cap_pkg.sv
 rtl/vt_cap/vt_cap_front.sv
 rtl/vt_cap/vt_cap_ring.sv
+rtl/vt_cap/vt_cap_queue.sv
 rtl/vt_cap/vt_cap_rec.sv
 rtl/vt_cap/vt_cap_regs.sv
 rtl/vt_cap/vt_cap.sv

@@ -60,8 +60,8 @@ module tb_cap;
       .i_rst_n     (rst_n),
       .i_path_rst_n(path_rst_n),
       .i_word      (word),
-      .i_rec_valid (stat_valid[0]),
-      .i_rec       (stat_rec[0]),
+      .i_rec_valid (stat_valid),
+      .i_rec       (stat_rec),
       .i_verdict   (verdict),
       .i_range_err (range_err),
       .i_win_req   (win_req),
@@ -123,32 +123,38 @@ module tb_cap;
     range_err = rec_pipe[2] && pick_pipe[2].range_err;
   end
 
-  // Observed first-lane records, each with the verdict it was given
+  // Observed records of every lane in lane order, each with the verdict it
+  // was given. Later lanes are runts and get none.
   typedef struct {
     rx_rec_t  rec;
     verdict_t verdict;
   } seen_t;
 
-  seen_t seen[$];
-  rx_rec_t lane0_pipe[4];
-  logic [3:0] lane0_valid_pipe;
+  seen_t      seen          [$];
+  rx_rec_t    lane_pipe     [4][STAT_LANES];
+  logic       lane_valid_pipe[4][STAT_LANES];
 
   always @(posedge clk) begin
     if (!path_rst_n) begin
-      lane0_valid_pipe <= '0;
+      lane_valid_pipe <= '{default: '{default: 1'b0}};
     end else begin
-      lane0_valid_pipe <= {lane0_valid_pipe[2:0], stat_valid[0]};
+      lane_valid_pipe[0] <= stat_valid;
+      for (int stage = 1; stage < 4; stage++) lane_valid_pipe[stage] <= lane_valid_pipe[stage-1];
     end
-    lane0_pipe[0] <= stat_rec[0];
-    for (int stage = 1; stage < 4; stage++) lane0_pipe[stage] <= lane0_pipe[stage-1];
-    if (path_rst_n && lane0_valid_pipe[3]) begin
-      seen_t entry;
-      entry.rec = lane0_pipe[3];
-      entry.verdict.cls = lane0_pipe[3].runt ? SEQ_NONE : verdict.cls;
-      entry.verdict.lost = !lane0_pipe[3].runt && (verdict.cls == SEQ_IN_ORDER) &&
-          (verdict.lost_added != 0);
-      entry.verdict.range_err = !lane0_pipe[3].runt && pick_pipe[3].range_err;
-      seen.push_back(entry);
+    lane_pipe[0] <= stat_rec;
+    for (int stage = 1; stage < 4; stage++) lane_pipe[stage] <= lane_pipe[stage-1];
+    for (int lane = 0; lane < STAT_LANES; lane++) begin
+      if (path_rst_n && lane_valid_pipe[3][lane]) begin
+        seen_t entry;
+        entry.rec = lane_pipe[3][lane];
+        entry.verdict = '{cls: SEQ_NONE, lost: 1'b0, range_err: 1'b0};
+        if (lane == 0 && !lane_pipe[3][lane].runt) begin
+          entry.verdict.cls = verdict.cls;
+          entry.verdict.lost = (verdict.cls == SEQ_IN_ORDER) && (verdict.lost_added != 0);
+          entry.verdict.range_err = pick_pipe[3].range_err;
+        end
+        seen.push_back(entry);
+      end
     end
   end
 
@@ -330,12 +336,42 @@ module tb_cap;
   endtask
 
   // MODEL
-  // Frames ending second in a receive word take no ring space.
-  function automatic bit second_in_word(input int index);
-    for (int other = 0; other < index; other++) begin
-      if (frames[other].finish / WORD_BYTES == frames[index].finish / WORD_BYTES) return 1'b1;
+  // A record is held from the word of its frame's start until its header is
+  // in the ring. Headers go in in record order, at least HOLD_MIN cycles after
+  // the word of their frame's end, and at most HOLD_MAX cycles after it or a
+  // cycle after the header before. The longer waits behind frame bytes or
+  // ring reads are left out: where a test has many records in flight, its
+  // frames are short and the ring is read only after the capture. A frame
+  // that starts while HOLD_LIMIT records are held is skipped. A stimulus in
+  // which the bounds leave the outcome open is an error.
+  localparam int HOLD_MIN = 12;
+  localparam int HOLD_MAX = 24;
+  localparam int HOLD_LIMIT = 28;
+
+  bit ambiguous;
+  int held_end[$];  // word of the frame end of each record kept
+  int held_latest[$];  // latest word its header can go in
+
+  function automatic int latest_release(input int end_word);
+    int latest;
+    latest = end_word + HOLD_MAX;
+    if (held_latest.size() != 0 && held_latest[$] + 1 > latest) latest = held_latest[$] + 1;
+    return latest;
+  endfunction
+
+  function automatic bit skipped(input int index);
+    int start_word;
+    int surely;
+    int maybe;
+    start_word = frames[index].start / WORD_BYTES;
+    surely = 0;
+    maybe = 0;
+    foreach (held_end[other]) begin
+      if (start_word < held_end[other] + HOLD_MIN) surely++;
+      if (start_word < held_latest[other]) maybe++;
     end
-    return 1'b0;
+    if (surely < HOLD_LIMIT && maybe >= HOLD_LIMIT) ambiguous = 1'b1;
+    return surely >= HOLD_LIMIT;
   endfunction
 
   function automatic bit frame_matches(input int index);
@@ -358,32 +394,35 @@ module tb_cap;
   } rec_t;
 
   rec_t recs[$];
-  int skip_word;
+  int skipped_frames[$];
+  int skip_busy;
 
-  // Records since the ARM in order, with their positions.
+  // Records since the ARM in order, with their positions. Every frame has an
+  // observed decoder record, kept or not.
   function automatic void build_records(input int last_frame);
     int next_pos;
-    int seen_index;
+    held_end.delete();
+    held_latest.delete();
     recs.delete();
-    skip_word  = 0;
-    next_pos   = 0;
-    seen_index = seen_first;
+    skipped_frames.delete();
+    skip_busy = 0;
+    ambiguous = 1'b0;
+    next_pos  = 0;
     for (int index = first_frame; index < last_frame; index++) begin
       rec_t entry;
-      if (second_in_word(index)) begin
-        skip_word++;
+      if (skipped(index)) begin
+        skipped_frames.push_back(index);
         continue;
       end
+      held_latest.push_back(latest_release(frames[index].finish / WORD_BYTES));
+      held_end.push_back(frames[index].finish / WORD_BYTES);
       entry.frame = index;
-      entry.seen = seen_index++;
+      entry.seen = seen_from_end ? seen.size() - (last_frame - index) : seen_first + index - first_frame;
       entry.stored = (frames[index].data.size() < cfg_slice) ? frames[index].data.size() : cfg_slice;
       entry.size = 16 + 8 * ((entry.stored + 7) / 8);
       entry.pos = next_pos;
       next_pos = (next_pos + entry.size) % RING;
       recs.push_back(entry);
-    end
-    if (seen_from_end) begin
-      foreach (recs[r]) recs[r].seen = seen.size() - recs.size() + r;
     end
   endfunction
 
@@ -474,9 +513,14 @@ module tb_cap;
     logic [31:0] status;
 
     build_records(frames.size());
-    if (!seen_from_end && (seen.size() - seen_first != recs.size())) begin
-      $error("%s: %0d first-lane records after the ARM, model has %0d", test_name,
-             seen.size() - seen_first, recs.size());
+    if (ambiguous) begin
+      $error("%s: the stimulus leaves open whether a frame is skipped", test_name);
+      errors++;
+      return;
+    end
+    if (!seen_from_end && (seen.size() - seen_first != frames.size() - first_frame)) begin
+      $error("%s: %0d decoder records after the ARM, %0d frames sent", test_name,
+             seen.size() - seen_first, frames.size() - first_frame);
       errors++;
       return;
     end
@@ -499,6 +543,11 @@ module tb_cap;
       return;
     end
 
+    // frames skipped while the capture ran
+    foreach (skipped_frames[index]) begin
+      if (last + 1 >= recs.size() || skipped_frames[index] < recs[last+1].frame) skip_busy++;
+    end
+
     if (trig >= 0 && trig <= last) begin
       first = trig - cfg_pre;
     end else begin
@@ -508,8 +557,8 @@ module tb_cap;
     for (int r = 0; r <= last; r++) reached += recs[r].size;
     wrapped = (reached >= RING);
 
-    $display("%s: %0d records, trigger %0d, last %0d, first %0d, wrapped %0d", test_name,
-             recs.size(), trig, last, first, wrapped);
+    $display("%s: %0d records, %0d skipped, trigger %0d, last %0d, first %0d, wrapped %0d",
+             test_name, recs.size(), skip_busy, trig, last, first, wrapped);
 
     rd(CAP_STATUS, status);
     expect_reg(CAP_STATUS, {28'd0, 1'(wrapped), 1'b1, 1'(trig >= 0 && trig <= last), 1'b0},
@@ -525,8 +574,8 @@ module tb_cap;
                (first <= last) ? recs[first].pos :
                (last >= 0 ? (recs[last].pos + recs[last].size) % RING : 0),
                "first position");
-    expect_reg(CAP_SKIP_WORD, skip_word, "frames skipped in a word");
-    expect_reg(CAP_SKIP_BUSY, 0, "frames skipped while busy");
+    expect_reg(CAP_SKIP_WORD, 0, "frames skipped in a word");
+    expect_reg(CAP_SKIP_BUSY, skip_busy, "frames skipped with every place held");
     if (first <= last) check_ring(first, last, (trig >= 0 && trig <= last) ? trig : -1);
   endtask
 
@@ -835,6 +884,68 @@ module tb_cap;
     check_capture(1'b0);
   endtask
 
+  // A runt that ends second in its word fires the runt trigger. Each pair is
+  // a 64-byte frame ending in column 0 and a runt started in column 1.
+  task automatic test_runt_second(input int post);
+    test_name = $sformatf("runt_second_%0d", post);
+    defaults();
+    cfg_slice = 40;
+    cfg_pre   = 6;
+    cfg_post  = post;
+    cfg_mask  = 1 << 1;
+    arm();
+    for (int index = 0; index < 12; index++) begin
+      while (pos() % WORD_BYTES != WORD_BYTES - COL_BYTES) put_idle(1);
+      random_frame(64, CC_TERM);
+      if (index >= 8) random_frame(1 + $urandom % 15, CC_TERM);
+      put_idle(12);
+    end
+    idle_cycles(200);
+    if (frames[first_frame+9].finish / WORD_BYTES != frames[first_frame+8].finish / WORD_BYTES) begin
+      $error("%s: the first runt does not end second in its word", test_name);
+      errors++;
+    end
+    check_capture(1'b0);
+  endtask
+
+  // Frames cut in their preamble by the next start, one start in every
+  // column, the last one ended by a terminate.
+  task automatic put_runt_burst(input int count);
+    to_column();
+    for (int index = 0; index < count; index++) begin
+      frame_t frame;
+      frame.start = pos();
+      frame.finish = pos() + COL_BYTES;
+      stream.push_back({1'b1, CC_START});
+      repeat (6) stream.push_back({1'b0, PREAMBLE_BYTE});
+      stream.push_back({1'b0, SFD_BYTE});
+      frames.push_back(frame);
+    end
+    stream.push_back({1'b1, CC_TERM});
+  endtask
+
+  // Back-to-back minimum runts at four a word after a quiet line: the first 28
+  // are kept and the rest of the burst is skipped. A STOP ends the capture.
+  task automatic test_runt_burst(input int count);
+    test_name = $sformatf("runt_burst_%0d", count);
+    defaults();
+    cfg_slice = 64;
+    cfg_pre   = 100;
+    arm();
+    to_column();
+    while (pos() % WORD_BYTES != 0) put_idle(1);
+    put_runt_burst(count);
+    idle_cycles(100);
+    for (int index = 0; index < 4; index++) begin
+      random_frame(64 + $urandom % 100, CC_TERM);
+      put_idle(12);
+    end
+    idle_cycles(100);
+    wr(CAP_CMD, 32'h2);
+    idle_cycles(20);
+    check_capture(1'b1);
+  endtask
+
   // Ring window rules: writes and unmapped offsets answer with an error.
   task automatic test_window();
     logic [31:0] rdata;
@@ -884,6 +995,10 @@ module tb_cap;
     test_stop();
     test_rearm();
     test_reset();
+    test_runt_second(0);
+    test_runt_second(5);
+    test_runt_burst(28);
+    test_runt_burst(44);
 
     if (errors == 0) begin
       $display("RESULT: PASS");

@@ -435,27 +435,31 @@ module tb_rx_dec;
   // only the ones in use are compared.
   function automatic bit same_view(input rx_word_t expect_view, input rx_word_t seen);
     if (seen.data !== expect_view.data || seen.end_valid !== expect_view.end_valid ||
-        seen.open !== expect_view.open || seen.end_later !== expect_view.end_later) begin
+        seen.open !== expect_view.open) begin
       return 1'b0;
     end
-    if (expect_view.end_valid && (seen.end_start !== expect_view.end_start ||
-        seen.end_pos !== expect_view.end_pos || seen.end_base !== expect_view.end_base)) begin
+    for (int lane = 0; lane < STAT_LANES; lane++) begin
+      if (expect_view.end_valid[lane] && (seen.end_start[lane] !== expect_view.end_start[lane] ||
+          seen.end_pos[lane] !== expect_view.end_pos[lane])) begin
+        return 1'b0;
+      end
+    end
+    if (expect_view.end_valid[0] && seen.end_base !== expect_view.end_base) begin
       return 1'b0;
     end
     return !expect_view.open || (seen.open_len === expect_view.open_len);
   endfunction
 
   function automatic string view_text(input rx_word_t view);
-    return $sformatf(
-        "end %0b start %0d pos %0d base %0d later %0d open %0b len %0d",
-        view.end_valid,
-        view.end_start,
-        view.end_pos,
-        view.end_base,
-        view.end_later,
-        view.open,
-        view.open_len
-    );
+    string text;
+    text = $sformatf("ends %b base %0d open %0b len %0d", view.end_valid, view.end_base, view.open,
+                     view.open_len);
+    for (int lane = 0; lane < STAT_LANES; lane++) begin
+      if (view.end_valid[lane]) begin
+        text = {text, $sformatf(" [%0d] %0d to %0d", lane, view.end_start[lane], view.end_pos[lane])};
+      end
+    end
+    return text;
   endfunction
 
   task automatic check_word_view();

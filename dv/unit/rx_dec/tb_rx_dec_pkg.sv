@@ -350,21 +350,17 @@ package tb_rx_dec_pkg;
       if (rec.runt) n_runt++;
       if (rec.oversize) n_oversize++;
       if (len == LEN_LIMIT) n_limit++;
-      if (ends_in_word == 0) begin
-        view.end_valid = 1'b1;
-        view.end_pos   = WORD_POS_W'(position - word_base);
+      if (ends_in_word < STAT_LANES) begin
+        view.end_valid[ends_in_word] = 1'b1;
+        view.end_pos[ends_in_word]   = WORD_POS_W'(position - word_base);
         if (state == PREAMBLE) begin
-          view.end_start = view.end_pos;
-          view.end_base  = '0;
+          view.end_start[ends_in_word] = view.end_pos[ends_in_word];
         end else if (start_pos + COL_BYTES > word_base) begin
-          view.end_start = WORD_POS_W'(start_pos + COL_BYTES - word_base);
-          view.end_base  = '0;
+          view.end_start[ends_in_word] = WORD_POS_W'(start_pos + COL_BYTES - word_base);
         end else begin
-          view.end_start = '0;
-          view.end_base  = LEN_W'(word_base - start_pos - COL_BYTES);
+          view.end_start[ends_in_word] = '0;
+          view.end_base = LEN_W'(word_base - start_pos - COL_BYTES);
         end
-      end else begin
-        view.end_later++;
       end
       last_end = position;
       state = HUNT;
