@@ -6,27 +6,29 @@ module vt_an_snap
     parameter int WIDTH = 32,
     parameter int WB    = AN_WB  // write-back stage of the unit
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_request,           // SNAPSHOT as it reaches the unit
-    input  logic                       i_snapshot,          // the same, in step with stage 0
-    input  logic     [ AN_EPOCH_W-1:0] i_state_epoch,
-    input  logic     [ AN_EPOCH_W-1:0] i_count_epoch,
-    input  logic     [ RX_STREAMS-1:0] i_state_valid,
-    input  logic     [ RX_STREAMS-1:0] i_count_valid,
-    input  logic     [      WIDTH-1:0] i_ram_rdata,         // live row read for the op in stage 1
-    input  an_tag_t                    i_write_tag,         // op in the write-back stage
-    input  logic     [AN_STREAM_W-1:0] i_next_stream,       // op one stage before it
-    input  an_snap_t                   i_write_snap,
-    input  logic     [      WIDTH-1:0] i_write_data,
-    input  logic                       i_read,              // host read in stage 0
-    input  logic     [AN_STREAM_W-1:0] i_read_stream,
-    input  logic     [AN_STREAM_W-1:0] i_ram_stream,        // the same, for the RAM alone
-    output logic                       o_hold,
-    output logic                       o_read_copied,
-    output logic                       o_read_state_valid,
-    output logic                       o_read_count_valid,
-    output logic     [      WIDTH-1:0] o_read_data
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_request,  // SNAPSHOT as it reaches the unit
+    input logic i_snapshot,  // the same, in step with stage 0
+    input logic [AN_EPOCH_W-1:0] i_state_epoch,
+    input logic [AN_EPOCH_W-1:0] i_count_epoch,
+    input logic [RX_STREAMS-1:0] i_state_valid,
+    input logic [RX_STREAMS-1:0] i_count_valid,
+    input logic [WIDTH-1:0] i_ram_rdata,  // live row read for the op in stage 1
+    input an_tag_t i_write_tag,  // op in the write-back stage
+    input logic [AN_STREAM_W-1:0] i_next_stream,  // op one stage before it
+    input an_snap_t i_write_snap,
+    input logic [WIDTH-1:0] i_write_data,
+    input logic i_read,  // host read in stage 0
+    input logic [AN_STREAM_W-1:0] i_read_stream,
+    input logic i_read_next,  // host read of stage 0 in the next cycle
+    input logic [AN_STREAM_W-1:0] i_ram_stream_next,  // its stream, for the RAM alone
+    input logic i_next_track,  // op one stage before write-back
+    output logic o_hold,
+    output logic o_read_copied,
+    output logic o_read_state_valid,
+    output logic o_read_count_valid,
+    output logic [WIDTH-1:0] o_read_data
 );
 
   // CONSTANTS
@@ -98,18 +100,19 @@ module vt_an_snap
     end
   end
 
-  vt_ram_1r1w #(
+  vt_an_ram #(
       .WIDTH(WIDTH),
       .DEPTH(RX_STREAMS)
   ) u_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (i_rst_n && snap_we),
-      .i_waddr(i_write_tag.stream),
-      .i_wdata(snap_wdata),
-      .i_re   (i_rst_n && i_read),
-      .i_raddr(i_ram_stream),
-      .o_rdata(o_read_data)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_read_next (i_rst_n && i_read_next),
+      .i_raddr_next(i_ram_stream_next),
+      .i_write_next(i_next_track),
+      .i_waddr_next(i_next_stream),
+      .i_we        (i_rst_n && snap_we),
+      .i_wdata     (snap_wdata),
+      .o_rdata     (o_read_data)
   );
 
   // COPIED FLAG OF THE WRITE-BACK OP

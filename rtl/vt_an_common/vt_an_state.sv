@@ -13,9 +13,13 @@ module vt_an_state
     output logic    [ AN_EPOCH_W-1:0] o_count_epoch,
     output logic    [ RX_STREAMS-1:0] o_state_valid,
     output logic    [ RX_STREAMS-1:0] o_count_valid,
-    input  logic                      i_read,
-    input  logic    [AN_STREAM_W-1:0] i_read_stream,
+    input  logic                      i_read_next,         // read of stage 0 in the next cycle
+    input  logic    [AN_STREAM_W-1:0] i_read_stream_next,
     output logic    [      WIDTH-1:0] o_read_data,
+    // verilator lint_off UNUSEDSIGNAL
+    // Its epochs are checked a cycle later, at write-back.
+    input  an_tag_t                   i_next_tag,          // op one stage before write-back
+    // verilator lint_on UNUSEDSIGNAL
     input  an_tag_t                   i_write_tag,
     input  logic    [      WIDTH-1:0] i_write_data,
     output logic                      o_write
@@ -34,7 +38,7 @@ module vt_an_state
   logic [AN_EPOCH_W-1:0] state_epoch_nxt;
   logic [AN_EPOCH_W-1:0] count_epoch_r;
   logic [AN_EPOCH_W-1:0] count_epoch_nxt;
-  logic ram_re;
+  logic ram_re_next;
   logic ram_we;
   logic write;
   logic flag_rst_n_r;
@@ -50,7 +54,7 @@ module vt_an_state
 
     state_current = (i_write_tag.state_epoch == state_epoch_r) && !i_state_clear;
     count_current = (i_write_tag.count_epoch == count_epoch_r) && !i_count_clear;
-    ram_re = i_rst_n && i_read;
+    ram_re_next = i_rst_n && i_read_next;
     write = i_write_tag.track && state_current;
     ram_we = i_rst_n && write;
 
@@ -76,18 +80,19 @@ module vt_an_state
     count_epoch_nxt = count_epoch_r + AN_EPOCH_W'(i_count_clear);
   end
 
-  vt_ram_1r1w #(
+  vt_an_ram #(
       .WIDTH(WIDTH),
       .DEPTH(RX_STREAMS)
   ) u_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (ram_we),
-      .i_waddr(i_write_tag.stream),
-      .i_wdata(i_write_data),
-      .i_re   (ram_re),
-      .i_raddr(i_read_stream),
-      .o_rdata(o_read_data)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_read_next (ram_re_next),
+      .i_raddr_next(i_read_stream_next),
+      .i_write_next(i_next_tag.track),
+      .i_waddr_next(i_next_tag.stream),
+      .i_we        (ram_we),
+      .i_wdata     (i_write_data),
+      .o_rdata     (o_read_data)
   );
 
   // REGISTERS

@@ -25,7 +25,7 @@ package vt_cap_pkg;
   localparam int HIST_W = 11;
 
   // Verdicts follow the analyzer record by a fixed number of cycles.
-  localparam int SEQ_LAG = 4;
+  localparam int SEQ_LAG = 5;
   localparam int LAT_LAG = 3;
 
   // TRIGGER CLASSES

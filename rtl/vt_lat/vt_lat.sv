@@ -238,7 +238,6 @@ module vt_lat
   logic clear_count;
   logic snapshot;
   logic [STATE_W-1:0] ram_rdata;
-  logic ram_re;
   logic ram_we;
   logic [STATE_W-1:0] snap_rdata;
   logic snap_hold;
@@ -343,7 +342,6 @@ module vt_lat
   logic [EPOCH_W-1:0] entry_state_epoch;
   logic [EPOCH_W-1:0] entry_count_epoch;
 
-  assign ram_re = entry_r.track || entry_r.read;
   assign cut_state = snapshot && clear_state;
   assign cut_count = snapshot && clear_count;
   assign entry_state_epoch = state_epoch + EPOCH_W'(cut_state);
@@ -619,20 +617,21 @@ module vt_lat
   vt_an_state #(
       .WIDTH(STATE_W)
   ) u_state (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_state_clear(clear_state),
-      .i_count_clear(clear_count),
-      .o_state_epoch(state_epoch),
-      .o_count_epoch(count_epoch),
-      .o_state_valid(state_valid),
-      .o_count_valid(count_valid),
-      .i_read       (ram_re),
-      .i_read_stream(entry_r.index),
-      .o_read_data  (ram_rdata),
-      .i_write_tag  (stage_tag[WB]),
-      .i_write_data (work_r[WB]),
-      .o_write      (ram_we)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_state_clear     (clear_state),
+      .i_count_clear     (clear_count),
+      .o_state_epoch     (state_epoch),
+      .o_count_epoch     (count_epoch),
+      .o_state_valid     (state_valid),
+      .o_count_valid     (count_valid),
+      .i_read_next       (entry_nxt.track || entry_nxt.read),
+      .i_read_stream_next(entry_nxt.index),
+      .o_read_data       (ram_rdata),
+      .i_next_tag        (stage_tag[WB-1]),
+      .i_write_tag       (stage_tag[WB]),
+      .i_write_data      (work_r[WB]),
+      .o_write           (ram_we)
   );
 
   // SNAPSHOT
@@ -655,7 +654,9 @@ module vt_lat
       .i_write_data      (work_r[WB]),
       .i_read            (entry_r.read),
       .i_read_stream     (entry_r.index),
-      .i_ram_stream      (entry_r.index),
+      .i_read_next       (entry_nxt.read),
+      .i_ram_stream_next (entry_nxt.index),
+      .i_next_track      (stage_tag[WB-1].track),
       .o_hold            (snap_hold),
       .o_read_copied     (read_copied),
       .o_read_state_valid(read_state_valid),

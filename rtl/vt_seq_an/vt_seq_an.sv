@@ -179,7 +179,6 @@ module vt_seq_an
   logic [EPOCH_W-1:0] state_epoch;
   logic [EPOCH_W-1:0] count_epoch;
   logic [STATE_W-1:0] ram_rdata;
-  logic ram_re;
   logic ram_we;
   logic [STATE_W-1:0] snap_rdata;
   logic snap_hold;
@@ -231,6 +230,55 @@ module vt_seq_an
       .o_win_rsp     (o_win_rsp)
   );
 
+  // ENTRY
+  // Records and host reads are registered before stage 0, together with the
+  // clears, the snapshot and the first sequence, so that the unit works as
+  // before one cycle later. The state RAMs take the address of the entry as
+  // it is registered, which keeps the record valid and the bank choice off
+  // their macro pins.
+  typedef struct packed {
+    logic                 rec;
+    logic                 track;
+    logic                 read;
+    logic [SIG_SID_W-1:0] stream;
+    logic [STREAM_W-1:0]  index;      // RAM row of the record or the read
+    logic [SEQ_W-1:0]     seq;
+    logic [WORD_W-1:0]    word;
+    logic [SEQ_W-1:0]     first_seq;
+    seq_class_e           cls;
+  } seq_entry_t;
+
+  seq_entry_t entry_nxt;
+  seq_entry_t entry_r;
+  logic       state_clear_r;
+  logic       cnt_clear_r;
+  logic       snapshot_r;
+
+  always_comb begin
+    entry_nxt = '0;
+    entry_nxt.rec = i_rec_valid;
+    entry_nxt.track = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
+    entry_nxt.read = read_in;
+    entry_nxt.stream = read_in ? SIG_SID_W'(read_stream) : i_rec.stream;
+    // The RAM row is picked by the record valid alone, so that the snapshot
+    // hold of host reads stays off the live-value table of the RAM. The read
+    // stream comes from a register of the RAMs' own, because the stream
+    // register of the window also drives the flag lookups.
+    entry_nxt.index = i_rec_valid ? i_rec.stream[STREAM_W-1:0] : ram_stream;
+    entry_nxt.seq = i_rec.seq;
+    entry_nxt.word = read_word;
+    entry_nxt.first_seq = i_cfg.first_seq;
+    if (!i_rec_valid) begin
+      entry_nxt.cls = SEQ_NONE;
+    end else if (!i_rec.sig_ok) begin
+      entry_nxt.cls = SEQ_NONE;
+    end else if (!entry_nxt.track) begin
+      entry_nxt.cls = SEQ_UNTRACKED;
+    end else begin
+      entry_nxt.cls = SEQ_IN_ORDER;
+    end
+  end
+
   // STAGE 0: ACCEPT, MATCH, RAM READ
   // A record in the cycle of a snapshot written with a clear is taken after
   // the clear too, so that the snapshot and the clear cut at one point and
@@ -240,29 +288,20 @@ module vt_seq_an
   logic [EPOCH_W-1:0] entry_state_epoch;
   logic [EPOCH_W-1:0] entry_count_epoch;
 
-  assign cut_state = i_snapshot && i_state_clear;
-  assign cut_count = i_snapshot && i_cnt_clear;
+  assign cut_state = snapshot_r && state_clear_r;
+  assign cut_count = snapshot_r && cnt_clear_r;
   assign entry_state_epoch = state_epoch + EPOCH_W'(cut_state);
   assign entry_count_epoch = count_epoch + EPOCH_W'(cut_count);
 
-  logic track_in;
-  logic [STREAM_W-1:0] index_in;
   logic [WB:1] fwd;
   logic fwd_count;
-
-  assign track_in = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
-  // The RAM address is picked by the record valid alone, so that the snapshot
-  // hold of host reads stays off the live-value table of the RAM. The read
-  // stream comes from a register of the RAMs' own, because the stream
-  // register of the window also drives the flag lookups.
-  assign index_in = i_rec_valid ? i_rec.stream[STREAM_W-1:0] : ram_stream;
 
   // Reads take the snapshot, never an update in flight.
   vt_an_forward #(
       .WB(WB)
   ) u_forward (
-      .i_enable     (track_in),
-      .i_stream     (index_in),
+      .i_enable     (entry_r.track),
+      .i_stream     (entry_r.index),
       .i_state_epoch(entry_state_epoch),
       .i_count_epoch(entry_count_epoch),
       .i_stage      (stage_tag),
@@ -274,34 +313,26 @@ module vt_seq_an
     seq_op_t op;
 
     op = '0;
-    op.rec = i_rec_valid;
-    op.track = track_in;
-    op.read = read_in;
-    op.stream = read_in ? SIG_SID_W'(read_stream) : i_rec.stream;
-    op.seq = i_rec.seq;
-    op.word = read_word;
+    op.rec = entry_r.rec;
+    op.track = entry_r.track;
+    op.read = entry_r.read;
+    op.stream = entry_r.stream;
+    op.seq = entry_r.seq;
+    op.word = entry_r.word;
     op.state_epoch = entry_state_epoch;
     op.count_epoch = entry_count_epoch;
     // A host read takes the valid flags of the snapshot in stage 1, so only
     // the record's stream is looked up here.
-    op.state_valid = state_valid[i_rec.stream[STREAM_W-1:0]];
-    op.count_valid = count_valid[i_rec.stream[STREAM_W-1:0]];
+    op.state_valid = state_valid[entry_r.index];
+    op.count_valid = count_valid[entry_r.index];
     op.state_valid = op.state_valid && !cut_state;
     op.count_valid = (op.count_valid || cut_state) && !cut_count;
-    op.first_seq = i_cfg.first_seq;
+    op.first_seq = entry_r.first_seq;
     op.fwd = fwd;
     op.fwd_count = fwd_count;
     op.captured = fwd[WB];
-    if (!i_rec_valid) begin
-      op.cls = SEQ_NONE;
-    end else if (!i_rec.sig_ok) begin
-      op.cls = SEQ_NONE;
-    end else if (!track_in) begin
-      op.cls = SEQ_UNTRACKED;
-    end else begin
-      op.cls = SEQ_IN_ORDER;
-    end
-    op_nxt[0]   = op;
+    op.cls = entry_r.cls;
+    op_nxt[0] = op;
 
     // The update leaving WB this cycle is not in the RAM read data.
     work_nxt[0] = count_mask(work_r[WB], op.fwd_count);
@@ -550,25 +581,25 @@ module vt_seq_an
   end
 
   // STAGE 7: WRITE BACK
-  assign ram_re = track_in || read_in;
 
   vt_an_state #(
       .WIDTH(STATE_W)
   ) u_state (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_state_clear(i_state_clear),
-      .i_count_clear(i_cnt_clear),
-      .o_state_epoch(state_epoch),
-      .o_count_epoch(count_epoch),
-      .o_state_valid(state_valid),
-      .o_count_valid(count_valid),
-      .i_read       (ram_re),
-      .i_read_stream(index_in),
-      .o_read_data  (ram_rdata),
-      .i_write_tag  (stage_tag[WB]),
-      .i_write_data (work_r[WB]),
-      .o_write      (ram_we)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_state_clear     (state_clear_r),
+      .i_count_clear     (cnt_clear_r),
+      .o_state_epoch     (state_epoch),
+      .o_count_epoch     (count_epoch),
+      .o_state_valid     (state_valid),
+      .o_count_valid     (count_valid),
+      .i_read_next       (entry_nxt.track || entry_nxt.read),
+      .i_read_stream_next(entry_nxt.index),
+      .o_read_data       (ram_rdata),
+      .i_next_tag        (stage_tag[WB-1]),
+      .i_write_tag       (stage_tag[WB]),
+      .i_write_data      (work_r[WB]),
+      .o_write           (ram_we)
   );
 
   // SNAPSHOT
@@ -579,7 +610,7 @@ module vt_seq_an
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_request         (i_snapshot),
-      .i_snapshot        (i_snapshot),
+      .i_snapshot        (snapshot_r),
       .i_state_epoch     (state_epoch),
       .i_count_epoch     (count_epoch),
       .i_state_valid     (state_valid),
@@ -589,9 +620,11 @@ module vt_seq_an
       .i_next_stream     (stage_tag[WB-1].stream),
       .i_write_snap      (op_r[WB].snap),
       .i_write_data      (work_r[WB]),
-      .i_read            (read_in),
-      .i_read_stream     (read_stream),
-      .i_ram_stream      (ram_stream),
+      .i_read            (entry_r.read),
+      .i_read_stream     (entry_r.index),
+      .i_read_next       (read_in),
+      .i_ram_stream_next (ram_stream),
+      .i_next_track      (stage_tag[WB-1].track),
       .o_hold            (snap_hold),
       .o_read_copied     (read_copied),
       .o_read_state_valid(read_state_valid),
@@ -602,6 +635,7 @@ module vt_seq_an
   // REGISTERS
   // Ops past stage 0 in the cycle of a snapshot were accepted before it.
   always_ff @(posedge i_clk) begin
+    entry_r <= entry_nxt;
     for (int j = 1; j <= WB; j++) begin
       op_r[j]   <= op_nxt[j-1];
       work_r[j] <= work_nxt[j-1];
@@ -613,7 +647,7 @@ module vt_seq_an
     for (int j = 2; j <= WB; j++) begin
       op_r[j].snap <= snap_mark(
           op_nxt[j-1].snap,
-          i_snapshot,
+          snapshot_r,
           op_nxt[j-1].state_epoch,
           op_nxt[j-1].count_epoch,
           state_epoch,
@@ -622,11 +656,21 @@ module vt_seq_an
     end
 
     if (!i_rst_n) begin
+      state_clear_r <= 1'b0;
+      cnt_clear_r <= 1'b0;
+      snapshot_r <= 1'b0;
+      entry_r.rec <= 1'b0;
+      entry_r.track <= 1'b0;
+      entry_r.read <= 1'b0;
       for (int j = 1; j <= WB; j++) begin
         op_r[j].rec   <= 1'b0;
         op_r[j].track <= 1'b0;
         op_r[j].read  <= 1'b0;
       end
+    end else begin
+      state_clear_r <= i_state_clear;
+      cnt_clear_r <= i_cnt_clear;
+      snapshot_r <= i_snapshot;
     end
   end
 

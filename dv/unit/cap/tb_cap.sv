@@ -86,7 +86,7 @@ module tb_cap;
   end
 
   // VERDICTS
-  // Analyzer records get a random sequence verdict 4 cycles later and a
+  // Analyzer records get a random sequence verdict 5 cycles later and a
   // latency verdict 3 cycles later, as the analyzers give them.
   typedef struct {
     seq_class_e cls;
@@ -117,9 +117,9 @@ module tb_cap;
 
   always_comb begin
     verdict = '0;
-    verdict.valid = rec_pipe[3];
-    verdict.cls = rec_pipe[3] ? pick_pipe[3].cls : SEQ_NONE;
-    verdict.lost_added = (rec_pipe[3] && pick_pipe[3].lost) ? 32'd2 : 32'd0;
+    verdict.valid = rec_pipe[4];
+    verdict.cls = rec_pipe[4] ? pick_pipe[4].cls : SEQ_NONE;
+    verdict.lost_added = (rec_pipe[4] && pick_pipe[4].lost) ? 32'd2 : 32'd0;
     range_err = rec_pipe[2] && pick_pipe[2].range_err;
   end
 
@@ -131,27 +131,27 @@ module tb_cap;
   } seen_t;
 
   seen_t      seen          [$];
-  rx_rec_t    lane_pipe     [4][STAT_LANES];
-  logic       lane_valid_pipe[4][STAT_LANES];
+  rx_rec_t    lane_pipe     [5][STAT_LANES];
+  logic       lane_valid_pipe[5][STAT_LANES];
 
   always @(posedge clk) begin
     if (!path_rst_n) begin
       lane_valid_pipe <= '{default: '{default: 1'b0}};
     end else begin
       lane_valid_pipe[0] <= stat_valid;
-      for (int stage = 1; stage < 4; stage++) lane_valid_pipe[stage] <= lane_valid_pipe[stage-1];
+      for (int stage = 1; stage < 5; stage++) lane_valid_pipe[stage] <= lane_valid_pipe[stage-1];
     end
     lane_pipe[0] <= stat_rec;
-    for (int stage = 1; stage < 4; stage++) lane_pipe[stage] <= lane_pipe[stage-1];
+    for (int stage = 1; stage < 5; stage++) lane_pipe[stage] <= lane_pipe[stage-1];
     for (int lane = 0; lane < STAT_LANES; lane++) begin
-      if (path_rst_n && lane_valid_pipe[3][lane]) begin
+      if (path_rst_n && lane_valid_pipe[4][lane]) begin
         seen_t entry;
-        entry.rec = lane_pipe[3][lane];
+        entry.rec = lane_pipe[4][lane];
         entry.verdict = '{cls: SEQ_NONE, lost: 1'b0, range_err: 1'b0};
-        if (lane == 0 && !lane_pipe[3][lane].runt) begin
+        if (lane == 0 && !lane_pipe[4][lane].runt) begin
           entry.verdict.cls = verdict.cls;
           entry.verdict.lost = (verdict.cls == SEQ_IN_ORDER) && (verdict.lost_added != 0);
-          entry.verdict.range_err = pick_pipe[3].range_err;
+          entry.verdict.range_err = pick_pipe[4].range_err;
         end
         seen.push_back(entry);
       end
