@@ -336,7 +336,8 @@ part of the specification.
        and, with a full ring, over the oldest pre-trigger record.
      - Medium
      - The host keeps ``PRE + POST + 2`` records within 61,440 bytes. The last
-       4 KiB holds what can be in flight (64 cycles of at most 48 bytes).
+       4 KiB holds what can be in flight (64 cycles of frame bytes and the
+       headers of 28 held records).
      - By the programming rule
    * - STOPPED showed while headers were still queued, so a host read right
        after it could return an old header.

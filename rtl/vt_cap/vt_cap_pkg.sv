@@ -70,19 +70,24 @@ package vt_cap_pkg;
   // Frames that end in one word, in the decoder's lane order
   typedef cap_entry_t [STAT_LANES-1:0] cap_entries_t;
 
-  // Record joined with its verdicts, waiting to be judged
+  // Decoder record fields that a capture record keeps
+  typedef struct packed {
+    logic [LEN_W-1:0]     len;
+    rx_ts_t               rx_ts;
+    logic                 fcs_err;
+    logic                 runt;
+    logic                 oversize;
+    logic                 code_err;
+    logic                 sig_ok;
+    logic [SIG_SID_W-1:0] stream;
+  } cap_rec_t;
+
+  // Record joined with its frame and verdicts, waiting to be judged
   typedef struct packed {
     logic [TAG_W-1:0]      tag;
     logic [RING_COL_W-1:0] pos;
     logic                  match;
-    logic [LEN_W-1:0]      len;
-    rx_ts_t                rx_ts;
-    logic                  fcs_err;
-    logic                  runt;
-    logic                  oversize;
-    logic                  code_err;
-    logic                  sig_ok;
-    logic [SIG_SID_W-1:0]  stream;
+    cap_rec_t              rec;
     seq_class_e            seq_class;
     logic                  lost;
     logic                  range_err;

@@ -46,20 +46,9 @@ module vt_cap_rec
   localparam int JOIN_LAG = SEQ_LAG + 1;
   localparam int RANGE_WAIT = JOIN_LAG - LAT_LAG;
 
-  typedef struct packed {
-    logic [LEN_W-1:0]     len;
-    rx_ts_t               rx_ts;
-    logic                 fcs_err;
-    logic                 runt;
-    logic                 oversize;
-    logic                 code_err;
-    logic                 sig_ok;
-    logic [SIG_SID_W-1:0] stream;
-  } rec_part_t;
-
-  rec_part_t                     part                                   [  LANE_N];
+  cap_rec_t                      part                                   [  LANE_N];
   logic                          rec_valid_r                            [JOIN_LAG] [LANE_N];
-  rec_part_t                     rec_r                                  [JOIN_LAG] [LANE_N];
+  cap_rec_t                      rec_r                                  [JOIN_LAG] [LANE_N];
   logic         [RANGE_WAIT-1:0] range_err_r;
   // verilator lint_off UNUSEDSIGNAL
   seq_verdict_t                  verdict_r;  // the stream is not needed
@@ -101,7 +90,7 @@ module vt_cap_rec
 
   // JOIN
   logic      join_valid[LANE_N];
-  rec_part_t joined    [LANE_N];
+  cap_rec_t  joined    [LANE_N];
   cap_item_t item      [LANE_N];
   logic      item_push [LANE_N];
 
@@ -113,14 +102,7 @@ module vt_cap_rec
       item[lane].tag = i_entry[lane].tag;
       item[lane].pos = i_entry[lane].pos;
       item[lane].match = i_entry[lane].match;
-      item[lane].len = joined[lane].len;
-      item[lane].rx_ts = joined[lane].rx_ts;
-      item[lane].fcs_err = joined[lane].fcs_err;
-      item[lane].runt = joined[lane].runt;
-      item[lane].oversize = joined[lane].oversize;
-      item[lane].code_err = joined[lane].code_err;
-      item[lane].sig_ok = joined[lane].sig_ok;
-      item[lane].stream = joined[lane].stream;
+      item[lane].rec = joined[lane];
       item[lane].seq_class = SEQ_NONE;
       if (lane == 0 && !joined[lane].runt) begin
         item[lane].seq_class = verdict_r.cls;
@@ -140,7 +122,7 @@ module vt_cap_rec
   localparam int ITEM_COUNT_W = $clog2(CREDITS + 1);
 
   logic                         judge_valid;
-  cap_item_t                    rec;
+  cap_item_t                    judged;
   logic      [ITEM_COUNT_W-1:0] item_count;
 
   vt_cap_queue #(
@@ -154,7 +136,7 @@ module vt_cap_rec
       .i_data (item),
       .o_valid(judge_valid),
       .i_pop  (judge_valid),
-      .o_data (rec),
+      .o_data (judged),
       .o_count(item_count)
   );
 
@@ -164,22 +146,22 @@ module vt_cap_rec
   logic [RING_COL_W-1:0] size;
   logic [  RING_COL_W:0] end_pos;
 
-  assign stored  = (rec.len < i_cfg.slice) ? rec.len : i_cfg.slice;
+  assign stored  = (judged.rec.len < i_cfg.slice) ? judged.rec.len : i_cfg.slice;
   assign size    = RING_COL_W'(HDR_COLS) + RING_COL_W'((stored + LEN_W'(COL_BYTES - 1)) >> 3);
-  assign end_pos = {1'b0, rec.pos} + {1'b0, size};
+  assign end_pos = {1'b0, judged.pos} + {1'b0, size};
 
   always_comb begin
     classes = '0;
-    classes[CLASS_FCS] = rec.fcs_err;
-    classes[CLASS_RUNT] = rec.runt;
-    classes[CLASS_OVERSIZE] = rec.oversize;
-    classes[CLASS_CODE] = rec.code_err;
-    classes[CLASS_LOST] = rec.lost;
-    classes[CLASS_DUPLICATE] = (rec.seq_class == SEQ_DUPLICATE);
-    classes[CLASS_REORDERED] = (rec.seq_class == SEQ_REORDERED);
-    classes[CLASS_LATE] = (rec.seq_class == SEQ_LATE);
-    classes[CLASS_LAT_RANGE] = rec.range_err;
-    classes[CLASS_MATCH] = rec.match && ({1'b0, rec.len} >= i_cfg.match_need);
+    classes[CLASS_FCS] = judged.rec.fcs_err;
+    classes[CLASS_RUNT] = judged.rec.runt;
+    classes[CLASS_OVERSIZE] = judged.rec.oversize;
+    classes[CLASS_CODE] = judged.rec.code_err;
+    classes[CLASS_LOST] = judged.lost;
+    classes[CLASS_DUPLICATE] = (judged.seq_class == SEQ_DUPLICATE);
+    classes[CLASS_REORDERED] = (judged.seq_class == SEQ_REORDERED);
+    classes[CLASS_LATE] = (judged.seq_class == SEQ_LATE);
+    classes[CLASS_LAT_RANGE] = judged.range_err;
+    classes[CLASS_MATCH] = judged.match && ({1'b0, judged.rec.len} >= i_cfg.match_need);
   end
 
   // RUN STATE
@@ -205,7 +187,7 @@ module vt_cap_rec
   logic                  stop_now;
   logic [   COUNT_W-1:0] records_next;
 
-  assign kept = judge_valid && !i_arm && run_r && (rec.tag == tag_r);
+  assign kept = judge_valid && !i_arm && run_r && (judged.tag == tag_r);
 
   always_comb begin
     busy_count = '0;
@@ -265,7 +247,7 @@ module vt_cap_rec
         if (trig_hit) begin
           triggered_r    <= 1'b1;
           host_pending_r <= 1'b0;
-          trig_pos_r     <= rec.pos;
+          trig_pos_r     <= judged.pos;
           trig_index_r   <= records_r;
         end else if (i_trigger && run_r && !triggered_r) begin
           host_pending_r <= 1'b1;
@@ -364,7 +346,7 @@ module vt_cap_rec
       .i_en   (hist_we || hist_re),
       .i_we   (hist_we),
       .i_addr (hist_re ? look_index_r : records_r[HIST_W-1:0]),
-      .i_wdata(rec.pos),
+      .i_wdata(judged.pos),
       .o_rdata(hist_rdata)
   );
 
@@ -375,23 +357,23 @@ module vt_cap_rec
 
   always_comb begin
     hdr_len_word = '0;
-    hdr_len_word[LEN_W-1:0] = rec.len;
-    hdr_len_word[14] = rec.lost;
+    hdr_len_word[LEN_W-1:0] = judged.rec.len;
+    hdr_len_word[14] = judged.lost;
     hdr_len_word[15] = classes[CLASS_LAT_RANGE];
     hdr_len_word[16+:LEN_W] = stored;
     hdr_len_word[30] = trig_hit;
 
     hdr_info_word = '0;
-    hdr_info_word[15:0] = rec.stream;
-    hdr_info_word[23:16] = rec.rx_ts.frac;
-    hdr_info_word[24] = rec.fcs_err;
-    hdr_info_word[25] = rec.runt;
-    hdr_info_word[26] = rec.oversize;
-    hdr_info_word[27] = rec.code_err;
-    hdr_info_word[28] = rec.sig_ok;
-    hdr_info_word[31:29] = rec.seq_class;
+    hdr_info_word[15:0] = judged.rec.stream;
+    hdr_info_word[23:16] = judged.rec.rx_ts.frac;
+    hdr_info_word[24] = judged.rec.fcs_err;
+    hdr_info_word[25] = judged.rec.runt;
+    hdr_info_word[26] = judged.rec.oversize;
+    hdr_info_word[27] = judged.rec.code_err;
+    hdr_info_word[28] = judged.rec.sig_ok;
+    hdr_info_word[31:29] = judged.seq_class;
 
-    header = {hdr_info_word, hdr_len_word, rec.rx_ts.ns, rec.rx_ts.sec};
+    header = {hdr_info_word, hdr_len_word, judged.rec.rx_ts.ns, judged.rec.rx_ts.sec};
   end
 
   // HEADER QUEUE
@@ -406,7 +388,7 @@ module vt_cap_rec
   logic     [QUEUE_COUNT_W-1:0] queue_count;
   logic                         queue_ready;
 
-  assign queue_in = '{tag: tag_r, pos: rec.pos, data: header};
+  assign queue_in = '{tag: tag_r, pos: judged.pos, data: header};
 
   vt_fifo #(
       .WIDTH($bits(cap_hdr_t)),
@@ -525,7 +507,7 @@ module vt_cap_rec
   else $error("vt_cap_rec: sequence verdict without its record");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) join_valid[0] && !joined[0].runt |-> verdict_r.valid)
   else $error("vt_cap_rec: record without its sequence verdict");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept |-> rec.pos == write_pos_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept |-> judged.pos == write_pos_r)
   else $error("vt_cap_rec: record does not start where the last one ended");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) kept |-> queue_ready)
   else $error("vt_cap_rec: header queue overflow");
