@@ -348,9 +348,13 @@ part of the specification.
    * - Runts cut by starts can end five frames in one receive word, which
        asked for five records and ten header columns in one cycle.
      - Medium
-     - Only the first frame that ends in a word is captured. The others, 23
-       bytes or shorter, are counted in CAP_SKIP_WORD.
-     - ``unit_cap`` (short frames)
+     - The decoder's word view gives every frame end of the word, each new
+       frame takes ring space in the column of its start, and the records of
+       a word wait in a queue of 28 and are judged one a cycle. A frame is
+       skipped only when it starts while 28 records are held, and is counted
+       in CAP_SKIP_BUSY. CAP_SKIP_WORD reads 0.
+     - ``unit_cap`` (short frames, runt second in a word, runt bursts),
+       ``unit_rx_dec`` (word view)
    * - An ARM while records of the previous run were in flight let their
        headers land in the new run's ring.
      - High
@@ -366,7 +370,8 @@ part of the specification.
        and, with a full ring, over the oldest pre-trigger record.
      - Medium
      - The host keeps ``PRE + POST + 2`` records within 61,440 bytes. The last
-       4 KiB holds what can be in flight (64 cycles of at most 48 bytes).
+       4 KiB holds what can be in flight (64 cycles of frame bytes and the
+       headers of 28 held records).
      - By the programming rule
    * - STOPPED showed while headers were still queued, so a host read right
        after it could return an old header.

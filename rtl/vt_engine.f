@@ -49,6 +49,7 @@ rtl/vt_rx_dec/vt_rx_dec.sv
 rtl/vt_an_common/vt_an_pkg.sv
 rtl/vt_an_common/vt_an_window.sv
 rtl/vt_an_common/vt_an_forward.sv
+rtl/vt_an_common/vt_an_ram.sv
 rtl/vt_an_common/vt_an_state.sv
 rtl/vt_an_common/vt_an_snap.sv
 rtl/vt_seq_an/vt_seq_an.sv
@@ -57,6 +58,7 @@ rtl/vt_lat/vt_lat.sv
 rtl/vt_cap/vt_cap_pkg.sv
 rtl/vt_cap/vt_cap_front.sv
 rtl/vt_cap/vt_cap_ring.sv
+rtl/vt_cap/vt_cap_queue.sv
 rtl/vt_cap/vt_cap_rec.sv
 rtl/vt_cap/vt_cap_regs.sv
 rtl/vt_cap/vt_cap.sv
