@@ -368,39 +368,60 @@ about 20 cycles, so one stream keeps up with periods down to about 100 ns.
 A stream with a shorter period falls behind and its frames start late, never
 early.
 
-Skipped frames. At a start, key indices ``k`` with ``tkey_k`` earlier than
-``T(c)`` plus 2,400 ns are skipped, where ``c`` is the cycle in which the
-scheduler loads ``START``. That is a few cycles after the start command acts,
-and no more than 300 cycles after it when many streams start together. When
-a SET or STEP of the time of day applies in cycle ``m``, key indices whose key
-is earlier than ``T(m)`` are skipped. Each skipped index adds 1 to the
-stream's skip count (``ABS_SKIP_COUNT``, 32 bits, wrapping, cleared by a start
-command and by a reset of the transmit path). ``ABS_SKIP_COUNT`` shows the
-count of the stream selected by ``ABS_SKIP_SELECT``. A read returns the count
-as of no more than 8 cycles before the read's response. Frames keyed less
-than the lookahead after a start or a step may start late by the port
-rule, and never early.
+Skipped frames. An absolute-time stream is loaded at a start, at the reload
+after a commit and at the reload after a SET or STEP. At each load its first
+candidate key (``START``, or its last key plus ``ABS_PERIOD``) is compared
+with a skip limit in a cycle ``c``, and every key index ``k`` with ``tkey_k``
+earlier than ``T(c)`` plus 2,400 ns is skipped. The limit is taken when the
+search for the first index that is not skipped begins, not when the start,
+commit or time-of-day command acted. A key that passed while the stream
+waited for a search unit is therefore skipped and counted like any other
+passed key, and no absolute-time frame is sent late because the search was
+busy. The 2,400 ns cover the search and the placement, so on a port that is
+not overbooked the first frame that is not skipped launches at its key.
 
-The first index that is not skipped is found without stepping through the
-skipped ones, one stream at a time, in 6 cycles per bit of the number of
-indices skipped plus 12 (about 160 cycles for 10^7 indices, at most 600). A skip
-is committed state: the last skipped index counts as the last key of the
+Each skipped index adds 1 to the stream's skip count (``ABS_SKIP_COUNT``, 32
+bits). The count saturates at 2^32 - 1 and stays there until it is cleared by
+a start command or by a reset of the transmit path. ``ABS_SKIP_COUNT`` shows
+the count of the stream selected by ``ABS_SKIP_SELECT``. A read returns the
+count as of no more than 8 cycles before the read's response. A skip is
+committed state: the last skipped index counts as the last key of the
 stream, as a released one does.
 
+The first index that is not skipped is found without stepping through the
+skipped ones. We use 16 search units side by side, and one unit takes
+``2b + 3`` cycles for a stream whose count has ``b`` bits (``b`` at least 1).
+A stream is resolved once its count is updated and its next key is placed in
+the launch order or found to be more than 4,096 ns ahead. Every stream loaded
+by one event is resolved within
+
+``B = 512 + 17 * (2b + 24)`` cycles
+
+of the event, where ``b`` is the number of bits of the largest count that the
+event adds. The event is the cycle in which a start command or a commit acts,
+or the cycle ``m`` of a SET or STEP. Counts have at most 93 bits, because
+keys and the time of day are compared within 2^31 s, so ``B`` is never more
+than 4,096 cycles (10.5 us). For example, 256 streams at 1 us after a STEP of
++1 s (``b`` = 20) are resolved within 1,600 cycles. Loads and searches go
+ahead of the ordinary key work of running streams, so the bound holds for any
+``ABS_PERIOD`` and any number of running streams. Since ``c`` lies within
+``B`` cycles of the event, the first frame of a stream after the event is
+keyed before ``T(e + B)`` plus 2,400 ns plus ``ABS_PERIOD``, where ``e`` is
+the cycle of the event.
+
 A commit keeps a running absolute-time stream on absolute keys. Its next key
-is its last key (released or skipped) plus the new ``ABS_PERIOD``, and
-indices keyed before ``T(r)`` are skipped and counted, where ``r`` is the cycle
-in which the table sweep reloads the stream (within 256 cycles of the commit).
-A commit that shortens the period therefore sends no burst of passed keys. A
-stream with no key released or skipped yet takes ``START`` from the new
-configuration and applies the start's skip rule at the reload. ``START_AT``
-has no effect in mode 3, since ``START`` is the first key.
+is its last key (released or skipped) plus the new ``ABS_PERIOD``. The table
+sweep reloads the stream within 256 cycles of the commit and the skip rule
+above applies at that load, so a commit that shortens the period sends no
+burst of passed keys. A stream with no key released or skipped yet takes
+``START`` from the new configuration. ``START_AT`` has no effect in mode 3,
+since ``START`` is the first key.
 
 Indices keyed at or after ``STOP`` are skipped and counted like the others
 when they lie before the skip limit. A stream whose ``START`` is at or after
 ``STOP`` counts none and sends nothing. A SET or STEP that applies while a
-start's skip is still being found regenerates the stream from ``START`` (or
-from its last key), with the indices keyed before ``T(m)`` skipped.
+stream is still being resolved regenerates it from ``START`` (or from its
+last key), and the skip rule applies again at its new load.
 
 Time-of-day commands with absolute-time frames running
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -417,10 +438,11 @@ follows:
    waits until it has launched. No frame 0 is placed while a command waits.
 3. The command applies in one cycle ``m``. ``T(m)`` is the new time.
 4. Pending absolute-time frames are generated again from the committed state
-   of their streams: the next frame keeps its sequence number, length and key
-   index, and indices keyed before ``T(m)`` are skipped. The streams are taken
-   by the table sweep in stream order, all of them within 256 cycles plus the
-   time of the skips, which are found one stream at a time.
+   of their streams. The next frame keeps its sequence number, length and key
+   index, and the skip rule of absolute-time mode applies at the stream's
+   load, which skips at least the indices keyed before ``T(m)``. The table
+   sweep reloads the streams in stream order within 256 cycles, and all of
+   them are resolved within the bound ``B`` given there.
 
 A backward step therefore never sends a frame twice and holds no
 schedule-time frame, because nothing released waits on the old time. After
@@ -1544,7 +1566,8 @@ Control and status
      - ABS_SKIP_COUNT
      - RO
      - 0
-     - Skipped absolute-time key indices of the selected stream
+     - Skipped absolute-time key indices of the selected stream, saturating
+       at 2^32 - 1
    * - 0x200-0x2FF
      - Capture registers
      -
