@@ -370,15 +370,18 @@ early.
 
 Skipped frames. An absolute-time stream is loaded at a start, at the reload
 after a commit and at the reload after a SET or STEP. At each load its first
-candidate key (``START``, or its last key plus ``ABS_PERIOD``) is compared
-with a skip limit in a cycle ``c``, and every key index ``k`` with ``tkey_k``
-earlier than ``T(c)`` plus 2,400 ns is skipped. The limit is taken when the
-search for the first index that is not skipped begins, not when the start,
-commit or time-of-day command acted. A key that passed while the stream
-waited for a search unit is therefore skipped and counted like any other
-passed key, and no absolute-time frame is sent late because the search was
-busy. The 2,400 ns cover the search and the placement, so on a port that is
-not overbooked the first frame that is not skipped launches at its key.
+candidate key is compared with the time of day in a cycle ``c``. At a start
+the candidate is ``START``, and it starts a skip if it is earlier than
+``T(c)`` plus 2,400 ns. At a reload the candidate is the last key plus
+``ABS_PERIOD``, and it starts a skip if it is earlier than ``T(c)`` plus
+1,000 ns. A skip skips every key index ``k`` with ``tkey_k`` earlier than
+``T(c)`` plus 2,400 ns. The limits are taken when the search for the first
+index that is not skipped begins, not when the start, commit or time-of-day
+command acted. A key that passed while the stream waited for a search unit
+is therefore skipped and counted like any other passed key, and no
+absolute-time frame is sent late because the search was busy. The margins
+cover the search and the placement, so on a port that is not overbooked every
+frame after a load launches at its key.
 
 Each skipped index adds 1 to the stream's skip count (``ABS_SKIP_COUNT``, 32
 bits). The count saturates at 2^32 - 1 and stays there until it is cleared by
@@ -389,8 +392,8 @@ committed state: the last skipped index counts as the last key of the
 stream, as a released one does.
 
 The first index that is not skipped is found without stepping through the
-skipped ones. We use 16 search units side by side, and one unit takes
-``2b + 3`` cycles for a stream whose count has ``b`` bits (``b`` at least 1).
+skipped ones. We use 16 search units side by side, and one unit takes at most
+``2b + 3`` cycles for a stream whose count has ``b`` bits.
 A stream is resolved once its count is updated and its next key is placed in
 the launch order or found to be more than 4,096 ns ahead. Every stream loaded
 by one event is resolved within
@@ -405,9 +408,9 @@ than 4,096 cycles (10.5 us). For example, 256 streams at 1 us after a STEP of
 +1 s (``b`` = 20) are resolved within 1,600 cycles. Loads and searches go
 ahead of the ordinary key work of running streams, so the bound holds for any
 ``ABS_PERIOD`` and any number of running streams. Since ``c`` lies within
-``B`` cycles of the event, the first frame of a stream after the event is
-keyed before ``T(e + B)`` plus 2,400 ns plus ``ABS_PERIOD``, where ``e`` is
-the cycle of the event.
+``B`` cycles of the event ``e``, the first frame of a stream after the event
+is keyed before ``T(e + B)`` plus 2,400 ns plus ``ABS_PERIOD``, or is the
+frame that follows its last key.
 
 A commit keeps a running absolute-time stream on absolute keys. Its next key
 is its last key (released or skipped) plus the new ``ABS_PERIOD``. The table
@@ -440,7 +443,7 @@ follows:
 4. Pending absolute-time frames are generated again from the committed state
    of their streams. The next frame keeps its sequence number, length and key
    index, and the skip rule of absolute-time mode applies at the stream's
-   load, which skips at least the indices keyed before ``T(m)``. The table
+   reload, which skips every index keyed before ``T(m)``. The table
    sweep reloads the streams in stream order within 256 cycles, and all of
    them are resolved within the bound ``B`` given there.
 
