@@ -27,7 +27,13 @@ rtl/vt_sched/vt_sched_timed.sv
 rtl/vt_sched/vt_sched_gen_state.sv
 rtl/vt_sched/vt_sched_com_state.sv
 rtl/vt_sched/vt_sched_release.sv
+rtl/vt_sched/vt_sched_abs_pkg.sv
 rtl/vt_sched/vt_sched_abs_div.sv
+rtl/vt_sched/vt_sched_abs_search.sv
+rtl/vt_sched/vt_sched_abs_count.sv
+rtl/vt_sched/vt_sched_abs_pick.sv
+rtl/vt_sched/vt_sched_abs_keys.sv
+rtl/vt_sched/vt_sched_abs_com.sv
 rtl/vt_sched/vt_sched_abs.sv
 rtl/vt_sched/vt_sched.sv
 rtl/vt_fbld/vt_fbld_pkg.sv

@@ -2,6 +2,7 @@
 module vt_sched_abs
   import vt_pkg::*;
   import vt_sched_pkg::*;
+  import vt_sched_abs_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -60,50 +61,22 @@ module vt_sched_abs
     output logic [SKIP_W-1:0] o_skip_count
 );
 
-  localparam int GROUP_W = 16;
-  localparam int GROUPS = TX_STREAMS / GROUP_W;
-  localparam int MEMBER_W = $clog2(GROUP_W);
-  localparam int GROUP_IDX_W = $clog2(GROUPS);
-  localparam logic [NS_W-1:0] START_SKIP_NS = 32'd2400;
+  localparam int UNITS = 16;
+  localparam int FREE_W = $clog2(UNITS + 1);
   localparam stime_t COLUMN = STIME_W'(COL_BYTES);
-
-  typedef enum logic [1:0] {
-    KIND_NONE,
-    KIND_ABSOLUTE,
-    KIND_TIMED
-  } kind_e;
-
-  typedef enum logic [3:0] {
-    KEY_IDLE,
-    KEY_WAIT,    // regenerated from the committed state at the next refresh
-    KEY_INIT,    // load START
-    KEY_ADVANCE, // add ABS_PERIOD
-    KEY_CONVERT,
-    KEY_FAR,     // more than 4,096 ns ahead, converted again at the next scan
-    KEY_RETRY,   // a far key converted again
-    KEY_SKIP,    // indices to skip, waiting for the divider
-    KEY_READY,   // the schedule-time key is placed
-    KEY_LOADED,  // START loaded for frame 0 of a timed start
-    KEY_DONE     // no key before STOP is left
-  } key_state_e;
-
-  typedef enum logic [1:0] {
-    SKIP_NONE,
-    SKIP_START,  // T + 2,400 ns
-    SKIP_JUMP,   // T(m)
-    SKIP_NOW     // T, at the reload after a commit
-  } skip_limit_e;
 
   // PER-STREAM STATE
   kind_e kind_r[TX_STREAMS];
   kind_e kind_nxt[TX_STREAMS];
   key_state_e state_r[TX_STREAMS];
   key_state_e state_nxt[TX_STREAMS];
-  skip_limit_e skip_limit_r[TX_STREAMS];
-  skip_limit_e skip_limit_nxt[TX_STREAMS];
-  logic [TX_STREAMS-1:0] jump_pending_r;  // regenerate with the skip of a SET or STEP
+  logic [TX_STREAMS-1:0] limited_r;  // the next key is compared with the skip limit
+  logic [TX_STREAMS-1:0] limited_nxt;
+  logic [TX_STREAMS-1:0] load_r;  // loaded and not yet resolved
+  logic [TX_STREAMS-1:0] load_nxt;
+  logic [TX_STREAMS-1:0] jump_pending_r;  // regenerated after a SET or STEP, key not yet placed
   logic [TX_STREAMS-1:0] jump_pending_nxt;
-  logic [TX_STREAMS-1:0] busy_r;  // an operation is in the pipeline or the divider
+  logic [TX_STREAMS-1:0] busy_r;  // an operation is in the pipeline or a search
   logic [TX_STREAMS-1:0] busy_nxt;
   logic [TX_STREAMS-1:0] void_r;  // the operation in flight is out of date
   logic [TX_STREAMS-1:0] void_nxt;
@@ -111,61 +84,13 @@ module vt_sched_abs
   logic [TX_STREAMS-1:0] taken_nxt;
   logic [TX_STREAMS-1:0] used_r;  // a key was released or skipped since the start
   logic [TX_STREAMS-1:0] used_nxt;
-  logic [TX_STREAMS-1:0] count_clear_r;  // skip count reads 0
-  logic [TX_STREAMS-1:0] count_clear_nxt;
   logic [TX_STREAMS-1:0] cfg_absolute_r;
   logic [TX_STREAMS-1:0] cfg_timed_r;
   tod_t tkey_r[TX_STREAMS];  // key of the next frame
   tod_t tkey_nxt[TX_STREAMS];
   logic flush_r;
 
-  // SKIP LIMITS
-  tod_t start_limit_r;  // T + 2,400 ns
-  tod_t now_limit_r;
-  tod_t jump_limit_r;  // T(m)
-  logic [NS_W-1:0] limit_ns_r;
-  logic [NS_W+1:0] limit_wrap_r;
-  logic [SEC_W-1:0] limit_sec_r;
-  logic [FRAC_W-1:0] limit_frac_r;
-
-  always_ff @(posedge i_clk) begin
-    limit_sec_r <= i_tod.sec;
-    limit_frac_r <= i_tod.frac;
-    limit_ns_r <= i_tod.ns + START_SKIP_NS;
-    limit_wrap_r <= {2'b00, i_tod.ns} + (NS_W + 2)'(START_SKIP_NS) - {2'b00, NS_PER_SEC};
-    start_limit_r.frac <= limit_frac_r;
-    if (!limit_wrap_r[NS_W+1]) begin
-      start_limit_r.ns  <= limit_wrap_r[NS_W-1:0];
-      start_limit_r.sec <= limit_sec_r + 1'b1;
-    end else begin
-      start_limit_r.ns  <= limit_ns_r;
-      start_limit_r.sec <= limit_sec_r;
-    end
-    now_limit_r <= i_tod;
-    if (i_jump) begin
-      jump_limit_r <= i_tod;
-    end
-  end
-
-  // CONFIGURATION CACHE
-  logic                        issue;
-  logic [        TX_SID_W-1:0] issue_stream;
-  logic [$bits(abs_cfg_t)-1:0] cfg_rdata;
-
-  vt_ram_1r1w #(
-      .WIDTH($bits(abs_cfg_t)),
-      .DEPTH(TX_STREAMS)
-  ) u_cfg_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (i_cfg_write),
-      .i_waddr(i_cfg_stream),
-      .i_wdata(i_cfg),
-      .i_re   (issue),
-      .i_raddr(issue_stream),
-      .o_rdata(cfg_rdata)
-  );
-
+  // CONFIGURATION FLAGS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cfg_absolute_r <= '0;
@@ -180,271 +105,111 @@ module vt_sched_abs
   assign o_cfg_timed    = cfg_timed_r;
 
   // COMMITTED KEYS
-  // The last key released or skipped, read for the refresh one cycle ahead of
-  // its row. A write to the row read in the same cycle is forwarded.
-  logic                com_we;
-  logic [TX_SID_W-1:0] com_waddr;
-  tod_t                com_wdata;
-  logic [   TOD_W-1:0] com_rdata;
-  logic                com_fwd_r;
-  tod_t                com_fwd_r_data;
-  tod_t                com_read;
-  tod_t                regen_com_r;
+  logic                apply;
+  logic [TX_SID_W-1:0] apply_stream;
+  tod_t                apply_last;
+  tod_t                regen_com;
 
-  vt_ram_1r1w #(
-      .WIDTH(TOD_W),
-      .DEPTH(TX_STREAMS)
-  ) u_com_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (com_we),
-      .i_waddr(com_waddr),
-      .i_wdata(com_wdata),
-      .i_re   (i_com_read_valid),
-      .i_raddr(i_com_read_stream),
-      .o_rdata(com_rdata)
+  vt_sched_abs_com u_com (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i_start),
+      .i_rel_write  (i_rel_valid && i_rel_absolute),
+      .i_rel_stream (i_rel_stream),
+      .i_rel_key    (i_rel_tod_key),
+      .i_skip_write (apply),
+      .i_skip_stream(apply_stream),
+      .i_skip_key   (apply_last),
+      .i_read_valid (i_com_read_valid),
+      .i_read_stream(i_com_read_stream),
+      .o_key        (regen_com)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      com_fwd_r <= 1'b0;
-    end else begin
-      com_fwd_r <= com_we && (com_waddr == i_com_read_stream);
-    end
-    com_fwd_r_data <= com_wdata;
-  end
-
-  assign com_read = com_fwd_r ? com_fwd_r_data : tod_t'(com_rdata);
-
-  // The refresh row arrives one cycle before its regeneration.
-  always_ff @(posedge i_clk) begin
-    regen_com_r <= com_read;
-  end
-
   // OPERATION PICK
-  // The lowest stream with work of each group of 16 is registered, then the
-  // groups take turns, starting after the last one served. A winner that has
-  // since gone busy is passed over.
-  logic [ TX_STREAMS-1:0] want;
-  logic [     GROUPS-1:0] group_any_r;
-  logic [   MEMBER_W-1:0] group_member_r                [GROUPS];
-  logic [     GROUPS-1:0] group_take;
-  logic [   TX_SID_W-1:0] group_stream                  [GROUPS];
-  logic                   divider_free;
-  logic [GROUP_IDX_W-1:0] turn_r;  // group served first
-  logic [GROUP_IDX_W-1:0] issue_group;
+  // Work that may start a search waits for a free search unit, counting the
+  // operations already on their way to one.
+  logic [TX_STREAMS-1:0] want;
+  logic [TX_STREAMS-1:0] urgent;
+  logic                  issue;
+  logic [  TX_SID_W-1:0] issue_stream;
+  logic [    FREE_W-1:0] search_free;
+  logic [           2:0] limited_count;
+  logic                  search_credit;
+
+  assign search_credit = (search_free > FREE_W'(limited_count));
 
   always_comb begin
     for (int s = 0; s < TX_STREAMS; s++) begin
       want[s] = i_running[s] && !busy_r[s] && !flush_r &&
           ((state_r[s] == KEY_INIT) || (state_r[s] == KEY_ADVANCE) ||
            (state_r[s] == KEY_CONVERT) || (state_r[s] == KEY_RETRY) ||
-           ((state_r[s] == KEY_SKIP) && divider_free));
-    end
-    for (int group = 0; group < GROUPS; group++) begin
-      group_stream[group] = {TX_SID_W'(group) << MEMBER_W} | TX_SID_W'(group_member_r[group]);
-      group_take[group]   = group_any_r[group] && want[group_stream[group]];
-    end
-    issue = 1'b0;
-    issue_group = '0;
-    for (int offset = GROUPS - 1; offset >= 0; offset--) begin
-      if (group_take[GROUP_IDX_W'(turn_r+GROUP_IDX_W'(offset))]) begin
-        issue = 1'b1;
-        issue_group = GROUP_IDX_W'(turn_r + GROUP_IDX_W'(offset));
-      end
-    end
-    issue_stream = group_stream[issue_group];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      turn_r <= '0;
-    end else if (issue) begin
-      turn_r <= issue_group + 1'b1;
+           (state_r[s] == KEY_SKIP)) &&
+          (search_credit || (!limited_r[s] && (state_r[s] != KEY_SKIP)));
+      urgent[s] = want[s] && load_r[s];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      group_any_r <= '0;
-    end else begin
-      for (int group = 0; group < GROUPS; group++) begin
-        group_any_r[group] <= 1'b0;
-        for (int member = GROUP_W - 1; member >= 0; member--) begin
-          if (want[group*GROUP_W+member]) begin
-            group_any_r[group] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int group = 0; group < GROUPS; group++) begin
-      group_member_r[group] <= '0;
-      for (int member = GROUP_W - 1; member >= 0; member--) begin
-        if (want[group*GROUP_W+member]) begin
-          group_member_r[group] <= MEMBER_W'(member);
-        end
-      end
-    end
-  end
+  vt_sched_abs_pick u_pick (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_want        (want),
+      .i_urgent      (urgent),
+      .o_issue       (issue),
+      .o_issue_stream(issue_stream)
+  );
 
   // KEY PIPELINE
-  // Stage 0 holds the pick, stage 1 reads the stream, stage 2 forms the sum,
-  // stage 3 picks the new key, stage 4 compares it with STOP and the skip
-  // limit, and stage 5 sends it to the converter, the divider or back to the
-  // stream.
-  logic                s0_valid_r;
-  logic [TX_SID_W-1:0] s0_stream_r;
+  logic       [TX_SID_W-1:0] read_stream;
+  logic                      s4_valid;
+  logic       [TX_SID_W-1:0] s4_stream;
+  key_state_e                s4_op;
+  tod_t                      s4_key;
+  tod_t                      s4_limit;
+  tod_t                      s4_period;
+  kind_e                     s4_kind;
+  logic                      s4_stop;
+  logic                      s4_skip;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s0_valid_r <= 1'b0;
-    end else begin
-      s0_valid_r <= issue;
-    end
-    s0_stream_r <= issue_stream;
-  end
-
-  logic                       s1_valid_r;
-  logic        [TX_SID_W-1:0] s1_stream_r;
-  key_state_e                 s1_op_r;
-  tod_t                       s1_tkey_r;
-  skip_limit_e                s1_limit_r;
-  kind_e                      s1_kind_r;
-  abs_cfg_t                   s1_cfg_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-    end else begin
-      s1_valid_r <= s0_valid_r;
-    end
-    s1_stream_r <= s0_stream_r;
-    s1_op_r     <= state_r[s0_stream_r];
-    s1_tkey_r   <= tkey_r[s0_stream_r];
-    s1_limit_r  <= skip_limit_r[s0_stream_r];
-    s1_kind_r   <= kind_r[s0_stream_r];
-    s1_cfg_r    <= abs_cfg_t'(cfg_rdata);
-  end
-
-  logic                       s2_valid_r;
-  logic        [TX_SID_W-1:0] s2_stream_r;
-  key_state_e                 s2_op_r;
-  tod_t                       s2_tkey_r;
-  skip_limit_e                s2_limit_r;
-  kind_e                      s2_kind_r;
-  abs_cfg_t                   s2_cfg_r;
-  tod_sum_t                   s2_sum_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
-    end else begin
-      s2_valid_r <= s1_valid_r;
-    end
-    s2_stream_r <= s1_stream_r;
-    s2_op_r     <= s1_op_r;
-    s2_tkey_r   <= s1_tkey_r;
-    s2_limit_r  <= s1_limit_r;
-    s2_kind_r   <= s1_kind_r;
-    s2_cfg_r    <= s1_cfg_r;
-    s2_sum_r    <= tod_sum_terms(s1_tkey_r, s1_cfg_r.period);
-  end
-
-  wire                        unused_s2_mode = s2_cfg_r.absolute ^ s2_cfg_r.start_at;
-
-  logic                       s3_valid_r;
-  logic        [TX_SID_W-1:0] s3_stream_r;
-  key_state_e                 s3_op_r;
-  tod_t                       s3_key_r;
-  skip_limit_e                s3_limit_r;
-  kind_e                      s3_kind_r;
-  tod_t                       s3_period_r;
-  tod_t                       s3_stop_r;
-  logic                       s3_stop_at_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
-    end else begin
-      s3_valid_r <= s2_valid_r;
-    end
-    s3_stream_r  <= s2_stream_r;
-    s3_op_r      <= s2_op_r;
-    s3_limit_r   <= s2_limit_r;
-    s3_kind_r    <= s2_kind_r;
-    s3_period_r  <= s2_cfg_r.period;
-    s3_stop_r    <= s2_cfg_r.stop;
-    s3_stop_at_r <= s2_cfg_r.stop_at;
-    case (s2_op_r)
-      KEY_INIT:    s3_key_r <= s2_cfg_r.start;
-      KEY_ADVANCE: s3_key_r <= tod_sum_pick(s2_sum_r);
-      default:     s3_key_r <= s2_tkey_r;
-    endcase
-  end
-
-  logic                      s4_valid_r;
-  logic       [TX_SID_W-1:0] s4_stream_r;
-  key_state_e                s4_op_r;
-  tod_t                      s4_key_r;
-  tod_t                      s4_limit_r;
-  tod_t                      s4_period_r;
-  kind_e                     s4_kind_r;
-  logic                      s4_stop_r;
-  logic                      s4_skip_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s4_valid_r <= 1'b0;
-    end else begin
-      s4_valid_r <= s3_valid_r;
-    end
-    s4_stream_r <= s3_stream_r;
-    s4_op_r     <= s3_op_r;
-    s4_key_r    <= s3_key_r;
-    s4_kind_r   <= s3_kind_r;
-    s4_period_r <= s3_period_r;
-    case (s3_limit_r)
-      SKIP_JUMP: s4_limit_r <= jump_limit_r;
-      SKIP_NOW:  s4_limit_r <= now_limit_r;
-      default:   s4_limit_r <= start_limit_r;
-    endcase
-    s4_stop_r <= (s3_kind_r == KIND_ABSOLUTE) && s3_stop_at_r && !tod_earlier(s3_key_r, s3_stop_r);
-    case (s3_limit_r)
-      SKIP_START: s4_skip_r <= tod_earlier(s3_key_r, start_limit_r);
-      SKIP_JUMP:  s4_skip_r <= tod_earlier(s3_key_r, jump_limit_r);
-      SKIP_NOW:   s4_skip_r <= tod_earlier(s3_key_r, now_limit_r);
-      default:    s4_skip_r <= 1'b0;
-    endcase
-  end
+  vt_sched_abs_keys u_keys (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_tod          (i_tod),
+      .i_cfg_write    (i_cfg_write),
+      .i_cfg_stream   (i_cfg_stream),
+      .i_cfg          (i_cfg),
+      .i_issue        (issue),
+      .i_issue_stream (issue_stream),
+      .o_read_stream  (read_stream),
+      .i_read_op      (state_r[read_stream]),
+      .i_read_tkey    (tkey_r[read_stream]),
+      .i_read_limited (limited_r[read_stream]),
+      .i_read_kind    (kind_r[read_stream]),
+      .o_limited_count(limited_count),
+      .o_valid        (s4_valid),
+      .o_stream       (s4_stream),
+      .o_op           (s4_op),
+      .o_key          (s4_key),
+      .o_limit        (s4_limit),
+      .o_period       (s4_period),
+      .o_kind         (s4_kind),
+      .o_stop         (s4_stop),
+      .o_skip         (s4_skip)
+  );
 
   // Stage 5 decisions
   logic s5_timed;
   logic s5_stop;
   logic s5_skip;
   logic s5_convert;
-  logic div_start;
-  logic div_idle;
+  logic search_start;
 
   always_comb begin
-    s5_timed   = s4_valid_r && (s4_kind_r == KIND_TIMED);
-    s5_stop    = s4_valid_r && !s5_timed && s4_stop_r;
-    s5_skip    = s4_valid_r && !s5_timed && !s4_stop_r && s4_skip_r;
-    s5_convert = s4_valid_r && !s5_timed && !s4_stop_r && !s4_skip_r && !void_r[s4_stream_r];
-    div_start  = s5_skip && div_idle && !void_r[s4_stream_r];
+    s5_timed     = s4_valid && (s4_kind == KIND_TIMED);
+    s5_stop      = s4_valid && !s5_timed && s4_stop;
+    s5_skip      = s4_valid && !s5_timed && !s4_stop && s4_skip;
+    s5_convert   = s4_valid && !s5_timed && !s4_stop && !s4_skip && !void_r[s4_stream];
+    search_start = s5_skip && (search_free != '0) && !void_r[s4_stream];
   end
-
-  // A skip operation is only issued while the divider is free and no other
-  // skip is on its way to it.
-  logic skip_in_flight;
-
-  assign skip_in_flight = (s0_valid_r && (state_r[s0_stream_r] == KEY_SKIP)) ||
-      (s1_valid_r && (s1_op_r == KEY_SKIP)) ||
-      (s2_valid_r && (s2_op_r == KEY_SKIP)) || (s3_valid_r && (s3_op_r == KEY_SKIP)) ||
-      (s4_valid_r && (s4_op_r == KEY_SKIP));
-  assign divider_free = div_idle && !skip_in_flight;
 
   // CONVERTER
   // A slew that speeds the time of day up is taken into the increment and a
@@ -467,9 +232,9 @@ module vt_sched_abs
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_valid      (s5_convert),
-      .i_row        (s4_stream_r),
+      .i_row        (s4_stream),
       .i_flag       (1'b0),
-      .i_target     (s4_key_r),
+      .i_target     (s4_key),
       .i_now        (i_tod),
       .i_stime      (i_stime),
       .i_inc_ns     (fast_inc_r[INC_NS_W+FRAC_W-1:FRAC_W]),
@@ -513,108 +278,51 @@ module vt_sched_abs
         ((state_r[place_stream_r] == KEY_CONVERT) || (state_r[place_stream_r] == KEY_RETRY));
   end
 
-  // DIVIDER
-  logic                div_valid;
-  logic [TX_SID_W-1:0] div_stream;
-  tod_t                div_last;
-  logic [  SKIP_W-1:0] div_count;
-  logic                div_ack;
+  // SKIP SEARCH
+  logic                search_valid;
+  logic [TX_SID_W-1:0] search_stream;
+  tod_t                search_last;
+  logic [  SKIP_W-1:0] search_count;
+  logic                search_ack;
 
-  vt_sched_abs_div u_div (
+  vt_sched_abs_search #(
+      .UNITS(UNITS)
+  ) u_search (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (div_start),
-      .i_stream(s4_stream_r),
-      .i_first (s4_key_r),
-      .i_period(s4_period_r),
-      .i_limit (s4_limit_r),
-      .o_idle  (div_idle),
-      .o_valid (div_valid),
-      .o_stream(div_stream),
-      .o_last  (div_last),
-      .o_count (div_count),
-      .i_ack   (div_ack)
+      .i_valid (search_start),
+      .i_stream(s4_stream),
+      .i_first (s4_key),
+      .i_period(s4_period),
+      .i_limit (s4_limit),
+      .o_free  (search_free),
+      .o_valid (search_valid),
+      .o_stream(search_stream),
+      .o_last  (search_last),
+      .o_count (search_count),
+      .i_ack   (search_ack)
   );
 
   // SKIP COUNT
-  // The divider's result adds to the count in two cycles, read then write,
-  // and then writes the committed key in the first cycle the release leaves
-  // free. The host view reads the selected stream in every other cycle.
-  typedef enum logic [1:0] {
-    APPLY_IDLE,
-    APPLY_READ,
-    APPLY_WRITE,
-    APPLY_KEY
-  } apply_e;
+  logic apply_done;
 
-  apply_e                apply_r;
-  logic                  apply_live_r;  // the count was written, so the key must follow
-  logic                  count_we;
-  logic   [  SKIP_W-1:0] count_wdata;
-  logic                  count_re;
-  logic   [TX_SID_W-1:0] count_raddr;
-  logic   [  SKIP_W-1:0] count_rdata;
-  logic                  host_read_r;
-  logic   [TX_SID_W-1:0] host_sel_r;
-  logic   [  SKIP_W-1:0] skip_count_r;
-  logic                  div_apply;
-
-  assign count_re    = i_rst_n;
-  assign count_raddr = (apply_r == APPLY_READ) ? div_stream : i_skip_sel;
-
-  vt_ram_1r1w #(
-      .WIDTH(SKIP_W),
-      .DEPTH(TX_STREAMS)
-  ) u_count_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (count_we),
-      .i_waddr(div_stream),
-      .i_wdata(count_wdata),
-      .i_re   (count_re),
-      .i_raddr(count_raddr),
-      .o_rdata(count_rdata)
+  vt_sched_abs_count u_count (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (i_start),
+      .i_void      (void_r),
+      .i_valid     (search_valid),
+      .i_stream    (search_stream),
+      .i_last      (search_last),
+      .i_count     (search_count),
+      .o_ack       (search_ack),
+      .o_done      (apply_done),
+      .o_apply     (apply),
+      .o_stream    (apply_stream),
+      .o_last      (apply_last),
+      .i_skip_sel  (i_skip_sel),
+      .o_skip_count(o_skip_count)
   );
-
-  always_comb begin
-    count_we = i_rst_n && (apply_r == APPLY_WRITE) && !void_r[div_stream];
-    count_wdata = (count_clear_r[div_stream] ? '0 : count_rdata) + div_count;
-    div_apply = count_we;
-    div_ack = (apply_r == APPLY_KEY) && !(i_rel_valid && i_rel_absolute);
-    com_we      = i_rst_n &&
-        ((i_rel_valid && i_rel_absolute) || ((apply_r == APPLY_KEY) && apply_live_r));
-    com_waddr = (i_rel_valid && i_rel_absolute) ? i_rel_stream : div_stream;
-    com_wdata = (i_rel_valid && i_rel_absolute) ? i_rel_tod_key : div_last;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      apply_r     <= APPLY_IDLE;
-      host_read_r <= 1'b0;
-    end else begin
-      host_read_r <= (apply_r != APPLY_READ);
-      case (apply_r)
-        APPLY_IDLE:  if (div_valid) apply_r <= APPLY_READ;
-        APPLY_READ:  apply_r <= APPLY_WRITE;
-        APPLY_WRITE: apply_r <= APPLY_KEY;
-        default:     if (div_ack) apply_r <= APPLY_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    host_sel_r <= i_skip_sel;
-    if (apply_r == APPLY_WRITE) begin
-      apply_live_r <= count_we;
-    end
-    if (!i_rst_n) begin
-      skip_count_r <= '0;
-    end else if (host_read_r) begin
-      skip_count_r <= count_clear_r[host_sel_r] ? '0 : count_rdata;
-    end
-  end
-
-  assign o_skip_count = skip_count_r;
 
   // STATE UPDATE
   // Operation results first, then generator and scan events, then commands,
@@ -625,13 +333,13 @@ module vt_sched_abs
   always_comb begin
     kind_nxt         = kind_r;
     state_nxt        = state_r;
-    skip_limit_nxt   = skip_limit_r;
+    limited_nxt      = limited_r;
+    load_nxt         = load_r;
     jump_pending_nxt = jump_pending_r;
     busy_nxt         = busy_r;
     void_nxt         = void_r;
     taken_nxt        = taken_r;
     used_nxt         = used_r;
-    count_clear_nxt  = count_clear_r;
     tkey_nxt         = tkey_r;
 
     if (issue) begin
@@ -640,25 +348,28 @@ module vt_sched_abs
     end
 
     // Stage 4 writes the new key, stage 5 decides
-    if (s4_valid_r && !void_r[s4_stream_r]) begin
-      tkey_nxt[s4_stream_r] = s4_key_r;
+    if (s4_valid && !void_r[s4_stream]) begin
+      tkey_nxt[s4_stream] = s4_key;
     end
-    if (s4_valid_r && !div_start && !s5_convert) begin
-      busy_nxt[s4_stream_r] = 1'b0;
+    if (s4_valid && !search_start && !s5_convert) begin
+      busy_nxt[s4_stream] = 1'b0;
     end
-    if (s4_valid_r && !void_r[s4_stream_r]) begin
+    if (s4_valid && !void_r[s4_stream]) begin
       if (s5_timed) begin
-        state_nxt[s4_stream_r] = KEY_LOADED;
+        state_nxt[s4_stream] = KEY_LOADED;
+        load_nxt[s4_stream]  = 1'b0;
       end else if (s5_stop) begin
-        state_nxt[s4_stream_r] = KEY_DONE;
+        state_nxt[s4_stream] = KEY_DONE;
+        load_nxt[s4_stream]  = 1'b0;
       end else if (s5_skip) begin
-        state_nxt[s4_stream_r] = KEY_SKIP;
+        state_nxt[s4_stream] = KEY_SKIP;
       end else begin
-        state_nxt[s4_stream_r]    = (s4_op_r == KEY_RETRY) ? KEY_RETRY : KEY_CONVERT;
-        skip_limit_nxt[s4_stream_r] = SKIP_NONE;
+        state_nxt[s4_stream]   = (s4_op == KEY_RETRY) ? KEY_RETRY : KEY_CONVERT;
+        limited_nxt[s4_stream] = 1'b0;
+        load_nxt[s4_stream]    = 1'b0;
       end
       if (s5_stop) begin
-        jump_pending_nxt[s4_stream_r] = 1'b0;
+        jump_pending_nxt[s4_stream] = 1'b0;
       end
     end
 
@@ -671,15 +382,15 @@ module vt_sched_abs
       end
     end
 
-    if (div_apply) begin
-      tkey_nxt[div_stream]        = div_last;
-      state_nxt[div_stream]       = KEY_ADVANCE;
-      skip_limit_nxt[div_stream]  = SKIP_NONE;
-      used_nxt[div_stream]        = 1'b1;
-      count_clear_nxt[div_stream] = 1'b0;
+    // The first index that is not skipped follows the last skipped one.
+    if (apply) begin
+      tkey_nxt[apply_stream]    = apply_last;
+      state_nxt[apply_stream]   = KEY_ADVANCE;
+      limited_nxt[apply_stream] = 1'b0;
+      used_nxt[apply_stream]    = 1'b1;
     end
-    if (div_ack) begin
-      busy_nxt[div_stream] = 1'b0;
+    if (apply_done) begin
+      busy_nxt[apply_stream] = 1'b0;
     end
 
     // Far keys are tried again every 512 cycles, which leaves the pick free
@@ -705,16 +416,13 @@ module vt_sched_abs
     if (i_regen) begin
       if (kind_r[i_regen_stream] == KIND_ABSOLUTE) begin
         if (used_r[i_regen_stream]) begin
-          tkey_nxt[i_regen_stream]  = regen_com_r;
+          tkey_nxt[i_regen_stream]  = regen_com;
           state_nxt[i_regen_stream] = KEY_ADVANCE;
         end else begin
           state_nxt[i_regen_stream] = KEY_INIT;
         end
-        if (jump_pending_r[i_regen_stream]) begin
-          skip_limit_nxt[i_regen_stream] = SKIP_JUMP;
-        end else begin
-          skip_limit_nxt[i_regen_stream] = used_r[i_regen_stream] ? SKIP_NOW : SKIP_START;
-        end
+        limited_nxt[i_regen_stream] = 1'b1;
+        load_nxt[i_regen_stream]    = 1'b1;
       end else if (kind_r[i_regen_stream] == KIND_TIMED) begin
         // A placed frame 0 keeps the START it was placed for.
         state_nxt[i_regen_stream] = (i_regen_fresh && !i_regen_placed) ? KEY_INIT : KEY_LOADED;
@@ -731,12 +439,12 @@ module vt_sched_abs
           kind_nxt[s] = KIND_NONE;
         end
         state_nxt[s]        = (i_start_absolute[s] || i_start_timed[s]) ? KEY_INIT : KEY_IDLE;
-        skip_limit_nxt[s]   = SKIP_START;
+        limited_nxt[s]      = 1'b1;
+        load_nxt[s]         = i_start_absolute[s] || i_start_timed[s];
         jump_pending_nxt[s] = 1'b0;
         void_nxt[s]         = busy_r[s];
         taken_nxt[s]        = 1'b0;
         used_nxt[s]         = 1'b0;
-        count_clear_nxt[s]  = 1'b1;
       end
     end
 
@@ -760,29 +468,29 @@ module vt_sched_abs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = 0; s < TX_STREAMS; s++) begin
-        kind_r[s]       <= KIND_NONE;
-        state_r[s]      <= KEY_IDLE;
-        skip_limit_r[s] <= SKIP_NONE;
+        kind_r[s]  <= KIND_NONE;
+        state_r[s] <= KEY_IDLE;
       end
+      limited_r      <= '0;
+      load_r         <= '0;
       jump_pending_r <= '0;
       busy_r         <= '0;
       void_r         <= '0;
       taken_r        <= '0;
       used_r         <= '0;
-      count_clear_r  <= '1;
       scan_r         <= '0;
       scan_even_r    <= 1'b0;
       flush_r        <= 1'b0;
     end else begin
       kind_r         <= kind_nxt;
       state_r        <= state_nxt;
-      skip_limit_r   <= skip_limit_nxt;
+      limited_r      <= limited_nxt;
+      load_r         <= load_nxt;
       jump_pending_r <= jump_pending_nxt;
       busy_r         <= busy_nxt;
       void_r         <= void_nxt;
       taken_r        <= taken_nxt;
       used_r         <= used_nxt;
-      count_clear_r  <= count_clear_nxt;
       scan_even_r    <= !scan_even_r;
       if (scan_even_r) begin
         scan_r <= scan_r + 1'b1;
@@ -823,8 +531,8 @@ module vt_sched_abs
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !busy_r[issue_stream])
   else $error("vt_sched_abs: operation on a busy stream");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) div_valid |-> busy_r[div_stream])
-  else $error("vt_sched_abs: divider result for an idle stream");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apply_done |-> busy_r[apply_stream])
+  else $error("vt_sched_abs: search result for an idle stream");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_take && (kind_r[i_take_stream] == KIND_ABSOLUTE) |-> (state_r[i_take_stream] == KEY_READY))
   else $error("vt_sched_abs: absolute-time stream picked without a key");

@@ -1,4 +1,4 @@
-// Skipped key indices of one absolute-time stream, by shift-and-subtract in time-of-day units.
+// One skip search unit: the skipped key indices of one stream by shift-and-subtract in time of day.
 module vt_sched_abs_div
   import vt_pkg::*;
   import vt_sched_pkg::*;
@@ -14,18 +14,19 @@ module vt_sched_abs_div
     output logic                o_valid,
     output logic [TX_SID_W-1:0] o_stream,
     output tod_t                o_last,    // key of the last index skipped
-    output logic [  SKIP_W-1:0] o_count,   // indices skipped, wrapping
+    output logic [  SKIP_W-1:0] o_count,   // indices skipped, saturating
     input  logic                i_ack
 );
 
   // With D = limit - first, the indices first + i * period for i = 0 to
   // ceil(D / period) - 1 are skipped. The quotient q = floor((D - 1) / period)
   // is found by doubling the period up to the difference and then halving it
-  // back, one step per two cycles. The last skipped key is first + q * period,
-  // which is limit - 1 - rem. Seconds are two bits wider than time of day, so
-  // the doubled period never overflows.
+  // back, one step a cycle. The last skipped key is first + q * period, which
+  // is limit - 1 - rem. Seconds are two bits wider than time of day, so the
+  // doubled period never overflows.
   localparam int WSEC_W = SEC_W + 2;
   localparam int STEP_W = 7;  // doublings: up to 2^96 periods
+  localparam int QUOT_W = SKIP_W + 1;
   localparam logic [NS_W-1:0] HALF_SEC_NS = 32'd500_000_000;
 
   typedef struct packed {
@@ -34,15 +35,12 @@ module vt_sched_abs_div
     logic [FRAC_W-1:0] frac;
   } wide_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     DIV_IDLE,
-    DIV_LIMIT,   // limit less one fraction unit
-    DIV_DIFF,    // less the first key
-    DIV_DOUBLE,
-    DIV_UP,      // compare the doubled period
-    DIV_DOWN,    // compare and subtract the period
-    DIV_HALVE,
-    DIV_LAST,    // limit less one, less the remainder
+    DIV_DIFF,  // limit less one fraction unit, less the first key
+    DIV_UP,    // compare and double
+    DIV_DOWN,  // compare, subtract and halve
+    DIV_LAST,  // limit less one, less the remainder
     DIV_DONE
   } div_state_e;
 
@@ -52,39 +50,88 @@ module vt_sched_abs_div
   wide_t                     first_r;
   wide_t                     rest_r;  // difference, then remainder
   wide_t                     step_r;  // period times 2^index
-  wide_t                     double_r;
+  wide_t                     double_r;  // period times 2^(index + 1)
   logic       [  STEP_W-1:0] index_r;
-  logic       [  SKIP_W-1:0] quot_r;
-  logic                      sub_wait_r;  // operands were set last cycle
+  logic       [  QUOT_W-1:0] quot_r;
+  logic                      over_r;  // a quotient bit at or above QUOT_W
 
-  // SHARED SUBTRACTER
-  // One cycle forms the carry-select terms, the next picks the difference and
-  // its sign.
-  wide_t                     sub_a;
-  wide_t                     sub_b;
-  logic       [    FRAC_W:0] frac_d_r;
-  logic       [    NS_W+1:0] ns_plain_r;
-  logic       [    NS_W+1:0] ns_borrow_r;
-  logic       [    NS_W-1:0] ns_plain_wrap_r;
-  logic       [    NS_W-1:0] ns_borrow_wrap_r;
-  logic       [    WSEC_W:0] sec_plain_r;
-  logic       [    WSEC_W:0] sec_borrow_r;
-  wide_t                     sub_diff;
-  logic                      sub_neg;
+  // SUBTRACTER
+  // Carry-select over the three fields, so that one subtraction and the
+  // state update fit in a cycle: every field is formed with and without the
+  // borrow in, and the borrows pick from the bottom up.
+  function automatic wide_t widen(input tod_t value);
+    return '{sec: WSEC_W'(value.sec), ns: value.ns, frac: value.frac};
+  endfunction
+
+  function automatic logic [WSEC_W+NS_W+FRAC_W:0] wide_sub(input wide_t a, input wide_t b);
+    logic  [FRAC_W:0] frac;
+    logic  [NS_W+1:0] ns_plain;
+    logic  [NS_W+1:0] ns_borrow;
+    logic  [NS_W-1:0] ns_plain_wrap;
+    logic  [NS_W-1:0] ns_borrow_wrap;
+    logic  [WSEC_W:0] sec_plain;
+    logic  [WSEC_W:0] sec_borrow;
+    logic  [NS_W+1:0] ns;
+    logic  [NS_W-1:0] ns_wrap;
+    logic             ns_neg;
+    wide_t            diff;
+    logic             neg;
+    frac           = {1'b0, a.frac} - {1'b0, b.frac};
+    ns_plain       = {2'b00, a.ns} - {2'b00, b.ns};
+    ns_borrow      = {2'b00, a.ns} - {2'b00, b.ns} - 1'b1;
+    ns_plain_wrap  = a.ns - b.ns + NS_PER_SEC;
+    ns_borrow_wrap = a.ns - b.ns - 1'b1 + NS_PER_SEC;
+    sec_plain      = {1'b0, a.sec} - {1'b0, b.sec};
+    sec_borrow     = {1'b0, a.sec} - {1'b0, b.sec} - 1'b1;
+    ns             = frac[FRAC_W] ? ns_borrow : ns_plain;
+    ns_wrap        = frac[FRAC_W] ? ns_borrow_wrap : ns_plain_wrap;
+    ns_neg         = ns[NS_W+1];
+    diff.frac      = frac[FRAC_W-1:0];
+    diff.ns        = ns_neg ? ns_wrap : ns[NS_W-1:0];
+    diff.sec       = ns_neg ? sec_borrow[WSEC_W-1:0] : sec_plain[WSEC_W-1:0];
+    neg            = ns_neg ? sec_borrow[WSEC_W] : sec_plain[WSEC_W];
+    return {neg, diff};
+  endfunction
+
+  function automatic wide_t twice(input wide_t value);
+    wide_t            result;
+    logic  [  NS_W:0] ns;
+    logic  [NS_W+1:0] ns_wrap;
+    result.frac = {value.frac[FRAC_W-2:0], 1'b0};
+    ns          = {value.ns, value.frac[FRAC_W-1]};
+    ns_wrap     = {1'b0, ns} - {2'b00, NS_PER_SEC};
+    if (!ns_wrap[NS_W+1]) begin
+      result.ns  = ns_wrap[NS_W-1:0];
+      result.sec = {value.sec[WSEC_W-2:0], 1'b1};
+    end else begin
+      result.ns  = ns[NS_W-1:0];
+      result.sec = {value.sec[WSEC_W-2:0], 1'b0};
+    end
+    return result;
+  endfunction
+
+  function automatic wide_t half(input wide_t value);
+    wide_t result;
+    result.sec  = {1'b0, value.sec[WSEC_W-1:1]};
+    result.ns   = {1'b0, value.ns[NS_W-1:1]} + (value.sec[0] ? HALF_SEC_NS : '0);
+    result.frac = {value.ns[0], value.frac[FRAC_W-1:1]};
+    return result;
+  endfunction
+
+  // OPERANDS
+  wide_t sub_a;
+  wide_t sub_b;
+  wide_t sub_diff;
+  logic  sub_neg;
 
   always_comb begin
-    sub_a = rest_r;
-    sub_b = step_r;
     case (state_r)
-      DIV_LIMIT: begin
-        sub_a = low_r;
-        sub_b = '{sec: '0, ns: '0, frac: FRAC_W'(1)};
-      end
       DIV_DIFF: begin
         sub_a = low_r;
         sub_b = first_r;
       end
       DIV_UP: begin
+        sub_a = rest_r;
         sub_b = double_r;
       end
       DIV_LAST: begin
@@ -96,111 +143,39 @@ module vt_sched_abs_div
         sub_b = step_r;
       end
     endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    frac_d_r         <= {1'b0, sub_a.frac} - {1'b0, sub_b.frac};
-    ns_plain_r       <= {2'b00, sub_a.ns} - {2'b00, sub_b.ns};
-    ns_borrow_r      <= {2'b00, sub_a.ns} - {2'b00, sub_b.ns} - 1'b1;
-    ns_plain_wrap_r  <= sub_a.ns - sub_b.ns + NS_PER_SEC;
-    ns_borrow_wrap_r <= sub_a.ns - sub_b.ns - 1'b1 + NS_PER_SEC;
-    sec_plain_r      <= {1'b0, sub_a.sec} - {1'b0, sub_b.sec};
-    sec_borrow_r     <= {1'b0, sub_a.sec} - {1'b0, sub_b.sec} - 1'b1;
-  end
-
-  always_comb begin
-    logic [NS_W+1:0] ns;
-    logic [NS_W-1:0] ns_wrap;
-    logic            borrow;
-    ns            = frac_d_r[FRAC_W] ? ns_borrow_r : ns_plain_r;
-    ns_wrap       = frac_d_r[FRAC_W] ? ns_borrow_wrap_r : ns_plain_wrap_r;
-    borrow        = ns[NS_W+1];
-    sub_diff.frac = frac_d_r[FRAC_W-1:0];
-    sub_diff.ns   = borrow ? ns_wrap : ns[NS_W-1:0];
-    sub_diff.sec  = borrow ? sec_borrow_r[WSEC_W-1:0] : sec_plain_r[WSEC_W-1:0];
-    sub_neg       = borrow ? sec_borrow_r[WSEC_W] : sec_plain_r[WSEC_W];
-  end
-
-  // DOUBLE AND HALVE
-  wide_t            doubled;
-  wide_t            halved;
-  logic  [  NS_W:0] ns_twice;
-  logic  [NS_W+1:0] ns_twice_wrap;
-
-  always_comb begin
-    doubled.frac  = {step_r.frac[FRAC_W-2:0], 1'b0};
-    ns_twice      = {step_r.ns, step_r.frac[FRAC_W-1]};
-    ns_twice_wrap = {1'b0, ns_twice} - {2'b00, NS_PER_SEC};
-    if (!ns_twice_wrap[NS_W+1]) begin
-      doubled.ns  = ns_twice_wrap[NS_W-1:0];
-      doubled.sec = {step_r.sec[WSEC_W-2:0], 1'b1};
-    end else begin
-      doubled.ns  = ns_twice[NS_W-1:0];
-      doubled.sec = {step_r.sec[WSEC_W-2:0], 1'b0};
-    end
-
-    halved.sec  = {1'b0, step_r.sec[WSEC_W-1:1]};
-    halved.ns   = {1'b0, step_r.ns[NS_W-1:1]} + (step_r.sec[0] ? HALF_SEC_NS : '0);
-    halved.frac = {step_r.ns[0], step_r.frac[FRAC_W-1:1]};
+    {sub_neg, sub_diff} = wide_sub(sub_a, sub_b);
   end
 
   // SEQUENCE
+  logic grow;  // the doubled period still fits
+
+  assign grow = !sub_neg && (index_r != {STEP_W{1'b1}});
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= DIV_IDLE;
-      sub_wait_r <= 1'b0;
+      state_r <= DIV_IDLE;
     end else begin
-      sub_wait_r <= 1'b0;
       case (state_r)
         DIV_IDLE: begin
           if (i_valid) begin
-            state_r    <= DIV_LIMIT;
-            sub_wait_r <= 1'b1;
-          end
-        end
-        DIV_LIMIT: begin
-          if (!sub_wait_r) begin
-            state_r    <= DIV_DIFF;
-            sub_wait_r <= 1'b1;
+            state_r <= DIV_DIFF;
           end
         end
         DIV_DIFF: begin
-          if (!sub_wait_r) begin
-            state_r <= DIV_DOUBLE;
-          end
-        end
-        DIV_DOUBLE: begin
-          state_r    <= DIV_UP;
-          sub_wait_r <= 1'b1;
+          state_r <= DIV_UP;
         end
         DIV_UP: begin
-          if (!sub_wait_r) begin
-            if (!sub_neg && (index_r != {STEP_W{1'b1}})) begin
-              state_r <= DIV_DOUBLE;
-            end else begin
-              state_r    <= DIV_DOWN;
-              sub_wait_r <= 1'b1;
-            end
+          if (!grow) begin
+            state_r <= DIV_DOWN;
           end
         end
         DIV_DOWN: begin
-          if (!sub_wait_r) begin
-            if (index_r == '0) begin
-              state_r    <= DIV_LAST;
-              sub_wait_r <= 1'b1;
-            end else begin
-              state_r <= DIV_HALVE;
-            end
+          if (index_r == '0) begin
+            state_r <= DIV_LAST;
           end
-        end
-        DIV_HALVE: begin
-          state_r    <= DIV_DOWN;
-          sub_wait_r <= 1'b1;
         end
         DIV_LAST: begin
-          if (!sub_wait_r) begin
-            state_r <= DIV_DONE;
-          end
+          state_r <= DIV_DONE;
         end
         DIV_DONE: begin
           if (i_ack) begin
@@ -214,74 +189,86 @@ module vt_sched_abs_div
     end
   end
 
+  // DATA
+  localparam wide_t ONE_UNIT = '{sec: '0, ns: '0, frac: FRAC_W'(1)};
+
+  wide_t limit_low;
+  logic  limit_neg;
+
+  always_comb begin
+    {limit_neg, limit_low} = wide_sub(widen(i_limit), ONE_UNIT);
+  end
+
+  wire unused_limit_neg = limit_neg;
+
   always_ff @(posedge i_clk) begin
     case (state_r)
       DIV_IDLE: begin
         stream_r <= i_stream;
-        low_r    <= '{sec: WSEC_W'(i_limit.sec), ns: i_limit.ns, frac: i_limit.frac};
-        first_r  <= '{sec: WSEC_W'(i_first.sec), ns: i_first.ns, frac: i_first.frac};
-        step_r   <= '{sec: WSEC_W'(i_period.sec), ns: i_period.ns, frac: i_period.frac};
-        index_r  <= '0;
-        quot_r   <= '0;
-      end
-      DIV_LIMIT: begin
-        if (!sub_wait_r) begin
-          low_r     <= sub_diff;
-          low_r.sec <= WSEC_W'(sub_diff.sec[SEC_W-1:0]);
-        end
+        low_r <= '{
+            sec: WSEC_W'(limit_low.sec[SEC_W-1:0]),
+            ns: limit_low.ns,
+            frac: limit_low.frac
+        };
+        first_r <= widen(i_first);
+        step_r <= widen(i_period);
+        double_r <= twice(widen(i_period));
+        index_r <= '0;
+        quot_r <= '0;
+        over_r <= 1'b0;
       end
       DIV_DIFF: begin
-        if (!sub_wait_r) begin
-          rest_r     <= sub_diff;
-          rest_r.sec <= WSEC_W'(sub_diff.sec[SEC_W-1:0]);
-        end
-      end
-      DIV_DOUBLE: begin
-        double_r <= doubled;
+        // Seconds wrap modulo 2^32 like the key order.
+        rest_r     <= sub_diff;
+        rest_r.sec <= WSEC_W'(sub_diff.sec[SEC_W-1:0]);
       end
       DIV_UP: begin
-        if (!sub_wait_r && !sub_neg && (index_r != {STEP_W{1'b1}})) begin
-          step_r  <= double_r;
-          index_r <= index_r + 1'b1;
+        if (grow) begin
+          step_r   <= double_r;
+          double_r <= twice(double_r);
+          index_r  <= index_r + 1'b1;
         end
       end
       DIV_DOWN: begin
-        if (!sub_wait_r && !sub_neg) begin
+        if (!sub_neg) begin
           rest_r <= sub_diff;
-          if (index_r < STEP_W'(SKIP_W)) begin
-            quot_r[index_r[$clog2(SKIP_W)-1:0]] <= 1'b1;
+          if (index_r < STEP_W'(QUOT_W)) begin
+            quot_r[index_r[$clog2(QUOT_W)-1:0]] <= 1'b1;
+          end else begin
+            over_r <= 1'b1;
           end
         end
-      end
-      DIV_HALVE: begin
-        step_r  <= halved;
+        step_r  <= half(step_r);
         index_r <= index_r - 1'b1;
       end
       DIV_LAST: begin
-        if (!sub_wait_r) begin
-          low_r <= sub_diff;
-        end
+        low_r <= sub_diff;
       end
       default: begin
       end
     endcase
   end
 
-  assign o_idle   = (state_r == DIV_IDLE);
-  assign o_valid  = (state_r == DIV_DONE);
-  assign o_stream = stream_r;
-  assign o_last   = '{sec: low_r.sec[SEC_W-1:0], ns: low_r.ns, frac: low_r.frac};
-  assign o_count  = quot_r + 1'b1;
+  // RESULT
+  // The count is q + 1, held at its largest value once q reaches it.
+  logic [QUOT_W-1:0] count_full;
+
+  assign count_full = quot_r + 1'b1;
+  assign o_idle     = (state_r == DIV_IDLE);
+  assign o_valid    = (state_r == DIV_DONE);
+  assign o_stream   = stream_r;
+  assign o_last     = '{sec: low_r.sec[SEC_W-1:0], ns: low_r.ns, frac: low_r.frac};
+  assign o_count    = (over_r || (count_full[QUOT_W-1:SKIP_W] != '0)) ? '1 : count_full[SKIP_W-1:0];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> o_idle)
   else $error("vt_sched_abs_div: job while busy");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == DIV_DIFF) && !sub_wait_r |-> !sub_neg)
-  else $error("vt_sched_abs_div: first key not before the limit");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == DIV_HALVE) |-> (index_r != '0))
-  else $error("vt_sched_abs_div: halved past the period");
+      (state_r == DIV_DIFF) |-> !sub_diff.sec[SEC_W-1])
+  else $error("vt_sched_abs_div: first key not within 2^31 s before the limit");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack |-> o_valid)
+  else $error("vt_sched_abs_div: result taken before it is ready");
 `endif
 
 endmodule
