@@ -1563,14 +1563,17 @@ module tb_sched #(
 
   // ABSOLUTE-TIME MODE
   // Keys are counted in 2^-32 ns in 64 bits, so the tests stay below 4.29 s.
-  // A stream's first key after a start is taken from the first frame, which
-  // must lie on the key grid inside the skip limits of the start.
-  bit              abs_known    [STREAMS];  // the skip of the start is settled
+  // A stream's first key after a start, a SET or a STEP is taken from its
+  // first frame, which must lie on the key grid inside the skip limits of
+  // that load.
+  bit              abs_known    [STREAMS];  // the skip of the last load is settled
   longint unsigned abs_start    [STREAMS];
   longint unsigned abs_period   [STREAMS];
   longint unsigned abs_next     [STREAMS];  // key of the next index
-  longint unsigned abs_low      [STREAMS];  // skip limits of the start
+  longint unsigned abs_low      [STREAMS];  // skip limits of the load
   longint unsigned abs_high     [STREAMS];
+  longint unsigned abs_near_low [STREAMS];  // limits below which the first key starts a skip
+  longint unsigned abs_near_high[STREAMS];
   longint unsigned abs_sent     [STREAMS];
   longint unsigned abs_skips    [STREAMS];
   longint unsigned abs_frames;
@@ -1578,7 +1581,10 @@ module tb_sched #(
   longint unsigned abs_error_max;  // largest distance of a key from its column less 8, bytes
 
   localparam longint unsigned START_SKIP_UNITS = 64'd2400 << 32;
-  localparam longint unsigned START_SKIP_CYCLES = 300;
+  localparam longint unsigned RELOAD_SKIP_UNITS = 64'd1000 << 32;
+  // Every load is resolved within 512 + 17 * (2b + 24) cycles, and counts
+  // here have at most 64 bits.
+  localparam longint unsigned START_SKIP_CYCLES = 512 + 17 * (2 * 64 + 24);
 
   function automatic longint unsigned ns_units(longint unsigned ns);
     return ns << 32;
@@ -1594,14 +1600,15 @@ module tb_sched #(
     key = units_of(d.tod_key);
     if (!d.tod_gate) sb.fail($sformatf("absolute: stream %0d frame not gated", s));
     if (!abs_known[s]) begin
-      index = (key - abs_start[s]) / abs_period[s];
-      if ((key < abs_start[s]) || ((key - abs_start[s]) % abs_period[s] != 0)) begin
+      index = (key - abs_next[s]) / abs_period[s];
+      if ((key < abs_next[s]) || ((key - abs_next[s]) % abs_period[s] != 0)) begin
         sb.fail($sformatf("absolute: stream %0d first key %0d off the grid", s, key));
-      end else if ((key < abs_low[s]) || ((index != 0) && (key - abs_period[s] >= abs_high[s]))) begin
+      end else if ((index == 0) ? (key < abs_near_low[s]) : ((key < abs_low[s]) ||
+                   (key - abs_period[s] >= abs_high[s]) || (abs_next[s] >= abs_near_high[s]))) begin
         sb.fail($sformatf("absolute: stream %0d first key index %0d outside the skip limits", s, index));
       end
       abs_known[s] = 1;
-      abs_skips[s] = index;
+      abs_skips[s] += index;
       abs_next[s]  = key;
     end
     if (key != abs_next[s]) begin
@@ -1675,6 +1682,9 @@ module tb_sched #(
     abs_period[s] = units_of(shadow_cfg[s].abs_period);
     abs_low[s]    = tod_units + START_SKIP_UNITS;
     abs_high[s]   = tod_units + START_SKIP_UNITS + START_SKIP_CYCLES * increment;
+    abs_near_low[s]  = abs_low[s];
+    abs_near_high[s] = abs_high[s];
+    abs_next[s]   = abs_start[s];
     abs_sent[s]   = 0;
     abs_skips[s]  = 0;
   endfunction
@@ -1693,12 +1703,12 @@ module tb_sched #(
   endtask
 
   // A SET or STEP by the given amount (modulo 2^64 units). Frames already
-  // released launch first, and the indices keyed before the new time are
-  // skipped.
+  // released launch first, and a stream whose next key at its reload is
+  // earlier than the time plus 1,000 ns skips the indices keyed before the
+  // time plus 2,400 ns.
   task automatic tod_step(longint unsigned step, string what);
     longint unsigned asked;
     longint unsigned now;
-    longint unsigned missed;
     asked = cycle;
     jump_step = step;
     jump_wait = 1'b1;
@@ -1708,10 +1718,12 @@ module tb_sched #(
     $display("%s: waited %0d cycles", what, jump_go_cycle - asked);
     now = tod_units;
     for (int s = 0; s < STREAMS; s++) begin
-      if (abs_on[s] && abs_known[s] && running[s] && (abs_next[s] < now)) begin
-        missed = (now - abs_next[s] + abs_period[s] - 1) / abs_period[s];
-        abs_skips[s] += missed;
-        abs_next[s] += missed * abs_period[s];
+      if (abs_on[s] && running[s]) begin
+        abs_known[s] = 0;
+        abs_low[s]   = now + START_SKIP_UNITS;
+        abs_high[s]  = now + START_SKIP_UNITS + START_SKIP_CYCLES * increment;
+        abs_near_low[s]  = now + RELOAD_SKIP_UNITS;
+        abs_near_high[s] = now + RELOAD_SKIP_UNITS + START_SKIP_CYCLES * increment;
       end
     end
   endtask
@@ -1782,6 +1794,7 @@ module tb_sched #(
     wait_cycles(3000);
     check_skip_count(110, "start skip");
     $display("start skip: %0d indices", abs_skips[110]);
+
 
     // A forward step of 1 ms skips every index in between, a backward step of
     // 20 us holds the next frames until their keys come round again while the
