@@ -86,8 +86,8 @@ module vt_sched_abs
   logic [TX_STREAMS-1:0] used_nxt;
   logic [TX_STREAMS-1:0] cfg_absolute_r;
   logic [TX_STREAMS-1:0] cfg_timed_r;
-  tod_t tkey_r[TX_STREAMS];  // key of the next frame
-  tod_t tkey_nxt[TX_STREAMS];
+  logic [TX_STREAMS-1:0] base_com_r;  // the next key follows the committed key
+  logic [TX_STREAMS-1:0] base_com_nxt;
   logic flush_r;
 
   // CONFIGURATION FLAGS
@@ -105,10 +105,17 @@ module vt_sched_abs
   assign o_cfg_timed    = cfg_timed_r;
 
   // COMMITTED KEYS
+  // Read for the operation that follows a reload or a skip, a stage ahead of
+  // the key pipeline. The refresh no longer reads them, since the reload
+  // only marks the stream.
   logic                apply;
   logic [TX_SID_W-1:0] apply_stream;
   tod_t                apply_last;
-  tod_t                regen_com;
+  tod_t                com_key;
+  logic                issue;
+  logic [TX_SID_W-1:0] issue_stream;
+
+  wire                 unused_com_read = i_com_read_valid ^ (^i_com_read_stream);
 
   vt_sched_abs_com u_com (
       .i_clk        (i_clk),
@@ -120,18 +127,61 @@ module vt_sched_abs
       .i_skip_write (apply),
       .i_skip_stream(apply_stream),
       .i_skip_key   (apply_last),
-      .i_read_valid (i_com_read_valid),
-      .i_read_stream(i_com_read_stream),
-      .o_key        (regen_com)
+      .i_read_valid (issue),
+      .i_read_stream(issue_stream),
+      .o_key        (com_key)
   );
+
+  // NEXT KEYS
+  // The key of each stream's next frame, written by stage 4 alone and kept in
+  // two copies: one read at the issue of an operation, the other at the
+  // generator's pick, each a cycle before its data is used. Neither read can
+  // meet a write of its own stream, because a stream in the key pipeline is
+  // neither picked nor issued.
+  logic                key_we;
+  logic [   TOD_W-1:0] key_rdata;
+  logic [   TOD_W-1:0] key_gen_rdata;
+  logic                s4_valid;
+  logic [TX_SID_W-1:0] s4_stream;
+  tod_t                s4_key;
+
+  assign key_we = i_rst_n && s4_valid && !void_r[s4_stream];
+
+  vt_ram_1r1w #(
+      .WIDTH(TOD_W),
+      .DEPTH(TX_STREAMS)
+  ) u_key_ram (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (key_we),
+      .i_waddr(s4_stream),
+      .i_wdata(s4_key),
+      .i_re   (issue),
+      .i_raddr(issue_stream),
+      .o_rdata(key_rdata)
+  );
+
+  vt_ram_1r1w #(
+      .WIDTH(TOD_W),
+      .DEPTH(TX_STREAMS)
+  ) u_key_gen_ram (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (key_we),
+      .i_waddr(s4_stream),
+      .i_wdata(s4_key),
+      .i_re   (i_take),
+      .i_raddr(i_take_stream),
+      .o_rdata(key_gen_rdata)
+  );
+
+  assign o_read_tkey = tod_t'(key_gen_rdata);
 
   // OPERATION PICK
   // Work that may start a search waits for a free search unit, counting the
   // operations already on their way to one.
   logic [TX_STREAMS-1:0] want;
   logic [TX_STREAMS-1:0] urgent;
-  logic                  issue;
-  logic [  TX_SID_W-1:0] issue_stream;
   logic [    FREE_W-1:0] search_free;
   logic [           2:0] limited_count;
   logic                  search_credit;
@@ -160,10 +210,7 @@ module vt_sched_abs
 
   // KEY PIPELINE
   logic       [TX_SID_W-1:0] read_stream;
-  logic                      s4_valid;
-  logic       [TX_SID_W-1:0] s4_stream;
   key_state_e                s4_op;
-  tod_t                      s4_key;
   tod_t                      s4_limit;
   tod_t                      s4_period;
   kind_e                     s4_kind;
@@ -181,7 +228,7 @@ module vt_sched_abs
       .i_issue_stream (issue_stream),
       .o_read_stream  (read_stream),
       .i_read_op      (state_r[read_stream]),
-      .i_read_tkey    (tkey_r[read_stream]),
+      .i_read_tkey    (base_com_r[read_stream] ? com_key : tod_t'(key_rdata)),
       .i_read_limited (limited_r[read_stream]),
       .i_read_kind    (kind_r[read_stream]),
       .o_limited_count(limited_count),
@@ -340,7 +387,7 @@ module vt_sched_abs
     void_nxt         = void_r;
     taken_nxt        = taken_r;
     used_nxt         = used_r;
-    tkey_nxt         = tkey_r;
+    base_com_nxt     = base_com_r;
 
     if (issue) begin
       busy_nxt[issue_stream] = 1'b1;
@@ -349,7 +396,7 @@ module vt_sched_abs
 
     // Stage 4 writes the new key, stage 5 decides
     if (s4_valid && !void_r[s4_stream]) begin
-      tkey_nxt[s4_stream] = s4_key;
+      base_com_nxt[s4_stream] = 1'b0;
     end
     if (s4_valid && !search_start && !s5_convert) begin
       busy_nxt[s4_stream] = 1'b0;
@@ -384,7 +431,7 @@ module vt_sched_abs
 
     // The first index that is not skipped follows the last skipped one.
     if (apply) begin
-      tkey_nxt[apply_stream]    = apply_last;
+      base_com_nxt[apply_stream] = 1'b1;
       state_nxt[apply_stream]   = KEY_ADVANCE;
       limited_nxt[apply_stream] = 1'b0;
       used_nxt[apply_stream]    = 1'b1;
@@ -416,7 +463,7 @@ module vt_sched_abs
     if (i_regen) begin
       if (kind_r[i_regen_stream] == KIND_ABSOLUTE) begin
         if (used_r[i_regen_stream]) begin
-          tkey_nxt[i_regen_stream]  = regen_com;
+          base_com_nxt[i_regen_stream] = 1'b1;
           state_nxt[i_regen_stream] = KEY_ADVANCE;
         end else begin
           state_nxt[i_regen_stream] = KEY_INIT;
@@ -445,6 +492,7 @@ module vt_sched_abs
         void_nxt[s]         = busy_r[s];
         taken_nxt[s]        = 1'b0;
         used_nxt[s]         = 1'b0;
+        base_com_nxt[s]     = 1'b0;
       end
     end
 
@@ -478,6 +526,7 @@ module vt_sched_abs
       void_r         <= '0;
       taken_r        <= '0;
       used_r         <= '0;
+      base_com_r     <= '0;
       scan_r         <= '0;
       scan_even_r    <= 1'b0;
       flush_r        <= 1'b0;
@@ -491,6 +540,7 @@ module vt_sched_abs
       void_r         <= void_nxt;
       taken_r        <= taken_nxt;
       used_r         <= used_nxt;
+      base_com_r     <= base_com_nxt;
       scan_even_r    <= !scan_even_r;
       if (scan_even_r) begin
         scan_r <= scan_r + 1'b1;
@@ -499,9 +549,6 @@ module vt_sched_abs
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    tkey_r <= tkey_nxt;
-  end
 
   // OUTPUTS
   always_comb begin
@@ -525,7 +572,7 @@ module vt_sched_abs
     end
   end
 
-  assign o_read_tkey = tkey_r[i_read_stream];
+
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -533,6 +580,18 @@ module vt_sched_abs
   else $error("vt_sched_abs: operation on a busy stream");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) apply_done |-> busy_r[apply_stream])
   else $error("vt_sched_abs: search result for an idle stream");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && key_we |-> (issue_stream != s4_stream))
+  else $error("vt_sched_abs: next key read while it is written");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take && key_we |-> (i_take_stream != s4_stream))
+  else $error("vt_sched_abs: next key picked while it is written");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_take
+  ) |-> (i_read_stream == $past(
+      i_take_stream
+  )))
+  else $error("vt_sched_abs: next key read for a stream other than the one picked");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_take && (kind_r[i_take_stream] == KIND_ABSOLUTE) |-> (state_r[i_take_stream] == KEY_READY))
   else $error("vt_sched_abs: absolute-time stream picked without a key");

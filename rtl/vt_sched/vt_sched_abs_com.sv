@@ -14,7 +14,7 @@ module vt_sched_abs_com
     input  tod_t                  i_skip_key,
     input  logic                  i_read_valid,
     input  logic [  TX_SID_W-1:0] i_read_stream,
-    output tod_t                  o_key           // two cycles after the read
+    output tod_t                  o_key           // in the cycle after the read
 );
 
   // Released and skipped keys go to RAMs of their own, so that a search
@@ -29,7 +29,6 @@ module vt_sched_abs_com
   tod_t                  rel_fwd_key_r;
   tod_t                  skip_fwd_key_r;
   logic                  use_skip_r;
-  tod_t                  key_r;
 
   // KEY RAMS
   vt_ram_1r1w #(
@@ -87,15 +86,13 @@ module vt_sched_abs_com
   end
 
   // READ
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     if (use_skip_r) begin
-      key_r <= skip_fwd_r ? skip_fwd_key_r : tod_t'(skip_rdata);
+      o_key = skip_fwd_r ? skip_fwd_key_r : tod_t'(skip_rdata);
     end else begin
-      key_r <= rel_fwd_r ? rel_fwd_key_r : tod_t'(rel_rdata);
+      o_key = rel_fwd_r ? rel_fwd_key_r : tod_t'(rel_rdata);
     end
   end
-
-  assign o_key = key_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
