@@ -1795,6 +1795,20 @@ module tb_sched #(
     check_skip_count(110, "start skip");
     $display("start skip: %0d indices", abs_skips[110]);
 
+    // A START 2.2 s back at 0.5 ns with STOP just passed counts every index
+    // before the limit, more than 2^32, and sends nothing.
+    abs_setup(112, 64, tod_units - ns_units(2_200_000_000), 64'h8000_0000);
+    shadow_cfg[112].stop_at = 1;
+    shadow_cfg[112].stop_time = tod_of((tod_units - ns_units(1_000)) & ~64'hFFFF_FFFF);
+    do_commit();
+    wait_refresh();
+    abs_start_cmd(112);
+    abs_known[112] = 1;
+    abs_skips[112] = 64'hFFFF_FFFF;
+    wait_cycles(3000);
+    check_skip_count(112, "saturated count");
+    if (abs_sent[112] != 0) sb.fail($sformatf("saturated count: stream 112 sent %0d frames", abs_sent[112]));
+    if (running[112]) sb.fail("saturated count: stream 112 runs past STOP");
 
     // A forward step of 1 ms skips every index in between, a backward step of
     // 20 us holds the next frames until their keys come round again while the
@@ -1859,6 +1873,7 @@ module tb_sched #(
     for (int s = 0; s < STREAMS; s++) abs_on[s] = 0;
     $display("absolute: %0d frames in all, %0d placed late", abs_frames, abs_late);
   endtask
+
 
 
   // A start written just before a commit acts as if before it: it looks at
