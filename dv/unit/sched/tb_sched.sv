@@ -1875,6 +1875,49 @@ module tb_sched #(
   endtask
 
 
+  // A start of 256 absolute-time streams by one command, with START about 1 s
+  // back at 4 us, skips about 250,000 indices a stream (18 bits). Every
+  // stream is resolved within the bound, so its first frame is keyed before
+  // T(e + B) plus 2,400 ns plus one period.
+  task automatic test_abs256();
+    longint unsigned period;
+    longint unsigned bound;
+    longint unsigned limit;
+    longint unsigned first_key;
+    longint unsigned last_first;
+    clear_cfg();
+    stop_all();
+    abs_late = 0;
+    tod_units = ns_units(2_000_000_000);
+    wait_cycles(10);
+    period = ns_units(4000);
+    for (int s = 0; s < STREAMS; s++) begin
+      abs_setup(s, 64, tod_units - ns_units(1_000_000_000) + ns_units(13 * s) + 64'(s), period);
+    end
+    do_commit();
+    wait_refresh();
+    for (int s = 0; s < STREAMS; s++) abs_started(s);
+    bound = 512 + 17 * (2 * 18 + 24);
+    limit = tod_units + (16 + bound) * increment + START_SKIP_UNITS + period;
+    send_cmd(SCMD_START, 1, 0, 0);
+    wait_cycles(bound + 4000);
+    last_first = 0;
+    for (int s = 0; s < STREAMS; s++) begin
+      first_key = abs_start[s] + abs_skips[s] * abs_period[s];
+      if (!abs_known[s] || (abs_sent[s] == 0)) begin
+        sb.fail($sformatf("256 absolute-time starts: stream %0d sent nothing", s));
+      end else if (first_key >= limit) begin
+        sb.fail($sformatf("256 absolute-time starts: stream %0d first key %0d ns after the bound",
+                          s, (first_key - limit) >> 32));
+      end
+      if (first_key > last_first) last_first = first_key;
+      check_skip_count(s, "256 absolute-time starts");
+    end
+    $display("256 absolute-time starts: last first key %0d ns before the bound, %0d frames placed late",
+             (limit - last_first) >> 32, abs_late);
+    stop_all();
+    for (int s = 0; s < STREAMS; s++) abs_on[s] = 0;
+  endtask
 
   // A start written just before a commit acts as if before it: it looks at
   // ENABLE in the bank that was active, and the commit then applies to the
@@ -1971,11 +2014,13 @@ module tb_sched #(
         test_burst();
         test_timed();
         test_absolute();
+        test_abs256();
         test_order();
       end
       "order": test_order();
       "timed": test_timed();
       "absolute": test_absolute();
+      "abs256": test_abs256();
       "lengths": test_lengths();
       "burst": test_burst();
       "line_rate": test_line_rate();
