@@ -212,6 +212,24 @@ and fixed.
      - High
      - Both are written as one balanced XOR tree per CRC bit.
      - Synthesis of each unit alone
+   * - The scheduler alone synthesized to 741,746 cells and 112,478
+       registers, about two thirds of the engine, because the absolute-time
+       next keys (256 x 96 bits) sat in flip-flops behind 256-way
+       multiplexers.
+     - Medium
+     - The next keys are kept in two RAM copies written only by the key
+       pipeline, one read when an operation is issued and one when the
+       generator picks the stream, each a cycle ahead of its use. After a
+       reload or a skip the operation reads its base from the committed-key
+       RAMs, also at the issue. The configuration cache, the committed keys
+       and the skip counts were already in RAMs. What stays in flip-flops is
+       what the operation pick and the outputs look at for all 256 streams in
+       every cycle: the kind and key state of each stream, its busy, void,
+       taken, used, load, limit, base and SET or STEP flags and its two
+       configuration flags (16 bits a stream), and the flags that clear a skip count or mark the skipped key
+       as the later one, which are set for many streams in one cycle by a
+       start command.
+     - Synthesis of the scheduler alone
 
 Header modifiers and IPv4 correction
 ------------------------------------
@@ -517,8 +535,15 @@ issues.
        (about 85 frames up to 86 us late for 256 streams at 1 us and a STEP
        of +1 s).
      - High
-     - Open. The search takes up to about 600 cycles a stream.
-     - None
+     - Sixteen search units side by side take the streams as they come, each
+       in at most 2b + 3 cycles for a count of b bits, and loads and searches
+       go ahead of ordinary key work. The skip limit is taken when a stream's
+       search begins, so a key that passed while the stream waited is skipped
+       and counted. Every stream of one event is resolved within
+       512 + 17 (2b + 24) cycles, never more than 4,096.
+     - ``unit_abs_search`` (results and cycles of the units), ``unit_sched``
+       (256 starts against the bound, SET and STEP reloads),
+       ``top_sched_abs_step.1``, ``top_sched_abs_commit.1``
    * - R3-3
      - A commit that shortened ABS_PERIOD sent every key that had already
        passed as soon as the port allowed, a late burst.
@@ -612,8 +637,10 @@ issues.
      - The 32-bit ABS_SKIP_COUNT wraps in an ordinary set-up, for example a
        START of 0 with the time of day on PTP time.
      - Low
-     - Open. The count stays 32 bits and wraps.
-     - None
+     - ABS_SKIP_COUNT saturates at 2^32 - 1 until a start command or a
+       transmit reset clears it.
+     - ``unit_abs_search`` (saturated counts of the units), ``unit_sched``
+       (a start that skips more than 2^32 indices)
    * - R3-15
      - Whether indices at or after STOP count as skipped was open.
      - Low
