@@ -92,6 +92,11 @@
   endfunction
 
   // First key index at or after a time of day
+  // ABS_SKIP_COUNT after a number of skipped indices, saturating at 2^32 - 1
+  static function bit [31:0] skip_count(longint unsigned skipped);
+    return (skipped >= 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(skipped);
+  endfunction
+
   static function longint unsigned abs_index_at(tb_stream_cfg c, bit [127:0] time_units);
     bit [127:0] start = c.start_time();
     bit [127:0] period = c.abs_period();

@@ -12,7 +12,7 @@
                                     ns_units(ABS_START_SKIP_NS));
     tb_report::check(k == k_last, $sformatf(
                      "[sched] test setup: stream %0d skips %0d or %0d", stream, k, k_last));
-    env.model.abs_skips[stream] = 32'(k);
+    env.model.abs_skips[stream] = tb_model::skip_count(k);
   endtask
 
   // Released frame of a stream with the given frame number, or null
@@ -218,7 +218,7 @@
     env.tx_sb.trim_stream(1);
     env.wait_cycles(500);
     print_sched_summary();
-    check_skip_count(1, 32'(next_k - 2));
+    check_skip_count(1, tb_model::skip_count(next_k - 2));
     tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
                      "frames missing or extra after the SETs");
     env.check_port_counters(0);  // the seconds moved
@@ -346,7 +346,7 @@
     more = tb_model::abs_skip(g5, env.tod.at(env.bus.last_write_resp_cycle + 16 + 256));
     tb_report::check(k == 5 && more == 0, $sformatf(
                      "[sched] test setup: stream 5 skips %0d and %0d more", k, more));
-    env.model.abs_skips[5] = 32'(k);
+    env.model.abs_skips[5] = tb_model::skip_count(k);
     void'(env.model.sched_plan(g5, 20, fresh));
     replace_stream(5, fresh);
     fresh = {};
@@ -356,7 +356,7 @@
                                              ABS_START_LOAD_CYCLES) + ns_units(ABS_START_SKIP_NS));
     tb_report::check(k == 3 && more == 0, $sformatf(
                      "[sched] test setup: stream 4 skips %0d and %0d more", k, more));
-    env.model.abs_skips[4] = 32'(k);
+    env.model.abs_skips[4] = tb_model::skip_count(k);
     void'(env.model.sched_plan(g4, 20, fresh));
     replace_stream(4, fresh);
 
@@ -636,7 +636,7 @@
     plan = {};
     resume_abs(1, 2, k, 3, plan);
     replace_stream(1, plan);
-    env.model.abs_skips[1] = 32'(k - 2);
+    env.model.abs_skips[1] = tb_model::skip_count(k - 2);
     wait_gated(4, 100000);
     check_skip_count(1, env.model.abs_skips[1]);
 
@@ -872,7 +872,7 @@
     tb_report::check(k > 64'd999_999_999_900 && tb_model::abs_index_at(
                      env.model.cfg[1], env.tod.at(applied) + ns_units(4000)) == k,
                      $sformatf("[sched] test setup: index %0d after the STEP", k));
-    env.model.abs_skips[1] = 32'(k);
+    env.model.abs_skips[1] = tb_model::skip_count(k);
     plan = {};
     resume_abs(1, 0, k, 3, plan);
     expect_more(plan);

@@ -328,7 +328,7 @@
     plan = {};
     plan_frames(6, 0, 8, plan, skip_low);
     expect_more(plan);
-    env.model.abs_skips[6] = 32'(skip_low);
+    env.model.abs_skips[6] = tb_model::skip_count(skip_low);
 
     while (tod_now() < env.model.cfg[4].stop_time() + ns_units(3000)) env.wait_cycles(100);
     env.regs.check_read(REG_STREAM_RUNNING, 32'h20, 32'h30, "stream 4 after its stop time");
@@ -546,7 +546,7 @@
     next_k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
     tb_report::check(tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(4000))
                      == next_k, "[sched] test setup: a key less than 4 us after the step");
-    skips = 32'(next_k - abs_sent);
+    skips = tb_model::skip_count(next_k - abs_sent);
     plan = {};
     resume_abs(1, abs_sent, next_k, 1, plan);
     replace_stream(1, plan);
@@ -559,7 +559,7 @@
     next_k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied));
     tb_report::check(tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(4000))
                      == next_k, "[sched] test setup: a key less than 4 us after the step");
-    skips = 32'(next_k - abs_sent);
+    skips = tb_model::skip_count(next_k - abs_sent);
     plan = {};
     resume_abs(1, abs_sent, next_k, 1, plan);
     replace_stream(1, plan);
@@ -774,7 +774,7 @@
         longint unsigned k = tb_model::abs_index_at(env.model.cfg[s], env.tod.at(first) +
                                                     ns_units(ABS_START_SKIP_NS));
         tb_report::check(k == jump[phase], $sformatf("[sched] test setup: stream %0d skips %0d", s, k));
-        env.model.abs_skips[s] = 32'(k);
+        env.model.abs_skips[s] = tb_model::skip_count(k);
         resume_abs(s, 0, k, frames, plan);
       end
       expect_more(plan);
