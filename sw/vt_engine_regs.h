@@ -115,6 +115,8 @@
 #define VT_MIX_WEIGHT_MASK          0x000000FFu
 #define VT_ABS_SKIP_SELECT          0x140u
 #define VT_ABS_SKIP_COUNT           0x144u
+/* ABS_SKIP_COUNT saturates here until a start or a transmit reset */
+#define VT_ABS_SKIP_COUNT_MAX       0xFFFFFFFFu
 
 /* PORT COUNTERS */
 #define VT_CNT_TX_FRAMES            0u
