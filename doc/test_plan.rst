@@ -393,11 +393,19 @@ Unit testbenches
    * - ``sched``
      - Launch queue order with ties, keys per mode, provisional generation
        across stop, restart and commit, the hold rule, one release per two
-       cycles from one stream, a commit with 256 streams running
+       cycles from one stream, a commit with 256 streams running,
+       absolute-time skips at a start and at the reloads after SET and STEP,
+       a saturated skip count, 256 absolute-time starts against the
+       resolution bound
    * - ``sched_pick``
      - The schedule-time wrap case of ``sched`` with stream 0 started one
        column off its 84-byte frame grid, beside a rate and a stepped stream:
        the least lead at release stays within eight words of the lookahead
+   * - ``abs_search``
+     - The sixteen skip search units against a model in fraction units:
+       periods from one fraction unit to days, distances up to 2^31 s, counts
+       up to 92 bits and saturated ones, one search a cycle with stalled
+       results, and the cycles of a lone search against ``2b + 3``
    * - ``tx_enc``
      - Port rule and DIC against a model, frame bytes, FCS, signature stamp
        and CRC, the 64-byte pattern, keys inside the previous frame, resets
