@@ -179,14 +179,23 @@ module vt_sched_abs
 
   // OPERATION PICK
   // Work that may start a search waits for a free search unit, counting the
-  // operations already on their way to one.
+  // operations already on their way to one. The count is registered to keep
+  // the search units off the pick's path, so it can miss the operation
+  // issued in the cycle before. That operation then finds no free unit and
+  // waits in KEY_SKIP to be issued again.
   logic [TX_STREAMS-1:0] want;
   logic [TX_STREAMS-1:0] urgent;
   logic [    FREE_W-1:0] search_free;
   logic [           2:0] limited_count;
-  logic                  search_credit;
+  logic                  search_credit_r;
 
-  assign search_credit = (search_free > FREE_W'(limited_count));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_credit_r <= 1'b0;
+    end else begin
+      search_credit_r <= (search_free > FREE_W'(limited_count));
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < TX_STREAMS; s++) begin
@@ -194,7 +203,7 @@ module vt_sched_abs
           ((state_r[s] == KEY_INIT) || (state_r[s] == KEY_ADVANCE) ||
            (state_r[s] == KEY_CONVERT) || (state_r[s] == KEY_RETRY) ||
            (state_r[s] == KEY_SKIP)) &&
-          (search_credit || (!limited_r[s] && (state_r[s] != KEY_SKIP)));
+          (search_credit_r || (!limited_r[s] && (state_r[s] != KEY_SKIP)));
       urgent[s] = want[s] && load_r[s];
     end
   end
