@@ -229,7 +229,8 @@ and fixed.
        configuration flags (16 bits a stream), and the flags that clear a skip count or mark the skipped key
        as the later one, which are set for many streams in one cycle by a
        start command.
-     - Synthesis of the scheduler alone
+     - ``make synth_units`` (the scheduler alone: 665,575 cells, 97,540
+       registers, 128 macros)
 
 Header modifiers and IPv4 correction
 ------------------------------------
