@@ -268,21 +268,13 @@ module vt_sched_abs
   end
 
   // CONVERTER
-  // A slew that speeds the time of day up is taken into the increment and a
-  // slowing one is left out, so the predicted column is never late.
-  logic   [INC_NS_W+FRAC_W-1:0] fast_inc_r;
-  logic                         conv_valid;
-  logic                         conv_flag;
-  logic   [       TX_SID_W-1:0] conv_stream;
-  logic                         conv_near;
-  stime_t                       conv_key;
+  logic                  conv_valid;
+  logic                  conv_flag;
+  logic   [TX_SID_W-1:0] conv_stream;
+  logic                  conv_near;
+  stime_t                conv_key;
 
-  wire                          unused_conv_flag = conv_flag;
-
-  always_ff @(posedge i_clk) begin
-    fast_inc_r <= {i_inc_ns, i_inc_frac} +
-        ((i_slew_active && !i_slew_frac[FRAC_W-1]) ? (INC_NS_W + FRAC_W)'(i_slew_frac) : '0);
-  end
+  wire                   unused_conv_flag = conv_flag;
 
   vt_sched_tconv u_conv (
       .i_clk        (i_clk),
@@ -293,10 +285,10 @@ module vt_sched_abs
       .i_target     (s4_key),
       .i_now        (i_tod),
       .i_stime      (i_stime),
-      .i_inc_ns     (fast_inc_r[INC_NS_W+FRAC_W-1:FRAC_W]),
-      .i_inc_frac   (fast_inc_r[FRAC_W-1:0]),
-      .i_slew_active(1'b0),
-      .i_slew_frac  ('0),
+      .i_inc_ns     (i_inc_ns),
+      .i_inc_frac   (i_inc_frac),
+      .i_slew_active(i_slew_active),
+      .i_slew_frac  (i_slew_frac),
       .o_valid      (conv_valid),
       .o_row        (conv_stream),
       .o_flag       (conv_flag),
