@@ -566,6 +566,9 @@ class tb_tests_an;
     int first_unit = 4;
     longint unsigned expected_hist[LAT_BINS];
     base.setup_traffic();
+    // Columns a hair over 0.64 ns, so that 25 columns of delay are never
+    // below 16 ns in the stamps. At the reset increment they are just under.
+    env.regs.write(REG_TOD_INC_FRAC, 32'h8F5C_28F8);
     env.channel.set_rates(0, 0, 0, 0);
     for (int i = 0; i < LAT_EDGES; i++) edges[i] = 32'(16 * (first_unit + 2 * i));
     set_edges(edges);
