@@ -13,6 +13,7 @@ package tb_pkg;
   `include "tb_model_cap.svh"
   `include "tb_wire.svh"
   `include "tb_scoreboard.svh"
+  `include "tb_sched_rec.svh"
   `include "tb_seq_checker.svh"
   `include "tb_env.svh"
   typedef class tb_tests_an;

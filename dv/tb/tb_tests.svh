@@ -96,6 +96,13 @@ class tb_tests;
       "sched_cmd_order": test_sched_cmd_order();
       "sched_abs_start_step": test_sched_abs_start_step();
       "sched_release_rate": test_sched_release_rate();
+      "line_rate_mix": test_line_rate_mix();
+      "sched_cmd_race": test_sched_cmd_race();
+      "sched_abs_step_all": test_sched_abs_step_all();
+      "sched_abs_set_all": test_sched_abs_set_all();
+      "sched_abs_start_past": test_sched_abs_start_past();
+      "sched_abs_commit_all": test_sched_abs_commit_all();
+      "sched_abs_skip_sat": test_sched_abs_skip_sat();
       default: begin
         tb_tests_an analyzer_tests = new(this);
         bit known;
@@ -108,6 +115,7 @@ class tb_tests;
 
   `include "tb_tests_sched.svh"
   `include "tb_tests_abs.svh"
+  `include "tb_tests_sched2.svh"
 
   // COMMON SETUP
   task setup_traffic(int sig_offset = 0, bit [31:0] first_seq = 0);

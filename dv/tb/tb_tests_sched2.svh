@@ -1,0 +1,693 @@
+  // LINE RATE WITH STREAMS OFF THEIR FRAME GRIDS
+  // Fixed-gap streams of 64-byte frames share the port at line rate: stream i keys frame j at
+  // the column at or before 84 (i + N j), so every stream sits on its own column phase and the
+  // merged keys never wait behind the port rule. Frames, starts and idle bytes are the model's.
+  task test_line_rate_mix();
+    int frames;
+    int n_streams;
+    int per_stream;
+    longint unsigned base;
+    longint unsigned span;
+    longint unsigned keys[$];
+    int streams[$];
+    int counts[$];
+    int stream_ids[8] = '{0, 37, 1, 200, 64, 5, 255, 128};
+    real rate;
+    real gap;
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = 40000;
+    if (!$value$plusargs("STREAMS=%d", n_streams)) n_streams = 4;
+    per_stream = frames / n_streams;
+    frames = per_stream * n_streams;
+    env.loop_on = 0;
+    setup_traffic();
+    env.set_port_ipg(12);
+    for (int i = 0; i < n_streams; i++)
+      env.program_stream(stream_ids[i], fixed_gap_cfg(64, 84 * n_streams - 72, per_stream,
+                                                      32'(i << 24), i % 4));
+    commit_sched();
+    base = env.safe_start_key(1500) & ~longint'(WORD_BYTES - 1);
+    for (int i = 0; i < n_streams; i++) begin
+      streams.push_back(stream_ids[i]);
+      keys.push_back(base + longint'(84 * i) & ~longint'(COLUMN_BYTES - 1));
+      counts.push_back(per_stream);
+      $display("[line_rate] stream %0d: first key %0d, column phase %0d", stream_ids[i],
+               keys[i], (keys[i] % WORD_BYTES) / COLUMN_BYTES);
+    end
+    expect_streams(streams, keys, counts);
+    // starts written last to first, so that every command acts before the first key
+    for (int i = n_streams - 1; i >= 0; i--) env.start_stream(streams[i], keys[i]);
+    env.drain(frames * 84 / 16 + 20000);
+    env.print_tx_summary();
+    tb_report::check(env.tx_sb.matched == frames, $sformatf(
+                     "%0d frames sent, model %0d", env.tx_sb.matched, frames));
+    tb_report::check(env.tx_sb.dic_max <= 7, "deficit idle count above 7");
+    span = env.tx_sb.port_end - env.tx_mon.first_start;
+    gap  = real'(env.tx_sb.idle_bytes) / real'(frames - 1);
+    rate = real'(frames) / (real'(span + 12) * 0.08e-9);
+    $display("[line_rate] %0d streams: idle bytes %0d over %0d gaps, average gap %0.6f bytes",
+             n_streams, env.tx_sb.idle_bytes, frames - 1, gap);
+    $display("[line_rate] measured %0.1f frames/s, line rate 148809523.8 frames/s", rate);
+    tb_report::check(env.tx_sb.idle_bytes >= 64'd12 * longint'(frames - 1) - 7 &&
+                     env.tx_sb.idle_bytes <= 64'd12 * longint'(frames - 1) + 7,
+                     "long-run gap differs from PORT_IPG by more than the DIC bound");
+    env.wait_cycles(100);
+    tb_report::check(env.tx_mon.frames == frames, "frames after the last expected one");
+    env.check_port_counters();
+  endtask
+
+  // STREAM COMMANDS AND A COMMIT BACK TO BACK
+  // Commands written with no idle cycle between them, behind up to five stops of idle streams
+  task race_write(bit [19:0] addr, bit [31:0] data);
+    env.regs.write(addr, data, RESP_OKAY, 1);
+  endtask
+
+  task race_fillers(int count, bit all_first);
+    for (int i = 0; i < count; i++)
+      race_write(REG_STREAM_CMD, {15'd0, all_first && i == 0, 6'd0, 2'(STREAM_OP_STOP), 8'(100 + i)});
+  endtask
+
+  task race_cmd(int stream, int op);
+    race_write(REG_STREAM_CMD, {22'd0, 2'(op), 8'(stream)});
+  endtask
+
+  task race_commit(output longint unsigned response);
+    race_write(REG_CMD, CMD_STREAM_COMMIT);
+    response = env.bus.last_write_resp_cycle;
+    env.model.mix_len = mix_shadow_len;
+    env.model.mix_weight = mix_shadow_weight;
+  endtask
+
+  function tb_stream_cfg race_cfg(int length, int gap, bit [31:0] first_seq, bit enable);
+    tb_stream_cfg c = fixed_gap_cfg(length, gap, 0, first_seq, 1);
+    c.word[W_GEN_CTRL][8] = enable;
+    return c;
+  endfunction
+
+  // STREAM COMMANDS AND COMMITS IN WRITE ORDER, AT THE RACE
+  // Each trial writes a start and a STREAM_COMMIT back to back while stream 9 is running and
+  // being released, with ENABLE flipped by the commit:
+  //   0: START(9), COMMIT      the start reads the old bank and the commit applies to it
+  //   1: COMMIT, START(9)      the start reads the new bank
+  //   2: START(20), COMMIT, START(21), with stream 9 running through the commit
+  //   3: STOP(9), START(9), COMMIT
+  // Up to five stops of idle streams are queued ahead, in every other group of trials led by a
+  // stop of every stream, so that the start can still wait in the command queue when the
+  // commit acts.
+  task test_sched_cmd_race();
+    localparam int RUNNER = 9;
+    localparam int FIRST = 20;
+    localparam int SECOND = 21;
+    tb_stream_cfg base_cfg;
+    tb_stream_cfg c;
+    int trials;
+    bit enable_pair = 1;
+    if (!$value$plusargs("TRIALS=%d", trials)) trials = 24;
+    env.loop_on = 0;
+    setup_traffic();
+    base_cfg = race_cfg(64, 300, 32'h0100_0000, 1);
+    env.program_stream(FIRST, race_cfg(128, 700, 32'h0200_0000, enable_pair));
+    env.program_stream(SECOND, race_cfg(96, 900, 32'h0300_0000, enable_pair));
+    for (int trial = 0; trial < trials; trial++) begin
+      tb_tx_desc plan[$];
+      tb_tx_desc fresh[$];
+      tb_sched_gen g;
+      int kind = trial % 4;
+      int fillers = (trial / 4) % 6;
+      bit all_first = fillers > 0 && (trial / 4) % 2 == 1;
+      int runner;
+      longint unsigned key;
+      longint unsigned race_key;
+      longint unsigned placeholder;
+      longint unsigned response;
+      longint unsigned acted;
+      bit [31:0] running;
+
+      // stream 9 running on the old bank
+      env.program_stream(RUNNER, base_cfg);
+      commit_sched();
+      key = env.safe_start_key();
+      plan_frames(RUNNER, key, 400, plan);
+      expect_more(plan);
+      env.start_stream(RUNNER, key);
+      env.wait_cycles(200 + (trial * 53) % 197);
+      if (kind == 1) begin
+        // ENABLE cleared by a commit that changes nothing else
+        c = base_cfg.copy();
+        c.word[W_GEN_CTRL][8] = 0;
+        env.program_stream(RUNNER, c);
+        commit_sched();
+      end
+
+      // shadow bank for the race
+      case (kind)
+        0, 3: env.program_stream(RUNNER, race_cfg(64 + 40 * (trial % 5), 260 + 8 * trial,
+                                                  32'(trial << 20), 0));
+        1: env.program_stream(RUNNER, base_cfg);
+        default: begin
+          env.program_stream(FIRST, race_cfg(128, 700, 32'h0200_0000 + 32'(trial), !enable_pair));
+          env.program_stream(SECOND, race_cfg(96, 900, 32'h0300_0000 + 32'(trial), !enable_pair));
+        end
+      endcase
+      race_key = env.safe_start_key(700);
+      env.regs.set_start_key((kind == 2) ? race_key : 0);
+
+      // the race
+      env.bus.random_timing = 0;
+      placeholder = env.now_stime() + START_LEAD_BYTES;
+      race_fillers(fillers, all_first);
+      case (kind)
+        0: begin
+          race_cmd(RUNNER, STREAM_OP_START);
+          race_commit(response);
+        end
+        1: begin
+          race_commit(response);
+          race_cmd(RUNNER, STREAM_OP_START);
+        end
+        2: begin
+          race_cmd(FIRST, STREAM_OP_START);
+          race_commit(response);
+          race_cmd(SECOND, STREAM_OP_START);
+        end
+        default: begin
+          race_cmd(RUNNER, STREAM_OP_STOP);
+          race_cmd(RUNNER, STREAM_OP_START);
+          race_commit(response);
+        end
+      endcase
+      env.bus.random_timing = 1;
+
+      // expected frames: a restart of stream 9 at the command time plus the lead, or one of
+      // streams 20 and 21 at START_KEY
+      runner = (kind != 2) ? RUNNER : (enable_pair ? FIRST : SECOND);
+      if (all_first) env.tx_sb.stop_stream(RUNNER);
+      if (kind != 2) begin
+        env.tx_sb.stop_stream(RUNNER);
+        g = env.model.sched_start(RUNNER, placeholder, vif.cyc);
+        void'(env.model.sched_plan(g, 200, fresh));
+        foreach (fresh[i]) fresh[i].floating = 1;
+        env.tx_sb.float_delta = '1;
+      end else begin
+        g = env.model.sched_start(runner, race_key, vif.cyc);
+        void'(env.model.sched_plan(g, 200, fresh));
+      end
+      expect_more(fresh);
+      env.wait_cycles(20);
+      env.regs.read(REG_STREAM_RUNNING, running);
+      tb_report::check(running[RUNNER] == (kind != 2 || !all_first) &&
+                       running[FIRST] == (kind == 2 && enable_pair) &&
+                       running[SECOND] == (kind == 2 && !enable_pair), $sformatf(
+                       "[sched] trial %0d kind %0d: STREAM_RUNNING 0x%08x after the race",
+                       trial, kind, running));
+      env.wait_cycles(START_LEAD_BYTES / WORD_BYTES + 1200);
+      if (kind != 2) begin
+        if (env.tx_sb.float_delta == '1) begin
+          tb_report::error($sformatf("[sched] trial %0d: the restart of stream 9 sent no frame",
+                                     trial));
+        end else begin
+          acted = (placeholder - START_LEAD_BYTES + env.tx_sb.float_delta) / WORD_BYTES;
+          $display("[sched] trial %0d kind %0d fillers %0d%s: commit response in cycle %0d, start keyed from cycle %0d",
+                   trial, kind, fillers, all_first ? " (all)" : "", response, acted);
+        end
+      end else begin
+        $display("[sched] trial %0d kind 2 fillers %0d%s: stream %0d started, commit response in cycle %0d",
+                 trial, fillers, all_first ? " (all)" : "", runner, response);
+        enable_pair = !enable_pair;
+      end
+
+      // both streams stopped before the next trial
+      env.regs.stream_cmd(RUNNER, STREAM_OP_STOP);
+      env.regs.stream_cmd(runner, STREAM_OP_STOP);
+      env.tx_sb.stop_stream(RUNNER);
+      env.tx_sb.stop_stream(runner);
+      env.wait_cycles(1500);
+      env.tx_sb.trim_stream(RUNNER);
+      env.tx_sb.trim_stream(runner);
+      tb_report::check(env.tx_sb.expected.size() == 0, $sformatf(
+                       "[sched] trial %0d: %0d frames still expected", trial,
+                       env.tx_sb.expected.size()));
+    end
+    print_sched_summary();
+    env.regs.check_read(REG_STREAM_RUNNING, 0, '1, "STREAM_RUNNING after the trials");
+    tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
+    env.check_port_counters();
+  endtask
+
+  // 256 ABSOLUTE-TIME STREAMS
+  tb_sched_rec abs_rec;
+  bit [31:0] abs_counts[NUM_TX_STREAMS];
+  bit [127:0] abs_first_key[NUM_TX_STREAMS];  // key of the first frame after the event
+  longint unsigned abs_first_cycle[NUM_TX_STREAMS];  // and its launch cycle
+
+  // Bits of a count, at least one
+  static function int count_bits(longint unsigned count);
+    int b = 1;
+    while (b < 64 && (count >> b) != 0) b++;
+    return b;
+  endfunction
+
+  // Cycles within which every stream loaded by one event is resolved
+  static function longint unsigned resolve_bound(longint unsigned largest_count);
+    return 512 + 17 * (2 * longint'(count_bits(largest_count)) + 24);
+  endfunction
+
+  function bit [127:0] abs_period_arg(longint unsigned fallback_ns);
+    longint unsigned period_ns;
+    if (!$value$plusargs("PERIOD_NS=%d", period_ns)) period_ns = fallback_ns;
+    return ns_units(period_ns);
+  endfunction
+
+  // Every stream in mode 3 with 64-byte frames, keys spread evenly over one period
+  task abs_all_program(bit [127:0] start, bit [127:0] period);
+    env.bus.random_timing = 0;
+    for (int s = 0; s < NUM_TX_STREAMS; s++) begin
+      tb_stream_cfg c = new();
+      c.set_absolute(64, start + (period / NUM_TX_STREAMS) * s, period);
+      c.word[W_FIRST_SEQ] = 32'(s << 20);
+      c.set_builder(1, 1, 0, s % 4, (s % 4 == 1) ? 46 : 42, 0, 31'(s + 1));
+      env.program_stream(s, c);
+    end
+    env.bus.random_timing = 1;
+  endtask
+
+  task abs_all_counts();
+    for (int s = 0; s < NUM_TX_STREAMS; s++) begin
+      env.regs.write(REG_ABS_SKIP_SELECT, s);
+      env.regs.read(REG_ABS_SKIP_COUNT, abs_counts[s]);
+    end
+  endtask
+
+  // The scoreboard cannot follow the launch order of an overbooked port, so frames are only
+  // recorded from here on and checked by abs_all_check
+  function void abs_all_record();
+    abs_rec = new(env.model, env.model.cfg[0]);
+    env.tx_mon.sinks = {abs_rec};
+  endfunction
+
+  // Waits until every stream has sent a frame at or after a cycle, for at most limit cycles
+  task abs_all_wait(longint unsigned from_cycle, int limit);
+    bit seen[NUM_TX_STREAMS];
+    int missing = NUM_TX_STREAMS;
+    int index = 0;
+    for (int waited = 0; missing > 0 && waited < limit; waited += 100) begin
+      env.wait_cycles(100);
+      for (; index < abs_rec.sent.size(); index++)
+      if (abs_rec.sent[index].cycle >= from_cycle && !seen[abs_rec.sent[index].stream]) begin
+        seen[abs_rec.sent[index].stream] = 1;
+        missing--;
+      end
+    end
+    tb_report::check(missing == 0, $sformatf(
+                     "[sched] %0d streams sent nothing within %0d cycles after cycle %0d",
+                     missing, limit, from_cycle));
+  endtask
+
+  // Checks every recorded frame of every stream against its key, which is
+  //   before the event: START + (j + counts_before[s]) * period_before
+  //   after it:         first key + (j - J) * period_after, J the first frame after it
+  // with the first key after the event START + (J + counts) * period for a start or a SET or
+  // STEP, and the last key before it plus (1 + counts - before) * period_after for a commit.
+  // A frame is after the event when it launches at or after split_cycle or, for a commit, at or
+  // after split_time. The first key after the event must lie at or after
+  // T(event_first) + 2,400 ns and before T(event_last + B) + 2,400 ns + period_after.
+  task abs_all_check(string what, bit [31:0] counts_before[NUM_TX_STREAMS], bit [127:0] period_before,
+                     bit [127:0] period_after, longint unsigned event_first,
+                     longint unsigned event_last, longint unsigned split_cycle,
+                     bit by_time, bit [127:0] split_time);
+    int last_j[NUM_TX_STREAMS];
+    int first_j[NUM_TX_STREAMS];
+    bit [127:0] last_pre_key[NUM_TX_STREAMS];
+    longint unsigned largest = 0;
+    longint unsigned bound;
+    longint unsigned slowest = 0;
+    int slowest_stream = 0;
+    int errors = 0;
+    real worst_late = 0.0;
+    foreach (last_j[s]) begin
+      last_j[s] = -1;
+      first_j[s] = -1;
+    end
+    foreach (abs_counts[s]) begin
+      longint unsigned added = longint'(abs_counts[s]) - longint'(counts_before[s]);
+      if (added > largest) largest = added;
+    end
+    bound = resolve_bound(largest);
+    foreach (abs_rec.sent[i]) begin
+      tb_sched_rec::sent_t f = abs_rec.sent[i];
+      tb_stream_cfg c = env.model.cfg[f.stream];
+      bit [127:0] launch = env.tod.column_units(f.cycle, f.column);
+      bit [127:0] key;
+      int j = int'(f.seq - c.word[W_FIRST_SEQ]);
+      bit later = by_time ? launch >= split_time : f.cycle >= split_cycle;
+      if (f.stream >= NUM_TX_STREAMS || (last_j[f.stream] >= 0 && j != last_j[f.stream] + 1) ||
+          (last_j[f.stream] < 0 && j < 0)) begin
+        if (errors++ < 10)
+          tb_report::error($sformatf("[sched] %s: stream %0d sends seq 0x%08x after frame %0d",
+                                     what, f.stream, f.seq, last_j[f.stream]));
+        continue;
+      end
+      last_j[f.stream] = j;
+      if (!later) begin
+        if (first_j[f.stream] >= 0 && errors++ < 10)
+          tb_report::error($sformatf("[sched] %s: stream %0d frame %0d goes back to the old keys",
+                                     what, f.stream, j));
+        key = c.start_time() + 128'(longint'(j) + longint'(counts_before[f.stream])) * period_before;
+        last_pre_key[f.stream] = key;
+      end else begin
+        if (first_j[f.stream] < 0) begin
+          first_j[f.stream] = j;
+          if (by_time) begin
+            if (j == 0) key = c.start_time() + period_after * 128'(abs_counts[f.stream]);
+            else
+              key = c.start_time() + period_before * 128'(longint'(j - 1) + longint'(counts_before[f.stream])) +
+                  period_after * 128'(1 + longint'(abs_counts[f.stream]) - longint'(counts_before[f.stream]));
+          end else
+            key = c.start_time() + period_after * 128'(longint'(j) + longint'(abs_counts[f.stream]));
+          abs_first_key[f.stream] = key;
+          abs_first_cycle[f.stream] = f.cycle;
+        end
+        key = abs_first_key[f.stream] + 128'(j - first_j[f.stream]) * period_after;
+      end
+      if (launch < key) begin
+        if (errors++ < 10)
+          tb_report::error($sformatf(
+                           "[sched] %s: stream %0d seq 0x%08x starts %0d units before its key (cycle %0d)",
+                           what, f.stream, f.seq, key - launch, f.cycle));
+      end else if (later && j == first_j[f.stream]) begin
+        real late = real'(launch - key) / 4294967296.0;
+        if (late > worst_late) worst_late = late;
+      end
+    end
+
+    // the first frame after the event: passed keys skipped, and resolved within the bound
+    for (int s = 0; s < NUM_TX_STREAMS; s++) begin
+      bit [127:0] low = env.tod.at(event_first) + ns_units(ABS_START_SKIP_NS);
+      bit [127:0] high = env.tod.at(event_last + bound) + ns_units(ABS_START_SKIP_NS) + period_after;
+      if (first_j[s] < 0) begin
+        if (errors++ < 10)
+          tb_report::error($sformatf("[sched] %s: stream %0d never ran again", what, s));
+        continue;
+      end
+      if ((abs_first_key[s] < low || abs_first_key[s] > high) && errors++ < 10)
+        tb_report::error($sformatf(
+                         "[sched] %s: stream %0d skip count %0d puts its first key %0d ns after the event, window %0d to %0d ns (bound %0d cycles)",
+                         what, s, abs_counts[s],
+                         longint'((abs_first_key[s] - env.tod.at(event_first)) >> 32),
+                         longint'((low - env.tod.at(event_first)) >> 32),
+                         longint'((high - env.tod.at(event_first)) >> 32), bound));
+      if (abs_first_cycle[s] - event_first > slowest) begin
+        slowest = abs_first_cycle[s] - event_first;
+        slowest_stream = s;
+      end
+    end
+    $display("[sched] %s: %0d frames, largest count added %0d (%0d bits), bound %0d cycles",
+             what, abs_rec.sent.size(), largest, count_bits(largest), bound);
+    $display("[sched] %s: last stream to run again is %0d, launched %0d cycles after the event; largest lateness of a first frame %0.2f ns",
+             what, slowest_stream, slowest, worst_late);
+    tb_report::check(errors == 0, $sformatf("[sched] %s: %0d errors", what, errors));
+  endtask
+
+  // Stops every stream and checks the transmit counters against the recorded frames
+  task abs_all_finish(int frames_before);
+    bit [63:0] value[PC_COUNT];
+    env.regs.stream_cmd(0, STREAM_OP_STOP, 1);
+    env.wait_cycles(3000);
+    env.regs.check_read(REG_STREAM_RUNNING, 0, '1, "STREAM_RUNNING after the stop of every stream");
+    env.regs.snapshot_counters(value);
+    tb_report::check(value[PC_TX_FRAMES] == 64'(frames_before + abs_rec.sent.size() +
+                                                 abs_rec.unreadable), $sformatf(
+                     "[counters] TX_FRAMES reads %0d, %0d frames seen", value[PC_TX_FRAMES],
+                     frames_before + abs_rec.sent.size() + abs_rec.unreadable));
+    tb_report::check(abs_rec.unreadable == 0, "[sched] frames without a signature");
+  endtask
+
+  // A SET or STEP pended over a wait that an overbooked port may stretch
+  task abs_all_tod(tb_tod_model::command_e kind, longint signed a, longint signed b,
+                   output longint unsigned response);
+    if (kind == tb_tod_model::CMD_SET) begin
+      env.regs.write(REG_TOD_SET_SEC, 32'(a));
+      env.regs.write(REG_TOD_SET_NS, 32'(b));
+    end else begin
+      env.regs.write(REG_TOD_STEP_SEC, 32'(a));
+      env.regs.write(REG_TOD_STEP_NS, 32'(b));
+    end
+    env.regs.write(REG_TOD_CMD, (kind == tb_tod_model::CMD_SET) ? TOD_CMD_SET : TOD_CMD_STEP);
+    response = env.bus.last_write_resp_cycle;
+    env.tod.pend(kind, env.bus.last_write_addr_cycle, response + 200_000, a, b);
+    $display("[sched] %s %0d %0d written, response in cycle %0d", kind.name(), a, b, response);
+  endtask
+
+  // Common start: the time of day set, one settling stream, then 256 streams keyed from
+  // start_ahead ns after the time of the start on, started together
+  task abs_all_begin(bit [127:0] period, longint signed start_ahead_ns, output int frames_before,
+                     output longint unsigned start_response);
+    bit [127:0] start;
+    env.loop_on = 0;
+    setup_traffic();
+    env.regs.write(REG_TOD_SET_SEC, 2_000);
+    env.regs.write(REG_TOD_SET_NS, 400_000_000);
+    tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 2_000, 400_000_000);
+    settle_tod();
+    frames_before = env.tx_sb.matched;
+    abs_all_program(0, period);
+    commit_sched();
+    start = (start_ahead_ns >= 0) ? tod_now() + ns_units(start_ahead_ns) :
+        tod_now() - ns_units(-start_ahead_ns);
+    for (int s = 0; s < NUM_TX_STREAMS; s++) begin
+      tb_stream_cfg c = env.model.cfg[s];
+      c.set_start_time(start + (period / NUM_TX_STREAMS) * s);
+    end
+    env.bus.random_timing = 0;
+    for (int s = 0; s < NUM_TX_STREAMS; s++)
+      for (int w = X_START_SEC; w <= X_START_FRAC; w++)
+        env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w),
+                       env.model.cfg[s].sched_ext[w]);
+    env.bus.random_timing = 1;
+    commit_sched();
+    abs_all_record();
+    env.regs.set_start_key(0);
+    env.regs.stream_cmd(0, STREAM_OP_START, 1);
+    start_response = env.bus.last_write_resp_cycle;
+  endtask
+
+  // SKIP SEARCH WITH 256 STREAMS: STEP FORWARD
+  // A STEP of +1 s with every stream running: each skips the keys the step passed, counts
+  // them, and runs again within the bound of its largest count
+  task test_sched_abs_step_all();
+    bit [127:0] period = abs_period_arg(1000);
+    bit [31:0] counts_before[NUM_TX_STREAMS];
+    int frames_before;
+    longint unsigned response;
+    longint unsigned applied;
+    abs_all_begin(period, 40_000, frames_before, response);
+    abs_all_wait(response, 100_000);
+    env.wait_cycles(2000);
+    abs_all_counts();
+    counts_before = abs_counts;
+    abs_all_tod(tb_tod_model::CMD_STEP, 1, 0, response);
+    wait_tod_placed(200_000);
+    applied = env.tod.epochs[$].cycle;
+    abs_all_wait(applied, 200_000);
+    abs_all_counts();
+    abs_all_check("STEP +1 s", counts_before, period, period, applied, applied, applied, 0, 0);
+    abs_all_finish(frames_before);
+  endtask
+
+  // SKIP SEARCH WITH 256 STREAMS: SET BACK, THEN FORWARD
+  // A SET back by 1 s holds every stream and skips nothing; a SET forward past the old time by
+  // 20 us then skips the keys passed since and every stream runs again within the bound
+  task test_sched_abs_set_all();
+    bit [127:0] period = abs_period_arg(1000);
+    bit [31:0] counts_before[NUM_TX_STREAMS];
+    bit [127:0] target;
+    bit [95:0] target_ns;
+    int frames_before;
+    int late_frames = 0;
+    longint unsigned response;
+    longint unsigned applied;
+    abs_all_begin(period, 40_000, frames_before, response);
+    abs_all_wait(response, 100_000);
+    env.wait_cycles(2000);
+    abs_all_counts();
+    counts_before = abs_counts;
+
+    // back by 1 s: nothing launches after the SET and nothing is skipped
+    target = tod_now() - ns_units(NS_PER_SEC);
+    target_ns = 96'(target >> 32);
+    abs_all_tod(tb_tod_model::CMD_SET, longint'(target_ns / NS_PER_SEC),
+                longint'(target_ns % NS_PER_SEC), response);
+    env.wait_cycles(10_000);
+    check_tod_reads();
+    tb_report::check(!env.tod.pending, "[sched] the backward SET was not placed by a read");
+    applied = env.tod.epochs[$].cycle;
+    env.wait_cycles(5000);
+    foreach (abs_rec.sent[i]) if (abs_rec.sent[i].cycle >= applied) late_frames++;
+    tb_report::check(late_frames == 0, $sformatf(
+                     "[sched] %0d frames launched after the backward SET in cycle %0d",
+                     late_frames, applied));
+    abs_all_counts();
+    foreach (abs_counts[s])
+    if (abs_counts[s] != counts_before[s])
+      tb_report::error($sformatf("[sched] stream %0d counts %0d after the backward SET, %0d before",
+                                 s, abs_counts[s], counts_before[s]));
+
+    // forward to 20 us past the time before the first SET
+    target = tod_now() + ns_units(NS_PER_SEC + 20_000);
+    target_ns = 96'(target >> 32);
+    abs_all_tod(tb_tod_model::CMD_SET, longint'(target_ns / NS_PER_SEC),
+                longint'(target_ns % NS_PER_SEC), response);
+    wait_tod_placed(200_000);
+    applied = env.tod.epochs[$].cycle;
+    abs_all_wait(applied, 200_000);
+    abs_all_counts();
+    abs_all_check("SET back 1 s and forward", counts_before, period, period, applied, applied, applied, 0,
+                  0);
+    abs_all_finish(frames_before);
+  endtask
+
+  // SKIP SEARCH WITH 256 STREAMS: START 10 S IN THE PAST
+  task test_sched_abs_start_past();
+    bit [127:0] period = abs_period_arg(1000);
+    bit [31:0] counts_before[NUM_TX_STREAMS];
+    int frames_before;
+    longint unsigned response;
+    foreach (counts_before[s]) counts_before[s] = 0;
+    abs_all_begin(period, -64'sd10_000_000_000, frames_before, response);
+    abs_all_wait(response, 200_000);
+    abs_all_counts();
+    // the command acts a few cycles after its response, taken here as at most 16
+    abs_all_check("start 10 s in the past", counts_before, period, period, response, response + 16, 0, 0,
+                  0);
+    abs_all_finish(frames_before);
+  endtask
+
+  // SKIP SEARCH WITH 256 STREAMS: A COMMIT THAT SHORTENS ABS_PERIOD
+  // Every stream runs at 2 us, which the port carries, and a commit moves all of them to the
+  // shorter period: the keys passed before each reload are skipped and counted
+  task test_sched_abs_commit_all();
+    bit [127:0] period_old = ns_units(2000);
+    bit [127:0] period = abs_period_arg(1000);
+    bit [31:0] counts_before[NUM_TX_STREAMS];
+    bit [95:0] total_ns = 96'(period >> 32);
+    int frames_before;
+    longint unsigned response;
+    longint unsigned first;
+    abs_all_begin(period_old, 40_000, frames_before, response);
+    abs_all_wait(response, 100_000);
+    env.wait_cycles(2000);
+    abs_all_counts();
+    counts_before = abs_counts;
+    env.bus.random_timing = 0;
+    for (int s = 0; s < NUM_TX_STREAMS; s++) begin
+      tb_stream_cfg c = env.model.cfg[s];
+      c.sched_ext[X_ABS_PERIOD_SEC] = 32'(total_ns / NS_PER_SEC);
+      c.sched_ext[X_ABS_PERIOD_NS] = 32'(total_ns % NS_PER_SEC);
+      c.sched_ext[X_ABS_PERIOD_FRAC] = period[31:0];
+      for (int w = X_ABS_PERIOD_SEC; w <= X_ABS_PERIOD_FRAC; w++)
+        env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
+    end
+    env.bus.random_timing = 1;
+    env.regs.write(REG_CMD, CMD_STREAM_COMMIT);
+    first = env.bus.last_write_addr_cycle;
+    response = env.bus.last_write_resp_cycle;
+    env.regs.wait_commit_idle();
+    abs_all_wait(response + 1000, 200_000);
+    abs_all_counts();
+    abs_all_check("commit to the shorter period", counts_before, period_old, period, first,
+                  response + 16, 0, 1, env.tod.at(first) + ns_units(ABS_START_SKIP_NS));
+    abs_all_finish(frames_before);
+  endtask
+
+  // SKIP COUNT BEYOND 32 BITS
+  // Starts 10^10, 2^32 + 5 and 2^32 - 3 periods in the past: the first two counts saturate at
+  // 2^32 - 1, the third is exact, and every stream goes on from the index after its skips
+  task test_sched_abs_skip_sat();
+    tb_tx_desc plan[$];
+    bit [127:0] periods[3];
+    longint unsigned behind[3] = '{64'd10_000_000_000, 64'h1_0000_0005, 64'hFFFF_FFFD};
+    longint unsigned k[3];
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned key;
+    bit [127:0] base;
+    env.loop_on = 0;
+    setup_traffic();
+    env.regs.write(REG_TOD_SET_SEC, 3_000_000);
+    env.regs.write(REG_TOD_SET_NS, 0);
+    tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 3_000_000, 0);
+    settle_tod();
+
+    env.program_stream(3, fixed_gap_cfg(64, 1000, 0, 0, 2));
+    for (int s = 0; s < 3; s++) begin
+      tb_stream_cfg c = new();
+      periods[s] = ns_units(100_000 + 1_000 * s) | 128'(32'h1357_9BDF * (s + 1));
+      c.set_absolute(96 + 32 * s, 0, periods[s]);
+      c.word[W_FIRST_SEQ] = 32'(s << 24);
+      c.set_builder(1, 1, s % 2, s, (s == 1) ? 46 : 42, 0, 31'(s + 7));
+      env.program_stream(s, c);
+    end
+    commit_sched();
+    key = env.safe_start_key();
+    plan_frames(3, key, 4000, plan);
+    expect_more(plan);
+    env.start_stream(3, key);
+
+    // start times written last, 30 us after the time of the starts plus whole periods back
+    plan = {};
+    base = tod_now() + ns_units(ABS_START_SKIP_NS + 30_000);
+    for (int s = 0; s < 3; s++) begin
+      tb_stream_cfg c = env.model.cfg[s];
+      c.set_start_time(base + ns_units(3_000 * s) - 128'(behind[s]) * periods[s]);
+      for (int w = X_START_SEC; w <= X_START_FRAC; w++)
+        env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
+    end
+    commit_sched();
+    first = vif.cyc;
+    for (int s = 0; s < 3; s++) start_timed(s);
+    last = env.bus.last_write_resp_cycle + 16 + resolve_bound(64'd10_000_000_000);
+    for (int s = 0; s < 3; s++) begin
+      k[s] = tb_model::abs_index_at(env.model.cfg[s], env.tod.at(first) + ns_units(ABS_START_SKIP_NS));
+      tb_report::check(k[s] == behind[s] && tb_model::abs_index_at(
+                       env.model.cfg[s], env.tod.at(last) + ns_units(ABS_START_SKIP_NS)) == k[s],
+                       $sformatf("[sched] test setup: stream %0d skips %0d", s, k[s]));
+      resume_abs(s, 0, k[s], 4, plan);
+    end
+    expect_more(plan);
+    wait_gated(12, 200_000);
+    check_skip_count(0, 32'hFFFF_FFFF);
+    check_skip_count(1, 32'hFFFF_FFFF);
+    check_skip_count(2, 32'hFFFF_FFFD);
+
+    // a saturated count stays saturated through a STEP that skips more
+    begin
+      longint unsigned applied;
+      abs_step(0, 1_000_000, applied);
+      plan = {};
+      for (int s = 0; s < 3; s++) begin
+        longint unsigned next = tb_model::abs_index_at(env.model.cfg[s], env.tod.at(applied) +
+                                                       ns_units(ABS_START_SKIP_NS));
+        tb_report::check(next == tb_model::abs_index_at(env.model.cfg[s], env.tod.at(
+                         applied + resolve_bound(16)) + ns_units(ABS_START_SKIP_NS)), $sformatf(
+                         "[sched] test setup: a key of stream %0d next to the STEP's skip limit", s));
+        k[s] = next;
+        resume_abs(s, 4, next, 3, plan);
+        replace_stream(s, plan);
+        plan = {};
+      end
+    end
+    wait_gated(21, 200_000);
+    check_skip_count(0, 32'hFFFF_FFFF);
+    check_skip_count(1, 32'hFFFF_FFFF);
+    check_skip_count(2, 32'hFFFF_FFFF);
+    env.regs.stream_cmd(0, STREAM_OP_STOP);
+    env.regs.stream_cmd(1, STREAM_OP_STOP);
+    env.regs.stream_cmd(2, STREAM_OP_STOP);
+    env.regs.stream_cmd(3, STREAM_OP_STOP);
+    env.tx_sb.stop_stream(3);
+    env.wait_cycles(1500);
+    for (int s = 0; s < 4; s++) env.tx_sb.trim_stream(s);
+    print_sched_summary();
+    tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
+                     "frames missing or extra");
+    env.check_port_counters(0);  // the seconds moved
+  endtask
