@@ -1,6 +1,7 @@
   // SCHEDULER WORDS
   bit [31:0] sched_ext[SCHED_EXT_WORDS];  // extension words X0 to X15
   bit sched_ext_on;  // written to the table with the main words
+  static bit [31:0] wrap_pivot = 0;  // seconds below it lie after the 2^32 s wrap
 
   function int burst_len();
     return (word[W_BURST_LEN][15:0] == 0) ? 1 : int'(word[W_BURST_LEN][15:0]);
@@ -17,11 +18,16 @@
   function bit stop_at();
     return word[W_TIME_CTRL][1];
   endfunction
+  // Times are kept past 2^32 s, as the time of day in the model is
+  static function longint unsigned unwrap_sec(bit [31:0] sec);
+    return (sec < wrap_pivot) ? 64'(sec) + 64'h1_0000_0000 : 64'(sec);
+  endfunction
   function bit [127:0] start_time();
-    return tod_units(sched_ext[X_START_SEC], sched_ext[X_START_NS], sched_ext[X_START_FRAC]);
+    return tod_units(unwrap_sec(sched_ext[X_START_SEC]), sched_ext[X_START_NS],
+                     sched_ext[X_START_FRAC]);
   endfunction
   function bit [127:0] stop_time();
-    return tod_units(sched_ext[X_STOP_SEC], sched_ext[X_STOP_NS], 0);
+    return tod_units(unwrap_sec(sched_ext[X_STOP_SEC]), sched_ext[X_STOP_NS], 0);
   endfunction
   function bit [127:0] abs_period();
     return tod_units(

@@ -103,6 +103,9 @@ class tb_tests;
       "sched_abs_start_past": test_sched_abs_start_past();
       "sched_abs_commit_all": test_sched_abs_commit_all();
       "sched_abs_skip_sat": test_sched_abs_skip_sat();
+      "sched_tod_wrap": test_sched_tod_wrap();
+      "sched_tod_overbooked": test_sched_tod_overbooked();
+      "sched_timed_near_step": test_sched_timed_near_step();
       default: begin
         tb_tests_an analyzer_tests = new(this);
         bit known;

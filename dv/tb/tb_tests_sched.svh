@@ -719,6 +719,10 @@
     int n_streams = 8;
     int frames = 25;
     longint unsigned jump[3] = '{1_000_000, 3_000_017, 1_000_000_000_037};
+    if ($test$plusargs("EDGES")) begin
+      test_sched_abs_edges();
+      return;
+    end
     env.loop_on = 0;
     setup_traffic();
     env.regs.write(REG_TOD_SET_SEC, 1000);

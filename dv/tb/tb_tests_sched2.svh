@@ -101,6 +101,7 @@
     tb_stream_cfg c;
     int trials;
     bit enable_pair = 1;
+    bit pair_active = 1;
     if (!$value$plusargs("TRIALS=%d", trials)) trials = 24;
     env.loop_on = 0;
     setup_traffic();
@@ -122,7 +123,13 @@
       longint unsigned acted;
       bit [31:0] running;
 
-      // stream 9 running on the old bank
+      // stream 9 running on the old bank, and ENABLE of streams 20 and 21 as the trial needs
+      enable_pair = (trial / 8) % 2 == 0;
+      if (kind == 2 && enable_pair != pair_active) begin
+        env.program_stream(FIRST, race_cfg(128, 700, 32'h0200_0000, enable_pair));
+        env.program_stream(SECOND, race_cfg(96, 900, 32'h0300_0000, enable_pair));
+        pair_active = enable_pair;
+      end
       env.program_stream(RUNNER, base_cfg);
       commit_sched();
       key = env.safe_start_key();
@@ -192,14 +199,15 @@
         void'(env.model.sched_plan(g, 200, fresh));
       end
       expect_more(fresh);
-      env.wait_cycles(20);
+      // a stop of every stream ahead in the queue keeps the start waiting for a while
+      env.wait_cycles(600);
       env.regs.read(REG_STREAM_RUNNING, running);
       tb_report::check(running[RUNNER] == (kind != 2 || !all_first) &&
                        running[FIRST] == (kind == 2 && enable_pair) &&
                        running[SECOND] == (kind == 2 && !enable_pair), $sformatf(
                        "[sched] trial %0d kind %0d: STREAM_RUNNING 0x%08x after the race",
                        trial, kind, running));
-      env.wait_cycles(START_LEAD_BYTES / WORD_BYTES + 1200);
+      env.wait_cycles(START_LEAD_BYTES / WORD_BYTES + 600);
       if (kind != 2) begin
         if (env.tx_sb.float_delta == '1) begin
           tb_report::error($sformatf("[sched] trial %0d: the restart of stream 9 sent no frame",
@@ -212,7 +220,7 @@
       end else begin
         $display("[sched] trial %0d kind 2 fillers %0d%s: stream %0d started, commit response in cycle %0d",
                  trial, fillers, all_first ? " (all)" : "", runner, response);
-        enable_pair = !enable_pair;
+        pair_active = !enable_pair;
       end
 
       // both streams stopped before the next trial
@@ -238,6 +246,10 @@
   bit [31:0] abs_counts[NUM_TX_STREAMS];
   bit [127:0] abs_first_key[NUM_TX_STREAMS];  // key of the first frame after the event
   longint unsigned abs_first_cycle[NUM_TX_STREAMS];  // and its launch cycle
+  int abs_streams = NUM_TX_STREAMS;  // streams 0 to abs_streams - 1 are checked
+  int abs_rec_earlier;  // frames recorded before the last clear
+  longint unsigned gate_lost_first = 1;  // launches from here to gate_lost_last may be early
+  longint unsigned gate_lost_last = 0;
 
   // Bits of a count, at least one
   static function int count_bits(longint unsigned count);
@@ -271,7 +283,7 @@
   endtask
 
   task abs_all_counts();
-    for (int s = 0; s < NUM_TX_STREAMS; s++) begin
+    for (int s = 0; s < abs_streams; s++) begin
       env.regs.write(REG_ABS_SKIP_SELECT, s);
       env.regs.read(REG_ABS_SKIP_COUNT, abs_counts[s]);
     end
@@ -287,12 +299,13 @@
   // Waits until every stream has sent a frame at or after a cycle, for at most limit cycles
   task abs_all_wait(longint unsigned from_cycle, int limit);
     bit seen[NUM_TX_STREAMS];
-    int missing = NUM_TX_STREAMS;
+    int missing = abs_streams;
     int index = 0;
     for (int waited = 0; missing > 0 && waited < limit; waited += 100) begin
       env.wait_cycles(100);
       for (; index < abs_rec.sent.size(); index++)
-      if (abs_rec.sent[index].cycle >= from_cycle && !seen[abs_rec.sent[index].stream]) begin
+      if (abs_rec.sent[index].cycle >= from_cycle && abs_rec.sent[index].stream < abs_streams &&
+          !seen[abs_rec.sent[index].stream]) begin
         seen[abs_rec.sent[index].stream] = 1;
         missing--;
       end
@@ -320,14 +333,17 @@
     longint unsigned largest = 0;
     longint unsigned bound;
     longint unsigned slowest = 0;
+    longint unsigned resolved = 0;
     int slowest_stream = 0;
     int errors = 0;
+    int too_few = 0;
+    int too_late = 0;
     real worst_late = 0.0;
     foreach (last_j[s]) begin
       last_j[s] = -1;
       first_j[s] = -1;
     end
-    foreach (abs_counts[s]) begin
+    for (int s = 0; s < abs_streams; s++) begin
       longint unsigned added = longint'(abs_counts[s]) - longint'(counts_before[s]);
       if (added > largest) largest = added;
     end
@@ -339,7 +355,8 @@
       bit [127:0] key;
       int j = int'(f.seq - c.word[W_FIRST_SEQ]);
       bit later = by_time ? launch >= split_time : f.cycle >= split_cycle;
-      if (f.stream >= NUM_TX_STREAMS || (last_j[f.stream] >= 0 && j != last_j[f.stream] + 1) ||
+      if (f.stream >= abs_streams) continue;
+      if ( (last_j[f.stream] >= 0 && j != last_j[f.stream] + 1) ||
           (last_j[f.stream] < 0 && j < 0)) begin
         if (errors++ < 10)
           tb_report::error($sformatf("[sched] %s: stream %0d sends seq 0x%08x after frame %0d",
@@ -368,7 +385,7 @@
         end
         key = abs_first_key[f.stream] + 128'(j - first_j[f.stream]) * period_after;
       end
-      if (launch < key) begin
+      if (launch < key && (f.cycle < gate_lost_first || f.cycle > gate_lost_last)) begin
         if (errors++ < 10)
           tb_report::error($sformatf(
                            "[sched] %s: stream %0d seq 0x%08x starts %0d units before its key (cycle %0d)",
@@ -380,13 +397,22 @@
     end
 
     // the first frame after the event: passed keys skipped, and resolved within the bound
-    for (int s = 0; s < NUM_TX_STREAMS; s++) begin
+    for (int s = 0; s < abs_streams; s++) begin
       bit [127:0] low = env.tod.at(event_first) + ns_units(ABS_START_SKIP_NS);
       bit [127:0] high = env.tod.at(event_last + bound) + ns_units(ABS_START_SKIP_NS) + period_after;
       if (first_j[s] < 0) begin
         if (errors++ < 10)
           tb_report::error($sformatf("[sched] %s: stream %0d never ran again", what, s));
         continue;
+      end
+      if (abs_first_key[s] < low) too_few++;
+      if (abs_first_key[s] > high) too_late++;
+      // cycles after the event at which the limit would have given this first key
+      if (abs_first_key[s] > env.tod.at(event_last) + ns_units(ABS_START_SKIP_NS) + period_after) begin
+        longint unsigned needed = longint'((abs_first_key[s] - env.tod.at(event_last) -
+                                            ns_units(ABS_START_SKIP_NS) - period_after) /
+                                           128'(env.tod.inc_at(event_last)));
+        if (needed > resolved) resolved = needed;
       end
       if ((abs_first_key[s] < low || abs_first_key[s] > high) && errors++ < 10)
         tb_report::error($sformatf(
@@ -404,6 +430,8 @@
              what, abs_rec.sent.size(), largest, count_bits(largest), bound);
     $display("[sched] %s: last stream to run again is %0d, launched %0d cycles after the event; largest lateness of a first frame %0.2f ns",
              what, slowest_stream, slowest, worst_late);
+    $display("[sched] %s: first keys show every stream resolved within %0d cycles (bound %0d); %0d streams skipped too few keys, %0d too many",
+             what, resolved, bound, too_few, too_late);
     tb_report::check(errors == 0, $sformatf("[sched] %s: %0d errors", what, errors));
   endtask
 
@@ -414,10 +442,11 @@
     env.wait_cycles(3000);
     env.regs.check_read(REG_STREAM_RUNNING, 0, '1, "STREAM_RUNNING after the stop of every stream");
     env.regs.snapshot_counters(value);
-    tb_report::check(value[PC_TX_FRAMES] == 64'(frames_before + abs_rec.sent.size() +
-                                                 abs_rec.unreadable), $sformatf(
-                     "[counters] TX_FRAMES reads %0d, %0d frames seen", value[PC_TX_FRAMES],
-                     frames_before + abs_rec.sent.size() + abs_rec.unreadable));
+    tb_report::check(value[PC_TX_FRAMES] == 64'(frames_before + abs_rec_earlier +
+                                                 abs_rec.sent.size() + abs_rec.unreadable),
+                     $sformatf("[counters] TX_FRAMES reads %0d, %0d frames seen",
+                               value[PC_TX_FRAMES], frames_before + abs_rec_earlier +
+                               abs_rec.sent.size() + abs_rec.unreadable));
     tb_report::check(abs_rec.unreadable == 0, "[sched] frames without a signature");
   endtask
 
@@ -690,4 +719,402 @@
     tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
                      "frames missing or extra");
     env.check_port_counters(0);  // the seconds moved
+  endtask
+
+  // KEYS, SKIPS AND STOP ACROSS THE 2^32 S WRAP
+  // The time of day runs into the wrap of its seconds with absolute-time keys on both sides,
+  // an absolute-time STOP just after it, and timed starts and stops of fixed-gap streams on
+  // either side. Then a STEP of +1 ms across the wrap skips and counts the passed keys.
+  task test_sched_tod_wrap();
+    tb_tx_desc plan[$];
+    tb_stream_cfg c;
+    bit [127:0] wrap = tod_units(64'h1_0000_0000, 0);
+    bit [127:0] period;
+    bit [127:0] target;
+    longint unsigned applied;
+    longint unsigned next_k;
+    longint unsigned write_cycle;
+    longint unsigned step_ns;
+    int unsigned gated_before;
+    int unsigned sent;
+    env.loop_on = 0;
+    setup_traffic();
+    tb_stream_cfg::wrap_pivot = 32'h8000_0000;
+    env.regs.write(REG_TOD_SET_SEC, 32'hFFFF_FFFF);
+    env.regs.write(REG_TOD_SET_NS, 999_700_000);
+    tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 64'hFFFF_FFFF, 999_700_000);
+    settle_tod();
+
+    c = new();
+    c.set_absolute(128, wrap - ns_units(20_000) + 128'h1234_5678, ns_units(3_000) | 128'h9E37_79B9);
+    c.word[W_REPEAT] = 16;
+    c.word[W_FIRST_SEQ] = 32'hFFFF_FFF8;
+    c.set_builder(1, 1, 1, 0, 42, 0, 31'h17);
+    env.program_stream(0, c);
+    c = new();
+    c.set_absolute(64, wrap - ns_units(10_000), ns_units(2_000));
+    c.word[W_TIME_CTRL] = 2;
+    c.set_stop_time(wrap + ns_units(11_000));
+    c.word[W_FIRST_SEQ] = 32'h200;
+    c.set_builder(1, 1, 0, 2, 42, 0, 31'h19);
+    env.program_stream(2, c);
+    c = fixed_gap_cfg(64, 2000, 0, 32'h300, 3);
+    c.word[W_TIME_CTRL] = 3;
+    c.set_start_time(wrap + ns_units(5_000) + 128'h8000_0000);
+    c.set_stop_time(wrap + ns_units(30_000));
+    env.program_stream(3, c);
+    c = fixed_gap_cfg(96, 3000, 0, 32'h400, 1);
+    c.word[W_TIME_CTRL] = 3;
+    c.set_start_time(wrap - ns_units(15_000));
+    c.set_stop_time(wrap + ns_units(12_000));
+    env.program_stream(4, c);
+    commit_sched();
+    tb_report::check(tod_now() + ns_units(40_000) < wrap - ns_units(20_000),
+                     "[sched] test setup: the wrap is too close for the first keys");
+    plan_frames(0, 0, 16, plan);
+    plan_frames(2, 0, 40, plan);
+    plan_frames(3, 0, 1000, plan);
+    plan_frames(4, 0, 1000, plan);
+    $display("[sched] before the wrap: %0d frames planned, stream 2 stops after %0d", plan.size(),
+             env.model.cfg[2].stop_time() > wrap);
+    expect_more(plan);
+    start_timed(0);
+    start_timed(2);
+    start_timed(3);
+    start_timed(4);
+    drain_tx(200_000);
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h1D, "STREAM_RUNNING after the wrap");
+    for (int s = 0; s < 5; s++) if (s != 1) check_skip_count(s, 0);
+
+    // a second approach to the wrap, crossed by a STEP of about +1 ms
+    env.regs.write(REG_TOD_SET_SEC, 32'hFFFF_FFFF);
+    env.regs.write(REG_TOD_SET_NS, 999_800_000);
+    tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 64'hFFFF_FFFF, 999_800_000);
+    settle_tod();
+    period = ns_units(10_000) | 128'h0000_0003;
+    c = new();
+    c.set_absolute(200, tod_now() + ns_units(30_000), period);
+    c.word[W_TIME_CTRL] = 2;
+    c.set_stop_time(wrap + ns_units(1_100_000));
+    c.word[W_FIRST_SEQ] = 32'h1000;
+    c.set_builder(1, 1, 1, 1, 46, 0, 31'h23);
+    env.program_stream(1, c);
+    commit_sched();
+    plan = {};
+    plan_frames(1, 0, 200, plan);
+    expect_more(plan);
+    gated_before = env.tx_sb.gated_launches;
+    start_timed(1);
+
+    // the STEP right after a launch, sized so that the new time lies 4 us after a key, so that
+    // no key lies near the skip limit
+    while (tod_now() + ns_units(30_000) < wrap) env.wait_cycles(50);
+    sent = env.tx_sb.gated_launches;
+    while (env.tx_sb.gated_launches == sent) env.wait_cycles(1);
+    sent = env.tx_sb.gated_launches - gated_before;
+    write_cycle = vif.cyc + 12;
+    target = env.tod.at(write_cycle) + ns_units(1_000_000);
+    next_k = tb_model::abs_index_at(env.model.cfg[1], target);
+    target = env.model.cfg[1].start_time() + 128'(next_k) * period + ns_units(4_000);
+    step_ns = longint'((target - env.tod.at(write_cycle)) >> 32);
+    abs_step(0, step_ns, applied);
+    next_k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) +
+                                    ns_units(ABS_START_SKIP_NS));
+    tb_report::check(env.tod.at(applied) > wrap && next_k == tb_model::abs_index_at(
+                     env.model.cfg[1], env.tod.at(applied + resolve_bound(1024)) +
+                     ns_units(ABS_START_SKIP_NS)) && next_k == tb_model::abs_index_at(
+                     env.model.cfg[1], env.tod.at(applied)), $sformatf(
+                     "[sched] test setup: STEP applied in cycle %0d, next index %0d", applied,
+                     next_k));
+    plan = {};
+    resume_abs(1, sent, next_k, 20, plan);
+    replace_stream(1, plan);
+    $display("[sched] %0d frames before the STEP, next index %0d, %0d frames before STOP", sent,
+             next_k, plan.size());
+    drain_tx(100_000);
+    print_sched_summary();
+    check_skip_count(1, 32'(next_k - sent));
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h1F, "STREAM_RUNNING after the STEP");
+    tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
+                     "frames missing or extra across the wrap");
+    tb_stream_cfg::wrap_pivot = 0;
+    env.check_port_counters(0);  // the seconds moved
+  endtask
+
+  // LAUNCH ERROR NEXT TO THE COLUMN EDGES
+  // At the reset increment, ABS_PERIOD is a whole number of increments, so each stream keeps
+  // its keys at one phase of the column grid: on each column's time, one to three fraction
+  // units after it and one or two before it. A key one unit after column 3 waits for column 0
+  // of the next word, INC - 3Q - 1 = Q + 1 units later, which is the specification's bound.
+  task test_sched_abs_edges();
+    localparam int OFFSETS = 6;
+    tb_tx_desc plan[$];
+    bit [127:0] inc = 128'(tb_tod_model::RESET_INC);
+    bit [127:0] quarter = inc >> 2;
+    bit [127:0] period = inc * 3907;
+    bit [63:0] bound = 64'(quarter) + 1;
+    longint signed offsets[OFFSETS] = '{0, 1, 2, 3, -1, -2};
+    longint unsigned first;
+    longint unsigned word0;
+    int frames = 20;
+    int n_streams = 4 * OFFSETS;
+    env.loop_on = 0;
+    setup_traffic();
+    env.regs.write(REG_TOD_SET_SEC, 4321);
+    env.regs.write(REG_TOD_SET_NS, 0);
+    tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 4321, 0);
+    settle_tod();
+    for (int s = 0; s < n_streams; s++) begin
+      tb_stream_cfg c = new();
+      c.set_absolute(64, 0, period);
+      c.word[W_REPEAT] = frames;
+      c.word[W_FIRST_SEQ] = 32'(s << 16);
+      c.set_builder(1, 1, s % 2, s % 4, (s % 4 == 1) ? 46 : 42, 0, 31'(s + 1));
+      env.program_stream(s, c);
+    end
+    commit_sched();
+
+    // start times written last, on words 8 apart from 6,000 cycles ahead
+    word0 = vif.cyc + 6000;
+    for (int s = 0; s < n_streams; s++) begin
+      tb_stream_cfg c = env.model.cfg[s];
+      int column = s % 4;
+      longint signed offset = offsets[s / 4];
+      bit [127:0] edge_time = env.tod.at(word0 + 8 * longint'(s)) + 128'(column) * quarter;
+      c.set_start_time((offset >= 0) ? edge_time + 128'(offset) : edge_time - 128'(-offset));
+      for (int w = X_START_SEC; w <= X_START_FRAC; w++)
+        env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
+    end
+    commit_sched();
+    first = vif.cyc;
+    for (int s = 0; s < n_streams; s++) start_timed(s);
+    tb_report::check(env.tod.at(env.bus.last_write_resp_cycle + 16 + resolve_bound(1)) +
+                     ns_units(ABS_START_SKIP_NS) < env.tod.at(word0),
+                     "[sched] test setup: start commands too late for the first keys");
+    for (int s = 0; s < n_streams; s++) plan_frames(s, 0, frames, plan);
+    expect_more(plan);
+    drain_tx(frames * 3907 + 20_000);
+    for (int s = 0; s < n_streams; s++) check_skip_count(s, 0);
+    print_sched_summary();
+    $display("[sched] largest launch error next to the column edges %0d units (%0.12f ns), bound Q + 1 = %0d units",
+             env.tx_sb.gated_max_error, real'(env.tx_sb.gated_max_error) / 4294967296.0, bound);
+    tb_report::check(env.tx_sb.gated_free == n_streams * frames, $sformatf(
+                     "[sched] %0d of %0d frames launched on a free port", env.tx_sb.gated_free,
+                     n_streams * frames));
+    tb_report::check(env.tx_sb.gated_max_error <= bound, $sformatf(
+                     "[sched] launch error %0d units above the bound of %0d", env.tx_sb.gated_max_error,
+                     bound));
+    env.check_port_counters();
+  endtask
+
+  // SET AND STEP ON AN OVERBOOKED PORT
+  // A fixed-gap stream keyed every 72 bytes overbooks the port beside eight absolute-time
+  // streams. A STEP and a SET forward take effect no later than 2,600 cycles after their write
+  // responses, then a STEP at an increment of 0.5 ns, where released frames wait for the time
+  // of day far longer than the wait's limit of 2,560 cycles and then lose their gate.
+  task abs_overbooked_event(string what, tb_tod_model::command_e kind, longint signed a,
+                            longint signed b, bit [127:0] period);
+    bit [31:0] counts_before[NUM_TX_STREAMS];
+    longint unsigned response;
+    longint unsigned written;
+    longint unsigned applied;
+    abs_all_counts();
+    counts_before = abs_counts;
+    abs_rec_earlier += abs_rec.sent.size();
+    abs_rec.sent = {};
+    abs_all_tod(kind, a, b, response);
+    written = env.bus.last_write_addr_cycle;
+    wait_tod_placed(200_000);
+    applied = env.tod.epochs[$].cycle;
+    $display("[sched] %s applied in cycle %0d, %0d cycles after its write response", what, applied,
+             applied - response);
+    tb_report::check(applied <= response + 2600, $sformatf(
+                     "[sched] %s applied %0d cycles after its write response, bound 2600", what,
+                     applied - response));
+    // Frames released before the command may lose their gate once it has waited 2,560 cycles,
+    // and start by the port rule, also just after it. Frames generated again never start
+    // within 900 cycles of it, because their keys lie 2,400 ns after the new time.
+    gate_lost_first = written + 2560;
+    gate_lost_last = applied + 900;
+    abs_all_wait(applied + 900, 200_000);
+    env.wait_cycles(3000);
+    abs_all_counts();
+    abs_all_check(what, counts_before, period, period, applied, applied, applied + 900, 0, 0);
+    gate_lost_first = 1;
+    gate_lost_last = 0;
+  endtask
+
+  task test_sched_tod_overbooked();
+    bit [127:0] period = ns_units(1_300) | 128'h0000_1001;
+    bit [127:0] start;
+    bit [127:0] target;
+    bit [95:0] target_ns;
+    tb_stream_cfg c;
+    int frames_before;
+    longint unsigned key;
+    env.loop_on = 0;
+    abs_streams = 8;
+    setup_traffic();
+    env.regs.write(REG_TOD_SET_SEC, 600);
+    env.regs.write(REG_TOD_SET_NS, 0);
+    tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 600, 0);
+    settle_tod();
+    frames_before = env.tx_sb.matched;
+    env.program_stream(200, fixed_gap_cfg(64, 0, 0, 32'hC8000000, 2));
+    for (int s = 0; s < abs_streams; s++) begin
+      c = new();
+      c.set_absolute(64 + 100 * s, 0, period);
+      c.word[W_FIRST_SEQ] = 32'(s << 20);
+      c.set_builder(1, 1, 0, s % 4, (s % 4 == 1) ? 46 : 42, 0, 31'(s + 1));
+      env.program_stream(s, c);
+    end
+    commit_sched();
+    start = tod_now() + ns_units(30_000);
+    for (int s = 0; s < abs_streams; s++) begin
+      c = env.model.cfg[s];
+      c.set_start_time(start + (period / abs_streams) * s);
+      for (int w = X_START_SEC; w <= X_START_FRAC; w++)
+        env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
+    end
+    commit_sched();
+    abs_all_record();
+    key = env.safe_start_key();
+    env.start_stream(200, key);
+    for (int s = 0; s < abs_streams; s++) start_timed(s);
+    abs_all_wait(vif.cyc, 100_000);
+    env.wait_cycles(4000);
+
+    abs_overbooked_event("STEP +10 us", tb_tod_model::CMD_STEP, 0, 10_000, period);
+    target = tod_now() + ns_units(5_000);
+    target_ns = 96'(target >> 32);
+    abs_overbooked_event("SET +5 us", tb_tod_model::CMD_SET, longint'(target_ns / NS_PER_SEC),
+                         longint'(target_ns % NS_PER_SEC), period);
+
+    // the time of day at a quarter of its rate
+    env.regs.write(REG_TOD_INC_NS, 0);
+    env.regs.write(REG_TOD_INC_FRAC, 32'h8000_0000);
+    env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
+                 env.bus.last_write_resp_cycle + 16, longint'({32'd0, 32'h8000_0000}), 0);
+    env.wait_cycles(20);
+    pps_pulse();
+    env.wait_cycles(4000);
+    abs_overbooked_event("STEP +1 us at 0.5 ns a cycle", tb_tod_model::CMD_STEP, 0, 1_000, period);
+    env.regs.write(REG_TOD_INC_NS, 2);
+    env.regs.write(REG_TOD_INC_FRAC, 32'h8F5C_28F6);
+    abs_all_finish(frames_before);
+    abs_streams = NUM_TX_STREAMS;
+  endtask
+
+  // SET OR STEP 2 TO 4 US BEFORE A TIMED START
+  // A parked stream with START 8 us ahead, and a command written when START is 2.2 or 3.6 us
+  // away, where frame 0 may be placed and not yet released. Frame 0 never starts before START.
+  // When START lies 4,096 ns or more after T(m) it starts at the first column at or after
+  // START, since the port is free. Otherwise it starts no later than T(m) + 4,096 ns.
+  task test_sched_timed_near_step();
+    tb_stream_cfg c;
+    int frames_before;
+    int errors = 0;
+    int trials = 10;
+    env.loop_on = 0;
+    setup_traffic();
+    env.regs.write(REG_TOD_SET_SEC, 70);
+    env.regs.write(REG_TOD_SET_NS, 999_000_000);
+    tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 70, 999_000_000);
+    settle_tod();
+    frames_before = env.tx_sb.matched;
+    for (int s = 0; s < trials; s++) begin
+      c = fixed_gap_cfg(64 + 16 * s, 400, 3, 32'(s << 16), s % 4);
+      c.word[W_TIME_CTRL] = 1;
+      env.program_stream(s, c);
+    end
+    commit_sched();
+    abs_all_record();
+    abs_streams = 0;
+    for (int trial = 0; trial < trials; trial++) begin
+      int kind = trial % 5;
+      longint unsigned lead_ns = (trial < 5) ? 2_200 : 3_600;
+      longint unsigned response;
+      longint unsigned applied;
+      longint unsigned written;
+      bit [127:0] start;
+      bit [127:0] target;
+      bit [127:0] launch;
+      bit [127:0] previous;
+      bit [95:0] target_ns;
+      bit exact;
+      int found = -1;
+      string what;
+      c = env.model.cfg[trial];
+      start = tod_now() + ns_units(8_000) + 128'(32'h1357_9BDF * (trial + 1));
+      c.set_start_time(start);
+      for (int w = X_START_SEC; w <= X_START_FRAC; w++)
+        env.regs.write(STREAM_EXT_BASE + 20'(trial * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
+      commit_sched();
+      start_timed(trial);
+      while (tod_now() + ns_units(lead_ns) < start) env.wait_cycles(1);
+      case (kind)
+        0: begin
+          what = "STEP +1 us";
+          abs_all_tod(tb_tod_model::CMD_STEP, 0, 1_000, response);
+        end
+        1: begin
+          what = "STEP -10 us";
+          abs_all_tod(tb_tod_model::CMD_STEP, -1, 999_990_000, response);
+        end
+        2, 3: begin
+          what = (kind == 2) ? "SET 1 us past START" : "SET 300 ns before START";
+          target = (kind == 2) ? start + ns_units(1_000) : start - ns_units(300);
+          target_ns = 96'(target >> 32);
+          abs_all_tod(tb_tod_model::CMD_SET, longint'(target_ns / NS_PER_SEC),
+                      longint'(target_ns % NS_PER_SEC), response);
+        end
+        default: begin
+          what = "STEP -1 us";
+          abs_all_tod(tb_tod_model::CMD_STEP, -1, 999_999_000, response);
+        end
+      endcase
+      written = env.bus.last_write_addr_cycle;
+      wait_tod_placed(100_000);
+      env.wait_cycles(3000);
+
+      // a STEP may have taken effect in any cycle up to 16 after its response: the latest is
+      // taken, which moves T(m) by no more than that
+      applied = env.tod.epochs[$].cycle;
+      if (kind != 2 && kind != 3) applied = response + 16;
+      foreach (abs_rec.sent[i])
+      if (abs_rec.sent[i].stream == trial && abs_rec.sent[i].seq == c.word[W_FIRST_SEQ]) found = i;
+      if (found < 0) begin
+        tb_report::error($sformatf("[sched] trial %0d (%s): frame 0 never started", trial, what));
+        continue;
+      end
+      launch = env.tod.column_units(abs_rec.sent[found].cycle, abs_rec.sent[found].column);
+      previous = (abs_rec.sent[found].column == 0) ?
+          env.tod.column_units(abs_rec.sent[found].cycle - 1, 3) :
+          env.tod.column_units(abs_rec.sent[found].cycle, abs_rec.sent[found].column - 1);
+      exact = start >= env.tod.at(applied) + ns_units(4096);
+      $display("[sched] trial %0d (%s %0d ns before START): START %0d ns after T(m), frame 0 %0d units after START",
+               trial, what, lead_ns, longint'(start - env.tod.at(applied)) >>> 32,
+               longint'(launch - start));
+      if (launch < start) begin
+        errors++;
+        tb_report::error($sformatf("[sched] trial %0d (%s): frame 0 starts %0d units before START",
+                                   trial, what, start - launch));
+      end else if (exact && previous >= start) begin
+        errors++;
+        tb_report::error($sformatf(
+                         "[sched] trial %0d (%s): frame 0 starts %0d units after START, not at the first column at or after it",
+                         trial, what, launch - start));
+      end else if (!exact && launch > env.tod.at(applied) + ns_units(4096)) begin
+        errors++;
+        tb_report::error($sformatf(
+                         "[sched] trial %0d (%s): frame 0 starts %0d ns after T(m), bound 4096 ns",
+                         trial, what, longint'((launch - env.tod.at(applied)) >> 32)));
+      end
+    end
+    env.wait_cycles(3000);
+    env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h3FF, "STREAM_RUNNING after the timed starts");
+    tb_report::check(abs_rec.sent.size() == 3 * trials, $sformatf(
+                     "[sched] %0d frames, expected %0d", abs_rec.sent.size(), 3 * trials));
+    abs_all_finish(frames_before);
+    abs_streams = NUM_TX_STREAMS;
   endtask
