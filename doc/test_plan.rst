@@ -333,6 +333,63 @@ Top-level tests
      - Starts queued behind stop commands (one to every stream), written just
        before or just after a STREAM_COMMIT that flips ``ENABLE``: each start
        reads the bank of its place in the write order (R1-13)
+   * - ``sched_cmd_race``
+     - 24 trials, each with a start and a STREAM_COMMIT written back to back
+       with no idle cycle between the writes, behind up to five stops of
+       idle streams (the first of them to every stream in every other group
+       of trials), while the started stream runs and is being released, and
+       ``ENABLE`` flipped by the commit: START then COMMIT, COMMIT then
+       START, START of one stream, COMMIT, START of another, and STOP, START,
+       COMMIT. A start written before the commit reads the old bank and the
+       commit then applies to the restarted stream (new length, gap and
+       FIRST_SEQ). ``STREAM_RUNNING`` is read 600 cycles after the writes
+   * - ``line_rate_mix``
+     - Two, four and eight fixed-gap streams of 64-byte frames share the port
+       at the 12-byte gap, each keyed on its own column phase of the 84-byte
+       frame grid: every start against the model, the idle bytes within 7 of
+       12 per gap, the frame count and the port counters
+   * - ``sched_abs_step_all``, ``sched_abs_set_all``,
+       ``sched_abs_start_past``, ``sched_abs_commit_all``
+     - 256 absolute-time streams at 1 us (seed 1) and 100 ns (seed 2), keyed
+       evenly over one period, on a port they overbook: a STEP of +1 s, a SET
+       back 1 s (nothing sent, nothing skipped) followed by a SET forward, a
+       start of all 256 with START 10 s in the past, and a commit from 2 us to
+       the shorter period. Frames are recorded rather than scored, since the
+       launch order of an overbooked port is not predicted. Every stream's
+       sequence runs on without a gap, no frame starts before its key, and
+       the first key after the event, given by the skip count read back, lies
+       at or after T(e) + 2,400 ns and before T(e + B) + 2,400 ns plus the
+       period (R3-2). The launch of the last stream to run again is printed
+   * - ``sched_abs_skip_sat``
+     - Starts 10^10, 2^32 + 5 and 2^32 - 3 periods in the past: the first two
+       skip counts read 2^32 - 1, the third is exact, every frame starts at
+       its key, and a STEP that skips more leaves all three at 2^32 - 1
+       (R3-14)
+   * - ``sched_tod_wrap``
+     - The time of day runs into the 2^32 s wrap with absolute-time keys on
+       both sides, an absolute-time STOP after the wrap, and fixed-gap timed
+       starts and stops on either side, every start against the model. Then
+       a STEP of about +1 ms across the wrap skips and counts the passed keys
+       (R3-8)
+   * - ``sched_tod_overbooked``
+     - A STEP and a SET forward with a fixed-gap stream keyed every 72 bytes
+       overbooking the port beside eight absolute-time streams, then a STEP
+       with the increment at 0.5 ns: each takes effect no later than 2,600
+       cycles after its write response, and no frame starts before its key
+       except one released before the command that has waited 2,560 cycles
+       (R3-6)
+   * - ``sched_timed_near_step``
+     - A STEP of +1 us, -10 us or -1 us, or a SET past START or 300 ns before
+       it, written 2.2 or 3.6 us before a timed START: frame 0 never starts
+       before START, starts at the first column at or after START when START
+       lies 4,096 ns or more after T(m), and otherwise no later than T(m) +
+       4,096 ns (R3-9). For a STEP, ``m`` is taken as 16 cycles after the
+       write response
+   * - ``sched_abs_accuracy`` seed 2
+     - 24 absolute-time streams at the reset increment with ``ABS_PERIOD``
+       3,907 increments, so each keeps its keys on one column's time, one to
+       three fraction units after it or one or two before it: the largest
+       launch error must not exceed ``Q + 1`` fraction units (R3-13)
    * - ``sched_mixed``
      - All 256 streams in the four modes with fixed, stepped, random and
        weighted lengths, timed starts and stops, looped back through the

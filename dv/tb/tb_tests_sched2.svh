@@ -657,7 +657,7 @@
     end
     commit_sched();
     key = env.safe_start_key();
-    plan_frames(3, key, 4000, plan);
+    plan_frames(3, key, 20_000, plan);
     expect_more(plan);
     env.start_stream(3, key);
 
@@ -687,17 +687,30 @@
     check_skip_count(1, 32'hFFFF_FFFF);
     check_skip_count(2, 32'hFFFF_FFFD);
 
-    // a saturated count stays saturated through a STEP that skips more
+    // a saturated count stays saturated through a STEP that skips more, sized so that no key
+    // lies between the new time and the latest skip limit
     begin
       longint unsigned applied;
-      abs_step(0, 1_000_000, applied);
+      longint unsigned step_ns = 1_000_000;
+      bit quiet = 0;
+      while (!quiet) begin
+        quiet = 1;
+        for (int s = 0; s < 3; s++)
+          quiet &= tb_model::abs_index_at(env.model.cfg[s], env.tod.at(vif.cyc) +
+                                          ns_units(step_ns)) == tb_model::abs_index_at(
+              env.model.cfg[s], env.tod.at(vif.cyc + 100 + resolve_bound(16)) +
+              ns_units(step_ns + ABS_START_SKIP_NS));
+        if (!quiet) step_ns += 5_000;
+      end
+      abs_step(0, step_ns, applied);
       plan = {};
       for (int s = 0; s < 3; s++) begin
         longint unsigned next = tb_model::abs_index_at(env.model.cfg[s], env.tod.at(applied) +
                                                        ns_units(ABS_START_SKIP_NS));
         tb_report::check(next == tb_model::abs_index_at(env.model.cfg[s], env.tod.at(
-                         applied + resolve_bound(16)) + ns_units(ABS_START_SKIP_NS)), $sformatf(
-                         "[sched] test setup: a key of stream %0d next to the STEP's skip limit", s));
+                         applied + resolve_bound(16)) + ns_units(ABS_START_SKIP_NS)) &&
+                         next == tb_model::abs_index_at(env.model.cfg[s], env.tod.at(applied)),
+                         $sformatf("[sched] test setup: a key of stream %0d next to the STEP's skip limit", s));
         k[s] = next;
         resume_abs(s, 4, next, 3, plan);
         replace_stream(s, plan);
@@ -735,6 +748,7 @@
     longint unsigned next_k;
     longint unsigned write_cycle;
     longint unsigned step_ns;
+    longint unsigned key;
     int unsigned gated_before;
     int unsigned sent;
     env.loop_on = 0;
@@ -799,10 +813,15 @@
     c.word[W_FIRST_SEQ] = 32'h1000;
     c.set_builder(1, 1, 1, 1, 46, 0, 31'h23);
     env.program_stream(1, c);
+    // a fixed-gap stream whose stamps place the STEP before the next absolute-time frame
+    env.program_stream(5, fixed_gap_cfg(64, 600, 0, 32'h500, 2));
     commit_sched();
     plan = {};
     plan_frames(1, 0, 200, plan);
+    key = env.safe_start_key();
+    plan_frames(5, key, 20_000, plan);
     expect_more(plan);
+    env.start_stream(5, key);
     gated_before = env.tx_sb.gated_launches;
     start_timed(1);
 
@@ -831,7 +850,11 @@
     replace_stream(1, plan);
     $display("[sched] %0d frames before the STEP, next index %0d, %0d frames before STOP", sent,
              next_k, plan.size());
-    drain_tx(100_000);
+    wait_gated(gated_before + sent + plan.size(), 100_000);
+    env.regs.stream_cmd(5, STREAM_OP_STOP);
+    env.tx_sb.stop_stream(5);
+    env.wait_cycles(1500);
+    env.tx_sb.trim_stream(5);
     print_sched_summary();
     check_skip_count(1, 32'(next_k - sent));
     env.regs.check_read(REG_STREAM_RUNNING, 0, 32'h1F, "STREAM_RUNNING after the STEP");
