@@ -1030,9 +1030,10 @@
 
   // SET OR STEP 2 TO 4 US BEFORE A TIMED START
   // A parked stream with START 8 us ahead, and a command written when START is 2.2 or 3.6 us
-  // away, where frame 0 may be placed and not yet released. Frame 0 never starts before START.
-  // When START lies 4,096 ns or more after T(m) it starts at the first column at or after
-  // START, since the port is free. Otherwise it starts no later than T(m) + 4,096 ns.
+  // away, where frame 0 is placed and not yet released, so the command waits for nothing.
+  // Frame 0 never starts before START. When START lies 4,096 ns or more after T(m) it starts
+  // at the first column at or after START, since the port is free. Otherwise it starts no
+  // later than T(m) + 4,096 ns.
   task test_sched_timed_near_step();
     tb_stream_cfg c;
     int frames_before;
@@ -1065,6 +1066,7 @@
       bit [127:0] previous;
       bit [95:0] target_ns;
       bit exact;
+      bit unreleased;
       int found = -1;
       string what;
       c = env.model.cfg[trial];
@@ -1097,8 +1099,18 @@
         end
       endcase
       written = env.bus.last_write_addr_cycle;
+      unreleased = start > env.tod.at(response) + ns_units(2_000);
       wait_tod_placed(100_000);
       env.wait_cycles(3000);
+
+      // with frame 0 not yet released nothing gated is held, so the command takes effect
+      // within 16 cycles, and frame 0 goes out on the new time base
+      if (unreleased && env.tod.epochs[$].cycle > response + 16) begin
+        errors++;
+        tb_report::error($sformatf(
+                         "[sched] trial %0d (%s): took effect %0d cycles after its response with frame 0 not released",
+                         trial, what, env.tod.epochs[$].cycle - response));
+      end
 
       // a STEP may have taken effect in any cycle up to 16 after its response: the latest is
       // taken, which moves T(m) by no more than that
