@@ -933,8 +933,8 @@
   // SET AND STEP ON AN OVERBOOKED PORT
   // A fixed-gap stream keyed every 72 bytes overbooks the port beside eight absolute-time
   // streams. A STEP and a SET forward take effect no later than 2,600 cycles after their write
-  // responses, then a STEP at an increment of 0.5 ns, where released frames wait for the time
-  // of day far longer than the wait's limit of 2,560 cycles and then lose their gate.
+  // responses, then a STEP at an increment of 0.5 ns, where released frames can wait for the
+  // time of day longer than the wait's limit of 2,560 cycles and then lose their gate.
   task abs_overbooked_event(string what, tb_tod_model::command_e kind, longint signed a,
                             longint signed b, bit [127:0] period);
     bit [31:0] counts_before[NUM_TX_STREAMS];
@@ -1013,8 +1013,12 @@
     abs_overbooked_event("SET +5 us", tb_tod_model::CMD_SET, longint'(target_ns / NS_PER_SEC),
                          longint'(target_ns % NS_PER_SEC), period);
 
-    // the time of day at a quarter of its rate
+    // the time of day at a fifth of its rate, each register write acting alone
     env.regs.write(REG_TOD_INC_NS, 0);
+    env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
+                 env.bus.last_write_resp_cycle + 16, longint'({32'd0, 32'h8F5C_28F6}), 0);
+    env.wait_cycles(20);
+    pps_pulse();
     env.regs.write(REG_TOD_INC_FRAC, 32'h8000_0000);
     env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
                  env.bus.last_write_resp_cycle + 16, longint'({32'd0, 32'h8000_0000}), 0);
@@ -1022,8 +1026,6 @@
     pps_pulse();
     env.wait_cycles(4000);
     abs_overbooked_event("STEP +1 us at 0.5 ns a cycle", tb_tod_model::CMD_STEP, 0, 1_000, period);
-    env.regs.write(REG_TOD_INC_NS, 2);
-    env.regs.write(REG_TOD_INC_FRAC, 32'h8F5C_28F6);
     abs_all_finish(frames_before);
     abs_streams = NUM_TX_STREAMS;
   endtask
