@@ -380,8 +380,9 @@ Top-level tests
        (R3-6)
    * - ``sched_timed_near_step``
      - A STEP of +1 us, -10 us or -1 us, or a SET past START or 300 ns before
-       it, written 2.2 or 3.6 us before a timed START: frame 0 never starts
-       before START, starts at the first column at or after START when START
+       it, written 2.2 or 3.6 us before a timed START, when frame 0 is placed
+       and not yet released: the command takes effect within 16 cycles of its
+       write response, frame 0 never starts before START, starts at the first column at or after START when START
        lies 4,096 ns or more after T(m), and otherwise no later than T(m) +
        4,096 ns (R3-9). For a STEP, ``m`` is taken as 16 cycles after the
        write response
