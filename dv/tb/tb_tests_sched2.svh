@@ -516,9 +516,12 @@
     abs_all_tod(tb_tod_model::CMD_STEP, 1, 0, response);
     wait_tod_placed(200_000);
     applied = env.tod.epochs[$].cycle;
-    abs_all_wait(applied, 200_000);
+    abs_all_wait(applied + 900, 200_000);
     abs_all_counts();
-    abs_all_check("STEP +1 s", counts_before, period, period, applied, applied, applied, 0, 0);
+    // frames released before the STEP that lost their gate may start just after it
+    gate_lost_first = response + 2560;
+    gate_lost_last = applied + 900;
+    abs_all_check("STEP +1 s", counts_before, period, period, applied, applied, applied + 900, 0, 0);
     abs_all_finish(frames_before);
   endtask
 
@@ -567,10 +570,12 @@
                 longint'(target_ns % NS_PER_SEC), response);
     wait_tod_placed(200_000);
     applied = env.tod.epochs[$].cycle;
-    abs_all_wait(applied, 200_000);
+    abs_all_wait(applied + 900, 200_000);
     abs_all_counts();
-    abs_all_check("SET back 1 s and forward", counts_before, period, period, applied, applied, applied, 0,
-                  0);
+    gate_lost_first = response + 2560;
+    gate_lost_last = applied + 900;
+    abs_all_check("SET back 1 s and forward", counts_before, period, period, applied, applied,
+                  applied + 900, 0, 0);
     abs_all_finish(frames_before);
   endtask
 
