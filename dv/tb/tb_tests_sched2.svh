@@ -22,16 +22,16 @@
     setup_traffic();
     env.set_port_ipg(12);
     for (int i = 0; i < n_streams; i++)
-      env.program_stream(stream_ids[i], fixed_gap_cfg(64, 84 * n_streams - 72, per_stream,
-                                                      32'(i << 24), i % 4));
+      env.program_stream(stream_ids[i], fixed_gap_cfg(
+                         64, 84 * n_streams - 72, per_stream, 32'(i << 24), i % 4));
     commit_sched();
     base = env.safe_start_key(1500) & ~longint'(WORD_BYTES - 1);
     for (int i = 0; i < n_streams; i++) begin
       streams.push_back(stream_ids[i]);
       keys.push_back(base + longint'(84 * i) & ~longint'(COLUMN_BYTES - 1));
       counts.push_back(per_stream);
-      $display("[line_rate] stream %0d: first key %0d, column phase %0d", stream_ids[i],
-               keys[i], (keys[i] % WORD_BYTES) / COLUMN_BYTES);
+      $display("[line_rate] stream %0d: first key %0d, column phase %0d", stream_ids[i], keys[i],
+               (keys[i] % WORD_BYTES) / COLUMN_BYTES);
     end
     expect_streams(streams, keys, counts);
     // starts written last to first, so that every command acts before the first key
@@ -47,9 +47,10 @@
     $display("[line_rate] %0d streams: idle bytes %0d over %0d gaps, average gap %0.6f bytes",
              n_streams, env.tx_sb.idle_bytes, frames - 1, gap);
     $display("[line_rate] measured %0.1f frames/s, line rate 148809523.8 frames/s", rate);
-    tb_report::check(env.tx_sb.idle_bytes >= 64'd12 * longint'(frames - 1) - 7 &&
+    tb_report::check(
+        env.tx_sb.idle_bytes >= 64'd12 * longint'(frames - 1) - 7 &&
                      env.tx_sb.idle_bytes <= 64'd12 * longint'(frames - 1) + 7,
-                     "long-run gap differs from PORT_IPG by more than the DIC bound");
+        "long-run gap differs from PORT_IPG by more than the DIC bound");
     env.wait_cycles(100);
     tb_report::check(env.tx_mon.frames == frames, "frames after the last expected one");
     env.check_port_counters();
@@ -63,7 +64,8 @@
 
   task race_fillers(int count, bit all_first);
     for (int i = 0; i < count; i++)
-      race_write(REG_STREAM_CMD, {15'd0, all_first && i == 0, 6'd0, 2'(STREAM_OP_STOP), 8'(100 + i)});
+      race_write(REG_STREAM_CMD, {15'd0, all_first && i == 0, 6'd0, 2'(STREAM_OP_STOP), 8'(100 + i)
+                 });
   endtask
 
   task race_cmd(int stream, int op);
@@ -147,8 +149,9 @@
 
       // shadow bank for the race
       case (kind)
-        0, 3: env.program_stream(RUNNER, race_cfg(64 + 40 * (trial % 5), 260 + 8 * trial,
-                                                  32'(trial << 20), 0));
+        0, 3:
+        env.program_stream(RUNNER, race_cfg(
+                           64 + 40 * (trial % 5), 260 + 8 * trial, 32'(trial << 20), 0));
         1: env.program_stream(RUNNER, base_cfg);
         default: begin
           env.program_stream(FIRST, race_cfg(128, 700, 32'h0200_0000 + 32'(trial), !enable_pair));
@@ -202,24 +205,28 @@
       // a stop of every stream ahead in the queue keeps the start waiting for a while
       env.wait_cycles(600);
       env.regs.read(REG_STREAM_RUNNING, running);
-      tb_report::check(running[RUNNER] == (kind != 2 || !all_first) &&
+      tb_report::check(
+          running[RUNNER] == (kind != 2 || !all_first) &&
                        running[FIRST] == (kind == 2 && enable_pair) &&
-                       running[SECOND] == (kind == 2 && !enable_pair), $sformatf(
-                       "[sched] trial %0d kind %0d: STREAM_RUNNING 0x%08x after the race",
-                       trial, kind, running));
+                       running[SECOND] == (kind == 2 && !enable_pair),
+          $sformatf(
+          "[sched] trial %0d kind %0d: STREAM_RUNNING 0x%08x after the race", trial, kind, running
+          ));
       env.wait_cycles(START_LEAD_BYTES / WORD_BYTES + 600);
       if (kind != 2) begin
         if (env.tx_sb.float_delta == '1) begin
-          tb_report::error($sformatf("[sched] trial %0d: the restart of stream 9 sent no frame",
-                                     trial));
+          tb_report::error($sformatf(
+                           "[sched] trial %0d: the restart of stream 9 sent no frame", trial));
         end else begin
           acted = (placeholder - START_LEAD_BYTES + env.tx_sb.float_delta) / WORD_BYTES;
-          $display("[sched] trial %0d kind %0d fillers %0d%s: commit response in cycle %0d, start keyed from cycle %0d",
-                   trial, kind, fillers, all_first ? " (all)" : "", response, acted);
+          $display(
+              "[sched] trial %0d kind %0d fillers %0d%s: commit response in cycle %0d, start keyed from cycle %0d",
+              trial, kind, fillers, all_first ? " (all)" : "", response, acted);
         end
       end else begin
-        $display("[sched] trial %0d kind 2 fillers %0d%s: stream %0d started, commit response in cycle %0d",
-                 trial, fillers, all_first ? " (all)" : "", runner, response);
+        $display(
+            "[sched] trial %0d kind 2 fillers %0d%s: stream %0d started, commit response in cycle %0d",
+            trial, fillers, all_first ? " (all)" : "", runner, response);
         pair_active = !enable_pair;
       end
 
@@ -231,9 +238,9 @@
       env.wait_cycles(1500);
       env.tx_sb.trim_stream(RUNNER);
       env.tx_sb.trim_stream(runner);
-      tb_report::check(env.tx_sb.expected.size() == 0, $sformatf(
-                       "[sched] trial %0d: %0d frames still expected", trial,
-                       env.tx_sb.expected.size()));
+      tb_report::check(
+          env.tx_sb.expected.size() == 0, $sformatf(
+          "[sched] trial %0d: %0d frames still expected", trial, env.tx_sb.expected.size()));
     end
     print_sched_summary();
     env.regs.check_read(REG_STREAM_RUNNING, 0, '1, "STREAM_RUNNING after the trials");
@@ -312,7 +319,10 @@
     end
     tb_report::check(missing == 0, $sformatf(
                      "[sched] %0d streams sent nothing within %0d cycles after cycle %0d",
-                     missing, limit, from_cycle));
+                     missing,
+                     limit,
+                     from_cycle
+                     ));
   endtask
 
   // Checks every recorded frame of every stream against its key, which is
@@ -323,10 +333,10 @@
   // A frame is after the event when it launches at or after split_cycle or, for a commit, at or
   // after split_time. The first key after the event must lie at or after
   // T(event_first) + 2,400 ns and before T(event_last + B) + 2,400 ns + period_after.
-  task abs_all_check(string what, bit [31:0] counts_before[NUM_TX_STREAMS], bit [127:0] period_before,
-                     bit [127:0] period_after, longint unsigned event_first,
-                     longint unsigned event_last, longint unsigned split_cycle,
-                     bit by_time, bit [127:0] split_time);
+  task abs_all_check(string what, bit [31:0] counts_before[NUM_TX_STREAMS],
+                     bit [127:0] period_before, bit [127:0] period_after,
+                     longint unsigned event_first, longint unsigned event_last,
+                     longint unsigned split_cycle, bit by_time, bit [127:0] split_time);
     int last_j[NUM_TX_STREAMS];
     int first_j[NUM_TX_STREAMS];
     bit [127:0] last_pre_key[NUM_TX_STREAMS];
@@ -340,7 +350,7 @@
     int too_late = 0;
     real worst_late = 0.0;
     foreach (last_j[s]) begin
-      last_j[s] = -1;
+      last_j[s]  = -1;
       first_j[s] = -1;
     end
     for (int s = 0; s < abs_streams; s++) begin
@@ -359,15 +369,21 @@
       if ( (last_j[f.stream] >= 0 && j != last_j[f.stream] + 1) ||
           (last_j[f.stream] < 0 && j < 0)) begin
         if (errors++ < 10)
-          tb_report::error($sformatf("[sched] %s: stream %0d sends seq 0x%08x after frame %0d",
-                                     what, f.stream, f.seq, last_j[f.stream]));
+          tb_report::error($sformatf(
+                           "[sched] %s: stream %0d sends seq 0x%08x after frame %0d",
+                           what,
+                           f.stream,
+                           f.seq,
+                           last_j[f.stream]
+                           ));
         continue;
       end
       last_j[f.stream] = j;
       if (!later) begin
         if (first_j[f.stream] >= 0 && errors++ < 10)
-          tb_report::error($sformatf("[sched] %s: stream %0d frame %0d goes back to the old keys",
-                                     what, f.stream, j));
+          tb_report::error(
+              $sformatf(
+              "[sched] %s: stream %0d frame %0d goes back to the old keys", what, f.stream, j));
         key = c.start_time() + 128'(longint'(j) + longint'(counts_before[f.stream])) * period_before;
         last_pre_key[f.stream] = key;
       end else begin
@@ -380,7 +396,7 @@
                   period_after * 128'(1 + longint'(abs_counts[f.stream]) - longint'(counts_before[f.stream]));
           end else
             key = c.start_time() + period_after * 128'(longint'(j) + longint'(abs_counts[f.stream]));
-          abs_first_key[f.stream] = key;
+          abs_first_key[f.stream]   = key;
           abs_first_cycle[f.stream] = f.cycle;
         end
         key = abs_first_key[f.stream] + 128'(j - first_j[f.stream]) * period_after;
@@ -389,7 +405,12 @@
         if (errors++ < 10)
           tb_report::error($sformatf(
                            "[sched] %s: stream %0d seq 0x%08x starts %0d units before its key (cycle %0d)",
-                           what, f.stream, f.seq, key - launch, f.cycle));
+                           what,
+                           f.stream,
+                           f.seq,
+                           key - launch,
+                           f.cycle
+                           ));
       end else if (later && j == first_j[f.stream]) begin
         real late = real'(launch - key) / 4294967296.0;
         if (late > worst_late) worst_late = late;
@@ -399,7 +420,11 @@
     // the first frame after the event: passed keys skipped, and resolved within the bound
     for (int s = 0; s < abs_streams; s++) begin
       bit [127:0] low = env.tod.at(event_first) + ns_units(ABS_START_SKIP_NS);
-      bit [127:0] high = env.tod.at(event_last + bound) + ns_units(ABS_START_SKIP_NS) + period_after;
+      bit [127:0] high = env.tod.at(
+          event_last + bound
+      ) + ns_units(
+          ABS_START_SKIP_NS
+      ) + period_after;
       if (first_j[s] < 0) begin
         if (errors++ < 10)
           tb_report::error($sformatf("[sched] %s: stream %0d never ran again", what, s));
@@ -408,30 +433,50 @@
       if (abs_first_key[s] < low) too_few++;
       if (abs_first_key[s] > high) too_late++;
       // cycles after the event at which the limit would have given this first key
-      if (abs_first_key[s] > env.tod.at(event_last) + ns_units(ABS_START_SKIP_NS) + period_after) begin
-        longint unsigned needed = longint'((abs_first_key[s] - env.tod.at(event_last) -
-                                            ns_units(ABS_START_SKIP_NS) - period_after) /
-                                           128'(env.tod.inc_at(event_last)));
+      if (abs_first_key[s] > env.tod.at(
+              event_last
+          ) + ns_units(
+              ABS_START_SKIP_NS
+          ) + period_after) begin
+        longint unsigned needed = longint'((abs_first_key[s] - env.tod.at(
+            event_last
+        ) - ns_units(
+            ABS_START_SKIP_NS
+        ) - period_after) / 128'(env.tod.inc_at(
+            event_last
+        )));
         if (needed > resolved) resolved = needed;
       end
       if ((abs_first_key[s] < low || abs_first_key[s] > high) && errors++ < 10)
         tb_report::error($sformatf(
                          "[sched] %s: stream %0d skip count %0d puts its first key %0d ns after the event, window %0d to %0d ns (bound %0d cycles)",
-                         what, s, abs_counts[s],
-                         longint'((abs_first_key[s] - env.tod.at(event_first)) >> 32),
-                         longint'((low - env.tod.at(event_first)) >> 32),
-                         longint'((high - env.tod.at(event_first)) >> 32), bound));
+                         what,
+                         s,
+                         abs_counts[s],
+                         longint'((abs_first_key[s] - env.tod.at(
+                             event_first
+                         )) >> 32),
+                         longint'((low - env.tod.at(
+                             event_first
+                         )) >> 32),
+                         longint'((high - env.tod.at(
+                             event_first
+                         )) >> 32),
+                         bound
+                         ));
       if (abs_first_cycle[s] - event_first > slowest) begin
         slowest = abs_first_cycle[s] - event_first;
         slowest_stream = s;
       end
     end
-    $display("[sched] %s: %0d frames, largest count added %0d (%0d bits), bound %0d cycles",
-             what, abs_rec.sent.size(), largest, count_bits(largest), bound);
-    $display("[sched] %s: last stream to run again is %0d, launched %0d cycles after the event; largest lateness of a first frame %0.2f ns",
-             what, slowest_stream, slowest, worst_late);
-    $display("[sched] %s: first keys show every stream resolved within %0d cycles (bound %0d); %0d streams skipped too few keys, %0d too many",
-             what, resolved, bound, too_few, too_late);
+    $display("[sched] %s: %0d frames, largest count added %0d (%0d bits), bound %0d cycles", what,
+             abs_rec.sent.size(), largest, count_bits(largest), bound);
+    $display(
+        "[sched] %s: last stream to run again is %0d, launched %0d cycles after the event; largest lateness of a first frame %0.2f ns",
+        what, slowest_stream, slowest, worst_late);
+    $display(
+        "[sched] %s: first keys show every stream resolved within %0d cycles (bound %0d); %0d streams skipped too few keys, %0d too many",
+        what, resolved, bound, too_few, too_late);
     tb_report::check(errors == 0, $sformatf("[sched] %s: %0d errors", what, errors));
   endtask
 
@@ -442,11 +487,14 @@
     env.wait_cycles(3000);
     env.regs.check_read(REG_STREAM_RUNNING, 0, '1, "STREAM_RUNNING after the stop of every stream");
     env.regs.snapshot_counters(value);
-    tb_report::check(value[PC_TX_FRAMES] == 64'(frames_before + abs_rec_earlier +
+    tb_report::check(
+        value[PC_TX_FRAMES] == 64'(frames_before + abs_rec_earlier +
                                                  abs_rec.sent.size() + abs_rec.unreadable),
-                     $sformatf("[counters] TX_FRAMES reads %0d, %0d frames seen",
-                               value[PC_TX_FRAMES], frames_before + abs_rec_earlier +
-                               abs_rec.sent.size() + abs_rec.unreadable));
+        $sformatf(
+        "[counters] TX_FRAMES reads %0d, %0d frames seen",
+        value[PC_TX_FRAMES],
+        frames_before + abs_rec_earlier + abs_rec.sent.size() + abs_rec.unreadable
+        ));
     tb_report::check(abs_rec.unreadable == 0, "[sched] frames without a signature");
   endtask
 
@@ -520,8 +568,9 @@
     abs_all_counts();
     // frames released before the STEP that lost their gate may start just after it
     gate_lost_first = response + 2560;
-    gate_lost_last = applied + 900;
-    abs_all_check("STEP +1 s", counts_before, period, period, applied, applied, applied + 900, 0, 0);
+    gate_lost_last  = applied + 900;
+    abs_all_check("STEP +1 s", counts_before, period, period, applied, applied, applied + 900, 0,
+                  0);
     abs_all_finish(frames_before);
   endtask
 
@@ -554,14 +603,18 @@
     applied = env.tod.epochs[$].cycle;
     env.wait_cycles(5000);
     foreach (abs_rec.sent[i]) if (abs_rec.sent[i].cycle >= applied) late_frames++;
-    tb_report::check(late_frames == 0, $sformatf(
-                     "[sched] %0d frames launched after the backward SET in cycle %0d",
-                     late_frames, applied));
+    tb_report::check(
+        late_frames == 0, $sformatf(
+        "[sched] %0d frames launched after the backward SET in cycle %0d", late_frames, applied));
     abs_all_counts();
     foreach (abs_counts[s])
-    if (abs_counts[s] != counts_before[s])
-      tb_report::error($sformatf("[sched] stream %0d counts %0d after the backward SET, %0d before",
-                                 s, abs_counts[s], counts_before[s]));
+      if (abs_counts[s] != counts_before[s])
+        tb_report::error($sformatf(
+                         "[sched] stream %0d counts %0d after the backward SET, %0d before",
+                         s,
+                         abs_counts[s],
+                         counts_before[s]
+                         ));
 
     // forward to 20 us past the time before the first SET
     target = tod_now() + ns_units(NS_PER_SEC + 20_000);
@@ -573,7 +626,7 @@
     abs_all_wait(applied + 900, 200_000);
     abs_all_counts();
     gate_lost_first = response + 2560;
-    gate_lost_last = applied + 900;
+    gate_lost_last  = applied + 900;
     abs_all_check("SET back 1 s and forward", counts_before, period, period, applied, applied,
                   applied + 900, 0, 0);
     abs_all_finish(frames_before);
@@ -590,8 +643,8 @@
     abs_all_wait(response, 200_000);
     abs_all_counts();
     // the command acts a few cycles after its response, taken here as at most 16
-    abs_all_check("start 10 s in the past", counts_before, period, period, response, response + 16, 0, 0,
-                  0);
+    abs_all_check("start 10 s in the past", counts_before, period, period, response, response + 16,
+                  0, 0, 0);
     abs_all_finish(frames_before);
   endtask
 
@@ -614,11 +667,11 @@
     env.bus.random_timing = 0;
     for (int s = 0; s < NUM_TX_STREAMS; s++) begin
       tb_stream_cfg c = env.model.cfg[s];
-      c.sched_ext[X_ABS_PERIOD_SEC] = 32'(total_ns / NS_PER_SEC);
-      c.sched_ext[X_ABS_PERIOD_NS] = 32'(total_ns % NS_PER_SEC);
+      c.sched_ext[X_ABS_PERIOD_SEC]  = 32'(total_ns / NS_PER_SEC);
+      c.sched_ext[X_ABS_PERIOD_NS]   = 32'(total_ns % NS_PER_SEC);
       c.sched_ext[X_ABS_PERIOD_FRAC] = period[31:0];
       for (int w = X_ABS_PERIOD_SEC; w <= X_ABS_PERIOD_FRAC; w++)
-        env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
+      env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
     end
     env.bus.random_timing = 1;
     env.regs.write(REG_CMD, CMD_STREAM_COMMIT);
@@ -673,14 +726,15 @@
       tb_stream_cfg c = env.model.cfg[s];
       c.set_start_time(base + ns_units(3_000 * s) - 128'(behind[s]) * periods[s]);
       for (int w = X_START_SEC; w <= X_START_FRAC; w++)
-        env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
+      env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
     end
     commit_sched();
     first = vif.cyc;
     for (int s = 0; s < 3; s++) start_timed(s);
     last = env.bus.last_write_resp_cycle + 16 + resolve_bound(64'd10_000_000_000);
     for (int s = 0; s < 3; s++) begin
-      k[s] = tb_model::abs_index_at(env.model.cfg[s], env.tod.at(first) + ns_units(ABS_START_SKIP_NS));
+      k[s] =
+          tb_model::abs_index_at(env.model.cfg[s], env.tod.at(first) + ns_units(ABS_START_SKIP_NS));
       tb_report::check(k[s] == behind[s] && tb_model::abs_index_at(
                        env.model.cfg[s], env.tod.at(last) + ns_units(ABS_START_SKIP_NS)) == k[s],
                        $sformatf("[sched] test setup: stream %0d skips %0d", s, k[s]));
@@ -701,21 +755,28 @@
       while (!quiet) begin
         quiet = 1;
         for (int s = 0; s < 3; s++)
-          quiet &= tb_model::abs_index_at(env.model.cfg[s], env.tod.at(vif.cyc) +
-                                          ns_units(step_ns)) == tb_model::abs_index_at(
-              env.model.cfg[s], env.tod.at(vif.cyc + 100 + resolve_bound(16)) +
-              ns_units(step_ns + ABS_START_SKIP_NS));
+        quiet &= tb_model::abs_index_at(
+            env.model.cfg[s], env.tod.at(vif.cyc) + ns_units(step_ns)
+        ) == tb_model::abs_index_at(
+            env.model.cfg[s],
+            env.tod.at(
+                vif.cyc + 100 + resolve_bound(16)
+            ) + ns_units(
+                step_ns + ABS_START_SKIP_NS)
+        );
         if (!quiet) step_ns += 5_000;
       end
       abs_step(0, step_ns, applied);
       plan = {};
       for (int s = 0; s < 3; s++) begin
-        longint unsigned next = tb_model::abs_index_at(env.model.cfg[s], env.tod.at(applied) +
-                                                       ns_units(ABS_START_SKIP_NS));
-        tb_report::check(next == tb_model::abs_index_at(env.model.cfg[s], env.tod.at(
-                         applied + resolve_bound(16)) + ns_units(ABS_START_SKIP_NS)) &&
-                         next == tb_model::abs_index_at(env.model.cfg[s], env.tod.at(applied)),
-                         $sformatf("[sched] test setup: a key of stream %0d next to the STEP's skip limit", s));
+        longint unsigned next = tb_model::abs_index_at(
+            env.model.cfg[s], env.tod.at(applied) + ns_units(ABS_START_SKIP_NS)
+        );
+        tb_report::check(
+            next == tb_model::abs_index_at(
+            env.model.cfg[s], env.tod.at(applied + resolve_bound(16)) + ns_units(ABS_START_SKIP_NS)
+            ) && next == tb_model::abs_index_at(env.model.cfg[s], env.tod.at(applied)), $sformatf(
+            "[sched] test setup: a key of stream %0d next to the STEP's skip limit", s));
         k[s] = next;
         resume_abs(s, 4, next, 3, plan);
         replace_stream(s, plan);
@@ -842,14 +903,13 @@
     target = env.model.cfg[1].start_time() + 128'(next_k) * period + ns_units(4_000);
     step_ns = longint'((target - env.tod.at(write_cycle)) >> 32);
     abs_step(0, step_ns, applied);
-    next_k = tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) +
-                                    ns_units(ABS_START_SKIP_NS));
-    tb_report::check(env.tod.at(applied) > wrap && next_k == tb_model::abs_index_at(
-                     env.model.cfg[1], env.tod.at(applied + resolve_bound(1024)) +
-                     ns_units(ABS_START_SKIP_NS)) && next_k == tb_model::abs_index_at(
-                     env.model.cfg[1], env.tod.at(applied)), $sformatf(
-                     "[sched] test setup: STEP applied in cycle %0d, next index %0d", applied,
-                     next_k));
+    next_k =
+        tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied) + ns_units(ABS_START_SKIP_NS));
+    tb_report::check(
+        env.tod.at(applied) > wrap && next_k == tb_model::abs_index_at(
+        env.model.cfg[1], env.tod.at(applied + resolve_bound(1024)) + ns_units(ABS_START_SKIP_NS)
+        ) && next_k == tb_model::abs_index_at(env.model.cfg[1], env.tod.at(applied)), $sformatf(
+        "[sched] test setup: STEP applied in cycle %0d, next index %0d", applied, next_k));
     plan = {};
     resume_abs(1, sent, next_k, 20, plan);
     replace_stream(1, plan);
@@ -907,31 +967,34 @@
     for (int s = 0; s < n_streams; s++) begin
       tb_stream_cfg c = env.model.cfg[s];
       int column = s % 4;
-      longint signed offset = offsets[s / 4];
+      longint signed offset = offsets[s/4];
       bit [127:0] edge_time = env.tod.at(word0 + 8 * longint'(s)) + 128'(column) * quarter;
       c.set_start_time((offset >= 0) ? edge_time + 128'(offset) : edge_time - 128'(-offset));
       for (int w = X_START_SEC; w <= X_START_FRAC; w++)
-        env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
+      env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
     end
     commit_sched();
     first = vif.cyc;
     for (int s = 0; s < n_streams; s++) start_timed(s);
-    tb_report::check(env.tod.at(env.bus.last_write_resp_cycle + 16 + resolve_bound(1)) +
-                     ns_units(ABS_START_SKIP_NS) < env.tod.at(word0),
+    tb_report::check(env.tod.at(env.bus.last_write_resp_cycle + 16 + resolve_bound(1)) + ns_units(
+                     ABS_START_SKIP_NS) < env.tod.at(word0),
                      "[sched] test setup: start commands too late for the first keys");
     for (int s = 0; s < n_streams; s++) plan_frames(s, 0, frames, plan);
     expect_more(plan);
     drain_tx(frames * 3907 + 20_000);
     for (int s = 0; s < n_streams; s++) check_skip_count(s, 0);
     print_sched_summary();
-    $display("[sched] largest launch error next to the column edges %0d units (%0.12f ns), bound Q + 1 = %0d units",
-             env.tx_sb.gated_max_error, real'(env.tx_sb.gated_max_error) / 4294967296.0, bound);
+    $display(
+        "[sched] largest launch error next to the column edges %0d units (%0.12f ns), bound Q + 1 = %0d units",
+        env.tx_sb.gated_max_error, real'(env.tx_sb.gated_max_error) / 4294967296.0, bound);
     tb_report::check(env.tx_sb.gated_free == n_streams * frames, $sformatf(
-                     "[sched] %0d of %0d frames launched on a free port", env.tx_sb.gated_free,
-                     n_streams * frames));
-    tb_report::check(env.tx_sb.gated_max_error <= bound, $sformatf(
-                     "[sched] launch error %0d units above the bound of %0d", env.tx_sb.gated_max_error,
-                     bound));
+                     "[sched] %0d of %0d frames launched on a free port",
+                     env.tx_sb.gated_free,
+                     n_streams * frames
+                     ));
+    tb_report::check(
+        env.tx_sb.gated_max_error <= bound, $sformatf(
+        "[sched] launch error %0d units above the bound of %0d", env.tx_sb.gated_max_error, bound));
     env.check_port_counters();
   endtask
 
@@ -957,19 +1020,21 @@
     $display("[sched] %s applied in cycle %0d, %0d cycles after its write response", what, applied,
              applied - response);
     tb_report::check(applied <= response + 2600, $sformatf(
-                     "[sched] %s applied %0d cycles after its write response, bound 2600", what,
-                     applied - response));
+                     "[sched] %s applied %0d cycles after its write response, bound 2600",
+                     what,
+                     applied - response
+                     ));
     // Frames released before the command may lose their gate once it has waited 2,560 cycles,
     // and start by the port rule, also just after it. Frames generated again never start
     // within 900 cycles of it, because their keys lie 2,400 ns after the new time.
     gate_lost_first = written + 2560;
-    gate_lost_last = applied + 900;
+    gate_lost_last  = applied + 900;
     abs_all_wait(applied + 900, 200_000);
     env.wait_cycles(3000);
     abs_all_counts();
     abs_all_check(what, counts_before, period, period, applied, applied, applied + 900, 0, 0);
     gate_lost_first = 1;
-    gate_lost_last = 0;
+    gate_lost_last  = 0;
   endtask
 
   task test_sched_tod_overbooked();
@@ -1002,7 +1067,7 @@
       c = env.model.cfg[s];
       c.set_start_time(start + (period / abs_streams) * s);
       for (int w = X_START_SEC; w <= X_START_FRAC; w++)
-        env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
+      env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
     end
     commit_sched();
     abs_all_record();
@@ -1080,7 +1145,7 @@
       start = tod_now() + ns_units(8_000) + 128'(32'h1357_9BDF * (trial + 1));
       c.set_start_time(start);
       for (int w = X_START_SEC; w <= X_START_FRAC; w++)
-        env.regs.write(STREAM_EXT_BASE + 20'(trial * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
+      env.regs.write(STREAM_EXT_BASE + 20'(trial * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
       commit_sched();
       start_timed(trial);
       while (tod_now() + ns_units(lead_ns) < start) env.wait_cycles(1);
@@ -1116,7 +1181,10 @@
         errors++;
         tb_report::error($sformatf(
                          "[sched] trial %0d (%s): took effect %0d cycles after its response with frame 0 not released",
-                         trial, what, env.tod.epochs[$].cycle - response));
+                         trial,
+                         what,
+                         env.tod.epochs[$].cycle - response
+                         ));
       end
 
       // a STEP may have taken effect in any cycle up to 16 after its response: the latest is
@@ -1134,23 +1202,36 @@
           env.tod.column_units(abs_rec.sent[found].cycle - 1, 3) :
           env.tod.column_units(abs_rec.sent[found].cycle, abs_rec.sent[found].column - 1);
       exact = start >= env.tod.at(applied) + ns_units(4096);
-      $display("[sched] trial %0d (%s %0d ns before START): START %0d ns after T(m), frame 0 %0d units after START",
-               trial, what, lead_ns, longint'(start - env.tod.at(applied)) >>> 32,
-               longint'(launch - start));
+      $display(
+          "[sched] trial %0d (%s %0d ns before START): START %0d ns after T(m), frame 0 %0d units after START",
+          trial, what, lead_ns, longint'(start - env.tod.at(applied)) >>> 32,
+          longint'(launch - start));
       if (launch < start) begin
         errors++;
-        tb_report::error($sformatf("[sched] trial %0d (%s): frame 0 starts %0d units before START",
-                                   trial, what, start - launch));
+        tb_report::error($sformatf(
+                         "[sched] trial %0d (%s): frame 0 starts %0d units before START",
+                         trial,
+                         what,
+                         start - launch
+                         ));
       end else if (exact && previous >= start) begin
         errors++;
         tb_report::error($sformatf(
                          "[sched] trial %0d (%s): frame 0 starts %0d units after START, not at the first column at or after it",
-                         trial, what, launch - start));
+                         trial,
+                         what,
+                         launch - start
+                         ));
       end else if (!exact && launch > env.tod.at(applied) + ns_units(4096)) begin
         errors++;
         tb_report::error($sformatf(
                          "[sched] trial %0d (%s): frame 0 starts %0d ns after T(m), bound 4096 ns",
-                         trial, what, longint'((launch - env.tod.at(applied)) >> 32)));
+                         trial,
+                         what,
+                         longint'((launch - env.tod.at(
+                             applied
+                         )) >> 32)
+                         ));
       end
     end
     env.wait_cycles(3000);
