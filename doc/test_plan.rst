@@ -390,7 +390,8 @@ Top-level tests
      - 24 absolute-time streams at the reset increment with ``ABS_PERIOD``
        3,907 increments, so each keeps its keys on one column's time, one to
        three fraction units after it or one or two before it: the largest
-       launch error must not exceed ``Q + 1`` fraction units (R3-13)
+       launch error must stay below ``INC - 3Q`` fraction units, the step from
+       column 3 to the next column 0 (R3-13)
    * - ``sched_mixed``
      - All 256 streams in the four modes with fixed, stepped, random and
        weighted lengths, timed starts and stops, looped back through the

@@ -933,14 +933,14 @@
   // At the reset increment, ABS_PERIOD is a whole number of increments, so each stream keeps
   // its keys at one phase of the column grid: on each column's time, one to three fraction
   // units after it and one or two before it. A key one unit after column 3 waits for column 0
-  // of the next word, INC - 3Q - 1 = Q + 1 units later, which is the specification's bound.
+  // of the next word, INC - 3Q - 1 units later, the largest error the specification allows.
   task test_sched_abs_edges();
     localparam int OFFSETS = 6;
     tb_tx_desc plan[$];
     bit [127:0] inc = 128'(tb_tod_model::RESET_INC);
     bit [127:0] quarter = inc >> 2;
     bit [127:0] period = inc * 3907;
-    bit [63:0] bound = 64'(quarter) + 1;
+    bit [63:0] bound = 64'(inc - 3 * quarter) - 1;
     longint signed offsets[OFFSETS] = '{0, 1, 2, 3, -1, -2};
     longint unsigned first;
     longint unsigned word0;
@@ -985,7 +985,7 @@
     for (int s = 0; s < n_streams; s++) check_skip_count(s, 0);
     print_sched_summary();
     $display(
-        "[sched] largest launch error next to the column edges %0d units (%0.12f ns), bound Q + 1 = %0d units",
+        "[sched] largest launch error next to the column edges %0d units (%0.12f ns), bound INC - 3Q - 1 = %0d units",
         env.tx_sb.gated_max_error, real'(env.tx_sb.gated_max_error) / 4294967296.0, bound);
     tb_report::check(env.tx_sb.gated_free == n_streams * frames, $sformatf(
                      "[sched] %0d of %0d frames launched on a free port",
