@@ -398,11 +398,12 @@ Top-level tests
    * - ``sched_timed_near_step``
      - A STEP of +1 us, -10 us or -1 us, or a SET past START or 300 ns before
        it, written 2.2 or 3.6 us before a timed START, when frame 0 is placed
-       and not yet released: the command takes effect within 16 cycles of its
-       write response, frame 0 never starts before START, starts at the first column at or after START when START
+       and not yet released: ``STATUS.TOD_WAIT``, read back to back, clears
+       before frame 0 starts and within 2,600 cycles, frame 0 never starts
+       before START, starts at the first column at or after START when START
        lies 4,096 ns or more after T(m), and otherwise no later than T(m) +
-       4,096 ns (R3-9). For a STEP, ``m`` is taken as 16 cycles after the
-       write response
+       4,096 ns (R3-9). For a STEP, ``m`` is taken as the response of the
+       first read of ``STATUS.TOD_WAIT`` that returns 0
    * - ``sched_abs_accuracy`` seed 2
      - 24 absolute-time streams at the reset increment with ``ABS_PERIOD``
        3,907 increments, so each keeps its keys on one column's time, one to

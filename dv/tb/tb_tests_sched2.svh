@@ -1102,7 +1102,7 @@
 
   // SET OR STEP 2 TO 4 US BEFORE A TIMED START
   // A parked stream with START 8 us ahead, and a command written when START is 2.2 or 3.6 us
-  // away, where frame 0 is placed and not yet released, so the command waits for nothing.
+  // away, where frame 0 is placed and not yet released, so the command does not wait for it.
   // Frame 0 never starts before START. When START lies 4,096 ns or more after T(m) it starts
   // at the first column at or after START, since the port is free. Otherwise it starts no
   // later than T(m) + 4,096 ns.
@@ -1139,6 +1139,9 @@
       bit [95:0] target_ns;
       bit exact;
       bit unreleased;
+      bit [31:0] status;
+      longint unsigned waiting_until = 0;
+      longint unsigned settled_by;
       int found = -1;
       string what;
       c = env.model.cfg[trial];
@@ -1172,25 +1175,23 @@
       endcase
       written = env.bus.last_write_addr_cycle;
       unreleased = start > env.tod.at(response) + ns_units(2_000);
+
+      // STATUS.TOD_WAIT read back to back places m after the last read of 1 and no later
+      // than the first read of 0
+      do begin
+        env.regs.read(REG_STATUS, status, RESP_OKAY, 1);
+        if (status[STATUS_TOD_WAIT]) waiting_until = env.bus.last_read_addr_cycle;
+      end while (status[STATUS_TOD_WAIT] && vif.cyc < response + 3000);
+      settled_by = env.bus.last_read_resp_cycle;
+      tb_report::check(!status[STATUS_TOD_WAIT] && waiting_until <= response + 2600, $sformatf(
+                       "[sched] trial %0d (%s): STATUS.TOD_WAIT set in cycle %0d, 2,600 after the response is %0d",
+                       trial, what, waiting_until, response + 2600));
       wait_tod_placed(100_000);
       env.wait_cycles(3000);
 
-      // with frame 0 not yet released nothing gated is held, so the command takes effect
-      // within 16 cycles, and frame 0 goes out on the new time base
-      if (unreleased && env.tod.epochs[$].cycle > response + 16) begin
-        errors++;
-        tb_report::error($sformatf(
-                         "[sched] trial %0d (%s): took effect %0d cycles after its response with frame 0 not released",
-                         trial,
-                         what,
-                         env.tod.epochs[$].cycle - response
-                         ));
-      end
-
-      // a STEP may have taken effect in any cycle up to 16 after its response: the latest is
-      // taken, which moves T(m) by no more than that
-      applied = env.tod.epochs[$].cycle;
-      if (kind != 2 && kind != 3) applied = response + 16;
+      // T(m) for a SET is placed exactly by the stamps, for a STEP the latest possible m is
+      // taken, which moves T(m) by no more than the read's latency
+      applied = (kind == 2 || kind == 3) ? env.tod.epochs[$].cycle : settled_by;
       foreach (abs_rec.sent[i])
       if (abs_rec.sent[i].stream == trial && abs_rec.sent[i].seq == c.word[W_FIRST_SEQ]) found = i;
       if (found < 0) begin
@@ -1198,6 +1199,14 @@
         continue;
       end
       launch = env.tod.column_units(abs_rec.sent[found].cycle, abs_rec.sent[found].column);
+
+      // frame 0 not yet released is removed, so the command never waits for it to start
+      if (unreleased && waiting_until >= abs_rec.sent[found].cycle) begin
+        errors++;
+        tb_report::error($sformatf(
+                         "[sched] trial %0d (%s): still waiting in cycle %0d, after frame 0 started in cycle %0d although it was not released",
+                         trial, what, waiting_until, abs_rec.sent[found].cycle));
+      end
       previous = (abs_rec.sent[found].column == 0) ?
           env.tod.column_units(abs_rec.sent[found].cycle - 1, 3) :
           env.tod.column_units(abs_rec.sent[found].cycle, abs_rec.sent[found].column - 1);
