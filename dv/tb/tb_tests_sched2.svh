@@ -1086,7 +1086,8 @@
     // the time of day at a fifth of its rate, each register write acting alone
     env.regs.write(REG_TOD_INC_NS, 0);
     env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
-                 env.bus.last_write_resp_cycle + 16, longint'({32'd0, 32'h8F5C_28F6}), 0);
+                 env.bus.last_write_resp_cycle + 16,
+                 longint'({32'd0, tb_tod_model::RESET_INC[31:0]}), 0);
     env.wait_cycles(20);
     pps_pulse();
     env.regs.write(REG_TOD_INC_FRAC, 32'h8000_0000);
