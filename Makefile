@@ -22,9 +22,9 @@ MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)
 RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS)) \
   $(addprefix $(BUILD)/results/pcap_,$(PCAP_TEST)) $(BUILD)/results/templates
 
-.PHONY: all lint test elab clean tests_run synth synth_units mutants
+.PHONY: all lint test elab clean tests_run synth synth_units mutants formal
 
-all: lint elab test mutants
+all: lint elab test formal mutants
 
 # LINT
 lint:
@@ -79,6 +79,11 @@ $(BUILD)/results/templates:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs
 	@echo "run templates"
 	@dv/bin/run_test $@ $(BUILD)/logs/templates.log dv/bin/check_templates $(BUILD)/run/templates
+
+# FORMAL
+# SymbiYosys proofs at small sizes from dv/formal, run in parallel.
+formal:
+	dv/formal/run_formal $(BUILD)/formal $(JOBS)
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/table.tsv, each applied to a copy of the project.
