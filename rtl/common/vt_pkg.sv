@@ -29,10 +29,21 @@ package vt_pkg;
   localparam int DIC_MAX = 7;
 
   // STREAMS
+  // Formal runs shrink the launch queue through VT_TX_STREAMS,
+`ifdef VT_TX_STREAMS
+  localparam int TX_STREAMS = `VT_TX_STREAMS;
+`else
   localparam int TX_STREAMS = 256;
+`endif
   localparam int TX_SID_W = 8;
+  // and the analyzers' state through VT_RX_STREAMS.
+`ifdef VT_RX_STREAMS
+  localparam int RX_STREAMS = `VT_RX_STREAMS;
+  localparam int RX_SID_W = $clog2(`VT_RX_STREAMS);
+`else
   localparam int RX_STREAMS = 1024;
   localparam int RX_SID_W = 10;
+`endif
   localparam int SIG_SID_W = 16;
   localparam int SEQ_W = 32;
 
