@@ -90,15 +90,20 @@ formal:
 MUTANT_TABLE := dv/mutants/table.tsv
 
 # Rows that survive because the change has no effect are proved equivalent here.
-# The proof of row 24 takes about 26 minutes and is run by hand (dv/mutants/proofs/equiv 24).
+# Row 24 is proved with every register cut, which needs no induction.
 MUTANT_PROOF_ROWS := 16 18 27
+MUTANT_CUT_ROWS := 24
 
 mutants:
 	@test -f $(MUTANT_TABLE) || { echo "mutants: no table $(MUTANT_TABLE)"; exit 1; }
 	dv/mutants/proofs/regs_read_order $(BUILD)/proofs/regs_read_order
 	dv/mutants/proofs/rx_dec_delin.sh
 	dv/mutants/proofs/equiv $(MUTANT_PROOF_ROWS)
-	@dv/bin/run_mutants $(MUTANT_TABLE) $(BUILD)/mutants $(JOBS)
+	@mkdir -p $(BUILD)/proofs
+	@dv/mutants/proofs/cut_equiv $(MUTANT_CUT_ROWS) > $(BUILD)/proofs/cut_equiv.log 2>&1 & proof=$$!; \
+	  dv/bin/run_mutants $(MUTANT_TABLE) $(BUILD)/mutants $(JOBS); rows=$$?; \
+	  wait $$proof; cut=$$?; cat $(BUILD)/proofs/cut_equiv.log; \
+	  [ $$rows -eq 0 ] && [ $$cut -eq 0 ] || { echo "mutants: FAILED"; exit 1; }
 
 # SYNTHESIS
 # Outside the per-landing checks: the engine, and each unit as its own top.
