@@ -91,6 +91,7 @@ module vt_fifo #(
   else $error("vt_fifo: output changed while stalled");
   // Order kept: an entry pushed with n entries ahead of it is the output at
   // the n+1th pop after its push, with the data it was pushed with.
+  // verilog_format: off
   // verilator lint_off SIDEEFFECT
   property p_order;
     logic [WIDTH-1:0] value;
@@ -103,6 +104,7 @@ module vt_fifo #(
   assert property (p_order)
   else $error("vt_fifo: entry out of order or changed");
   // verilator lint_on SIDEEFFECT
+  // verilog_format: on
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
   else $error("vt_fifo: unknown input valid");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(i_ready))

@@ -129,6 +129,31 @@ module vt_ram_1r1w #(
   else $error("vt_ram_1r1w: bad write address");
   assert property (@(posedge i_clk) i_re |-> (int'(i_raddr) < DEPTH) && !$isunknown(i_raddr))
   else $error("vt_ram_1r1w: bad read address");
+
+  // Macro form: the two ports never meet on one bank, and a read returns the
+  // last word written to its address since the reset.
+  if (USE_MACRO) begin : g_lvt_check
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank_check
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(g_lvt.g_bank[bank].read_here && g_lvt.g_bank[bank].write_here))
+      else $error("vt_ram_1r1w: read and write on bank %0d", bank);
+    end
+
+    // verilog_format: off
+    // verilator lint_off SIDEEFFECT
+    property p_last_write;
+      logic [ADDR_W-1:0] address;
+      logic [WIDTH-1:0] data;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      (i_we, address = i_waddr, data = i_wdata)
+      ##1 (!(i_we && (i_waddr == address)))[*0:$]
+      ##1 (i_re && (i_raddr == address)) |=> (o_rdata == data);
+    endproperty
+    assert property (p_last_write)
+    else $error("vt_ram_1r1w: read differs from the last write");
+    // verilator lint_on SIDEEFFECT
+    // verilog_format: on
+  end
 `endif
 
 endmodule

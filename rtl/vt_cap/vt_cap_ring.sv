@@ -154,6 +154,12 @@ module vt_cap_ring
   else $error("vt_cap_ring: read request dropped before its grant");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> ##[0:2] o_rd_grant)
   else $error("vt_cap_ring: host read waited more than two cycles");
+  for (genvar bank = 0; bank < RING_BANKS; bank++) begin : g_bank_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) data_we[bank] |->
+        !(o_rd_grant && (rd_bank == BANK_W'(bank))) && !(o_hdr_grant &&
+        ((hdr_bank[0] == BANK_W'(bank)) || (hdr_bank[1] == BANK_W'(bank)))))
+    else $error("vt_cap_ring: bank %0d shared with frame bytes", bank);
+  end
 `endif
 
 endmodule

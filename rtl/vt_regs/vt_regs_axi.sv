@@ -224,6 +224,25 @@ module vt_regs_axi #(
   assert property (@(posedge i_clk) !i_rst_n |->
       !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid)
   else $error("vt_regs_axi: AXI port active during the block reset");
+
+  // One response per request, carrying the engine's answer
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_hs |=> !o_axil_bvalid)
+  else $error("vt_regs_axi: second write response for one write");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_hs |=> !o_axil_rvalid)
+  else $error("vt_regs_axi: second read response for one read");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid && !i_rsp_we |=>
+      o_axil_rvalid && (o_axil_rdata === ($past(
+      i_rsp_err
+  ) ? '0 : $past(
+      i_rsp_rdata
+  ))))
+  else $error("vt_regs_axi: read response differs from the engine's answer");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid |-> (o_req_we ? (aw_have_r && w_have_r) : ar_have_r))
+  else $error("vt_regs_axi: access offered without its request");
 `endif
 
 endmodule

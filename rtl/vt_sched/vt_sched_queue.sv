@@ -173,6 +173,20 @@ module vt_sched_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid)
   else $error("vt_sched_queue: pop without a live head");
 
+  // Every entry leaves once: by a release at the head or, once killed, by
+  // the compaction. Nothing is inserted while the compare bits are stale.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_kill_valid && i_kill_all) |=>
+      ($countones(
+      valid_r
+  ) == $past(
+      $countones(valid_r) + int'(i_ins_valid) - int'(i_pop) - int'(killed_r != '0)
+  )))
+  else $error("vt_sched_queue: entry lost or duplicated");
+  assert property (@(posedge i_clk) i_pop |-> !killed_r[0])
+  else $error("vt_sched_queue: killed entry released");
+  assert property (@(posedge i_clk) (!i_rst_n || (i_kill_valid && i_kill_all)) |=> !i_ins_valid)
+  else $error("vt_sched_queue: insert right after a reset or a full kill");
+
   for (genvar i = 0; i < DEPTH - 1; i++) begin : g_sorted
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !valid_r[i] |-> !valid_r[i+1])
     else $error("vt_sched_queue: hole at %0d", i);

@@ -311,6 +311,24 @@ module vt_tx_enc_fifo
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept |-> (i_beat.nbytes != '0) && (i_beat.eop || (i_beat.nbytes == 7'(BEAT_BYTES))))
   else $error("vt_tx_enc_fifo: malformed beat");
+
+  // Halves in order: the low half of a row pushed behind n halves is at the
+  // head, or next to it, once all but at most one of them are popped.
+  // verilog_format: off
+  // verilator lint_off SIDEEFFECT
+  property p_half_order;
+    logic [HALF_W-1:0] value;
+    logic [HQ_CNT_W-1:0] ahead;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (push_halves != 2'd0, value = read2_row_r.data[HALF_W-1:0],
+     ahead = half_count_r - HQ_CNT_W'(i_half_pop))
+    ##1 (ahead >= HQ_CNT_W'(2), ahead = ahead - HQ_CNT_W'(i_half_pop))[*0:$]
+    ##1 (ahead < HQ_CNT_W'(2)) |-> (((ahead == '0) ? o_half_first : o_half_second) == value);
+  endproperty
+  assert property (p_half_order)
+  else $error("vt_tx_enc_fifo: half out of order or changed");
+  // verilator lint_on SIDEEFFECT
+  // verilog_format: on
 `endif
 
 endmodule

@@ -573,9 +573,11 @@ module vt_tx_enc_launch
   end
   stime_t launch_pos;
   stime_t launch_late;
+  stime_t launch_due;
 
   assign launch_pos  = key_base_r - stime_t'(WORD_BYTES) + stime_t'(COL_BYTES * int'(start_col));
   assign launch_late = launch_pos - i_info.key;
+  assign launch_due  = key_base_r - stime_t'(COL_BYTES) - i_info.key;
 
   // The sop row brings two halves and the frame's info in one push, so the
   // first two halves of the head frame are always there with its info.
@@ -585,6 +587,13 @@ module vt_tx_enc_launch
   else $error("vt_tx_enc_launch: DIC out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> !launch_late[STIME_W-1])
   else $error("vt_tx_enc_launch: frame launched before its key");
+  // A frame due by the last column of the word, held since the word before,
+  // starts in it when the port rule allows.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_info_valid && !launch
+  ) && i_info_valid && i_frame_ready && !i_info.tod_gate && cand_allow &&
+      !launch_due[STIME_W-1] |-> launch)
+  else $error("vt_tx_enc_launch: frame due and free not launched");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch && i_info.tod_gate |->
       gate_ge_r[start_col])
   else $error("vt_tx_enc_launch: gated frame launched before its time-of-day key");
