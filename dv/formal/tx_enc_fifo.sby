@@ -9,7 +9,7 @@ fill: mode prove
 fill: depth 12
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 order: read_slang -D CHECK_ORDER --top tx_enc_fifo_check vt_pkg.sv vt_crc32_pkg.sv vt_tx_enc_pkg.sv vt_ram_1p.sv vt_fifo.sv vt_tx_enc_fifo.sv tx_enc_fifo_check.sv

@@ -1,0 +1,20 @@
+[tasks]
+macros
+
+[options]
+mode bmc
+depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D VT_ASAP7_MACROS --top ram_1r1w_check ram_macros.sv vt_ram_macro.sv vt_ram_1p.sv vt_ram_1r1w.sv ram_1r1w_check.sv
+prep -top ram_1r1w_check
+
+[files]
+ram_macros.sv
+../../rtl/common/vt_ram_macro.sv
+../../rtl/common/vt_ram_1p.sv
+../../rtl/common/vt_ram_1r1w.sv
+ram_1r1w_check.sv
