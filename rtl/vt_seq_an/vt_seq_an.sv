@@ -667,6 +667,11 @@ module vt_seq_an
       {o_verdict.cls, o_verdict.stream}
   ))
   else $error("vt_seq_an: unknown verdict");
+
+  // One record a cycle, none lost: each gives its verdict ST_VERDICT cycles on
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rec_valid |-> ##(ST_VERDICT) o_verdict.valid)
+  else $error("vt_seq_an: record without a verdict");
 `endif
 
 endmodule
