@@ -426,6 +426,107 @@ Unit testbenches
        against zlib, the FIFO, the RAM wrappers in behavioural and
        macro-mapped form
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal`` in parallel, one
+task each, through ``dv/formal/run_formal``. Each proof has a harness module
+that instantiates the unit, drives its inputs freely within the stated
+assumptions and checks the properties as immediate assertions, reaching
+internal state by hierarchical names where an invariant needs it. The target
+fails on any task that does not end in a pass, including a time-out (600 s per
+task), an undecided induction, a missing tool or a log without a result.
+Small builds use the package defines ``VT_TX_STREAMS`` and ``VT_RX_STREAMS``
+or the unit's own parameters, never a changed copy of the RTL.
+
+Every proved property is also a concurrent assertion in the unit's assertion
+section, so the unit and top-level tests check it in the simulator at full
+size. The FIFO and RAM order properties use local variables there. The
+analyzer's comparison of two copies has no form inside one module, so in the
+simulator ``vt_seq_an`` asserts only that every record gives its verdict four
+cycles later, and the ``analyzer`` testbench compares back-to-back records of
+one stream with its model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Unit and size
+     - Properties
+     - Kind
+   * - ``fifo.depth3``, ``fifo.depth4``
+     - ``vt_fifo``, 4 bits wide, 3 and 4 deep
+     - A tracked entry leaves after exactly the entries ahead of it, with its
+       data; no push when full, no pop when empty; output held while stalled
+     - k-induction
+   * - ``tx_enc_fifo.fill``
+     - ``vt_tx_enc_fifo`` at full size
+     - Staging, row, half-queue and frame-detail queue never overflow, with
+       the pointer and credit invariants that close the induction
+     - k-induction
+   * - ``tx_enc_fifo.order``
+     - ``vt_tx_enc_fifo`` at full size, two data bits per half
+     - Both halves of a tracked beat reach the launch stage in order and
+       intact, and its frame details come out in frame order
+     - bounded, 10 cycles
+   * - ``regs_axi.prove``
+     - ``vt_regs_axi``, 4 address bits
+     - No handshake, ready or response while the block is in reset; one
+       outstanding request per channel, exactly one response to each, in
+       order, with the engine's answer; the engine sees the accepted address
+       and data; every request answered within 16 cycles when the master and
+       the engine wait at most 3
+     - k-induction
+   * - ``sched_queue.streams2``, ``sched_queue.streams4``
+     - ``vt_sched_queue``, 4 and 8 entries, full 48-bit keys
+     - Sorted with no holes; a tracked entry is held exactly once while live,
+       is never released once killed, and is gone once released or removed
+     - k-induction
+   * - ``tx_enc_launch.gate``
+     - ``vt_tx_enc_launch``, 64-byte frames, gap 12, no time-of-day gate
+     - No start before the key; with the port free, a frame held since the
+       word before starts in the word that holds its key, on the first column
+       at or after it
+     - bounded, 16 cycles
+   * - ``ram_1r1w.macros``
+     - ``vt_ram_1r1w`` mapped to macros (65 bits by 64), four addresses
+     - A read returns the last word written since the reset, a read and a
+       write in one cycle return the old word, and the two ports never meet
+       on one bank
+     - bounded, 12 cycles
+   * - ``cap_ring.banks``
+     - ``vt_cap_ring`` at full size
+     - Frame bytes are always written and share their bank with nothing; a
+       header never meets the host read; a host read is granted within two
+       cycles
+     - k-induction
+   * - ``an_seq.streams2``
+     - ``vt_seq_an`` with 2 receive streams, two copies
+     - Three records of one stream in consecutive cycles give the same
+       verdicts, in order, and the same state row as the same records 8
+       cycles apart, which leaves nothing to forward; every record gives one
+       verdict
+     - bounded, 28 cycles
+
+The harnesses assume what the units around them guarantee:
+
+* The launch queue gets no insert in the cycle after a reset or a kill of
+  every entry, because its compare bits are then stale (the scheduler drops
+  the candidate of that cycle), no insert that the same cycle's kill would
+  hit, and keys within a quarter of the key space of each other, where the
+  modular key order is an order. Entries in the queue are distinct.
+* The launch gate sees schedule time move one 32-byte word a cycle, a head
+  frame that stays until it is launched, and no head in the first cycle after
+  a reset, because the frame FIFO is reset with it.
+* The capture ring gets frame columns of one cycle on different banks and no
+  bank written by frame bytes in three cycles in a row.
+* AXI masters hold a request until it is taken, as the protocol requires.
+
+Not proved formally: the capture record stage's pointers with the pre- and
+post-trigger depths (``vt_cap_rec``), the latency analyzer's read-modify-write
+(``vt_lat``), and back-to-back records of one stream beyond three. These
+rely on the ``cap`` and ``analyzer`` unit testbenches.
+
 Mutation runs
 -------------
 
@@ -456,14 +557,25 @@ The first run caught 18 of the 29 rows. The 11 survivors were then settled:
   row 26 clears a flag that only an assertion reads
   (``dv/mutants/proofs/rx_dec_delin.sh``). Rows 16, 18, 24 and 27 let a loop
   run one pass past its array, whose writes are dropped
-  (``dv/mutants/proofs/equiv``). The proof of row 24 takes about 26 minutes
-  and is run by hand, not by ``make mutants``.
+  (``dv/mutants/proofs/equiv``). Row 24 is proved on ``vt_fbld_hdr`` with
+  every register cut, so that each register's next value and each output
+  must match for any register values and inputs, which needs no induction
+  (``dv/mutants/proofs/cut_equiv``).
 * Row 17 was waived, as its extra pass also read one past an array. Its line
   left the table when the capture front end stopped delineating frames itself
   and took the decoder's frame ends instead.
 
-``make mutants`` runs the fast proofs and every row, and is part of
-``make all``.
+Rows 29 and 30 left the table when the scheduler's time converter was
+rewritten and their lines were gone, so with rows 17 and 22 four rows had
+left. Four more were drawn with the same script and operator list (rows 31
+to 34, two in control logic) and committed before their first run. Rows 31,
+32 and 34 are caught by ``unit_analyzer``, ``unit_tx_enc`` and ``unit_cap``.
+Row 33 survives ``unit_sched`` and is waived (``dv/mutants/waived.tsv``): it
+moves the column before the first column of a word by the increment's
+remainder, at most 3 units of 2^-32 ns, so the start column changes only for
+a start time inside that sliver around a column edge.
+
+``make mutants`` runs every proof and every row, and is part of ``make all``.
 
 Requirements cases
 ------------------
