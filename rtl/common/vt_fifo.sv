@@ -90,16 +90,19 @@ module vt_fifo #(
   ))
   else $error("vt_fifo: output changed while stalled");
   // Order kept: an entry pushed with n entries ahead of it is the output at
-  // the n+1th pop after its push, with the data it was pushed with.
+  // the n+1th pop after its push, with the data it was pushed with. The
+  // reset is also part of every step of the sequence, because the simulator
+  // neither ends a running attempt nor skips a new one when the disable
+  // condition is true.
   // verilog_format: off
   // verilator lint_off SIDEEFFECT
   property p_order;
     logic [WIDTH-1:0] value;
     logic [COUNT_W-1:0] ahead;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (push, value = i_data, ahead = count_r - COUNT_W'(pop))
-    ##1 (!pop || (ahead != '0), ahead = ahead - COUNT_W'(pop))[*0:$]
-    ##1 (pop && (ahead == '0)) |-> (o_data == value);
+    (i_rst_n && push, value = i_data, ahead = count_r - COUNT_W'(pop))
+    ##1 (i_rst_n && (!pop || (ahead != '0)), ahead = ahead - COUNT_W'(pop))[*0:$]
+    ##1 (i_rst_n && pop && (ahead == '0)) |-> (o_data === value);
   endproperty
   assert property (p_order)
   else $error("vt_fifo: entry out of order or changed");

@@ -145,9 +145,9 @@ module vt_ram_1r1w #(
       logic [ADDR_W-1:0] address;
       logic [WIDTH-1:0] data;
       @(posedge i_clk) disable iff (!i_rst_n)
-      (i_we, address = i_waddr, data = i_wdata)
-      ##1 (!(i_we && (i_waddr == address)))[*0:$]
-      ##1 (i_re && (i_raddr == address)) |=> (o_rdata == data);
+      (i_rst_n && i_we, address = i_waddr, data = i_wdata)
+      ##1 (i_rst_n && !(i_we && (i_waddr == address)))[*0:$]
+      ##1 (i_rst_n && i_re && (i_raddr == address)) |=> (o_rdata == data);
     endproperty
     assert property (p_last_write)
     else $error("vt_ram_1r1w: read differs from the last write");

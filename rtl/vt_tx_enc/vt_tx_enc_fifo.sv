@@ -320,10 +320,10 @@ module vt_tx_enc_fifo
     logic [HALF_W-1:0] value;
     logic [HQ_CNT_W-1:0] ahead;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (push_halves != 2'd0, value = read2_row_r.data[HALF_W-1:0],
+    (i_rst_n && (push_halves != 2'd0), value = read2_row_r.data[HALF_W-1:0],
      ahead = half_count_r - HQ_CNT_W'(i_half_pop))
-    ##1 (ahead >= HQ_CNT_W'(2), ahead = ahead - HQ_CNT_W'(i_half_pop))[*0:$]
-    ##1 (ahead < HQ_CNT_W'(2)) |-> (((ahead == '0) ? o_half_first : o_half_second) == value);
+    ##1 (i_rst_n && (ahead >= HQ_CNT_W'(2)), ahead = ahead - HQ_CNT_W'(i_half_pop))[*0:$]
+    ##1 (i_rst_n && (ahead < HQ_CNT_W'(2))) |-> (((ahead == '0) ? o_half_first : o_half_second) == value);
   endproperty
   assert property (p_half_order)
   else $error("vt_tx_enc_fifo: half out of order or changed");
