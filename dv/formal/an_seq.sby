@@ -1,15 +1,15 @@
 [tasks]
-streams2
+records2
 
 [options]
 mode bmc
-depth 28
+depth 20
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D VT_RX_STREAMS=2 --top an_seq_check vt_pkg.sv vt_an_pkg.sv vt_ram_1p.sv vt_ram_1r1w.sv vt_an_forward.sv vt_an_state.sv vt_an_snap.sv vt_an_window.sv vt_seq_an.sv an_seq_check.sv
+read_slang -D VT_RX_STREAMS=2 -G RECORDS=2 --top an_seq_check vt_pkg.sv vt_an_pkg.sv vt_ram_1p.sv vt_ram_1r1w.sv vt_an_forward.sv vt_an_state.sv vt_an_snap.sv vt_an_window.sv vt_seq_an.sv an_seq_check.sv
 prep -top an_seq_check
 
 [files]

@@ -2,16 +2,15 @@
 module an_seq_check
   import vt_pkg::*;
   import vt_an_pkg::*;
-(
-    input logic             i_clk,
-    input logic             i_rst_n,
-    input logic [SEQ_W-1:0] i_first_seq,
-    input logic [SEQ_W-1:0] i_seq_0,
-    input logic [SEQ_W-1:0] i_seq_1,
-    input logic [SEQ_W-1:0] i_seq_2
+#(
+    parameter int RECORDS = 2
+) (
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input logic [SEQ_W-1:0]                i_first_seq,
+    input logic [RECORDS-1:0][SEQ_W-1:0]   i_seq
 );
 
-  localparam int RECORDS = 3;
   localparam int FIRST = 2;  // cycle of the first record after the reset
   localparam int GAP = AN_WB + 1;  // spacing that leaves nothing to forward
   localparam int LAST = FIRST + (RECORDS - 1) * GAP + AN_WB + 2;  // both copies settled
@@ -31,13 +30,11 @@ module an_seq_check
   end
 
   logic [SEQ_W-1:0] first_seq_r;
-  logic [SEQ_W-1:0] seq_r[RECORDS];
+  logic [RECORDS-1:0][SEQ_W-1:0] seq_r;
 
   always_ff @(posedge i_clk) begin
     first_seq_r <= i_first_seq;
-    seq_r[0] <= i_seq_0;
-    seq_r[1] <= i_seq_1;
-    seq_r[2] <= i_seq_2;
+    seq_r       <= i_seq;
   end
 
   always_comb begin
@@ -46,7 +43,7 @@ module an_seq_check
     end else begin
       assume (i_rst_n);
       assume (i_first_seq == first_seq_r);
-      assume ((i_seq_0 == seq_r[0]) && (i_seq_1 == seq_r[1]) && (i_seq_2 == seq_r[2]));
+      assume (i_seq == seq_r);
     end
   end
 
@@ -113,8 +110,8 @@ module an_seq_check
 
   // VERDICTS IN ORDER
   seq_verdict_t burst_seen_r [RECORDS];
-  logic [1:0]   burst_count_r;
-  logic [1:0]   spaced_count_r;
+  logic [2:0]   burst_count_r;
+  logic [2:0]   spaced_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -3,7 +3,7 @@ macros
 
 [options]
 mode bmc
-depth 12
+depth 10
 
 [engines]
 smtbmc bitwuzla

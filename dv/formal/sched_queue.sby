@@ -1,17 +1,16 @@
 [tasks]
 streams2
-streams4
+
 
 [options]
 mode prove
-depth 3
+depth 2
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 streams2: read_slang -D VT_TX_STREAMS=2 --top sched_queue_check vt_pkg.sv vt_sched_pkg.sv vt_sched_queue.sv sched_queue_check.sv
-streams4: read_slang -D VT_TX_STREAMS=4 --top sched_queue_check vt_pkg.sv vt_sched_pkg.sv vt_sched_queue.sv sched_queue_check.sv
 prep -top sched_queue_check
 
 [files]

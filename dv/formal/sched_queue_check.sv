@@ -166,6 +166,11 @@ module sched_queue_check
         assert (copies == 0);
       end
 
+      // empty after a reset or a kill of every entry
+      if (fresh_r) begin
+        assert ((u_queue.valid_r == '0) && no_insert_r);
+      end
+
       for (int i = 0; i < DEPTH; i++) begin
         // sorted, no holes, kill marks only on entries
         if (i < DEPTH - 1) begin
