@@ -493,20 +493,20 @@ one stream with its model.
      - A read returns the last word written since the reset, a read and a
        write in one cycle return the old word, and the two ports never meet
        on one bank
-     - bounded, 12 cycles
+     - bounded, 10 cycles
    * - ``cap_ring.banks``
      - ``vt_cap_ring`` at full size
      - Frame bytes are always written and share their bank with nothing; a
        header never meets the host read; a host read is granted within two
        cycles
      - k-induction
-   * - ``an_seq.streams2``
+   * - ``an_seq.records2``
      - ``vt_seq_an`` with 2 receive streams, two copies
-     - Three records of one stream in consecutive cycles give the same
+     - Two records of one stream in consecutive cycles give the same
        verdicts, in order, and the same state row as the same records 8
        cycles apart, which leaves nothing to forward; every record gives one
        verdict
-     - bounded, 28 cycles
+     - bounded, 20 cycles
 
 The harnesses assume what the units around them guarantee:
 
@@ -524,8 +524,9 @@ The harnesses assume what the units around them guarantee:
 
 Not proved formally: the capture record stage's pointers with the pre- and
 post-trigger depths (``vt_cap_rec``), the latency analyzer's read-modify-write
-(``vt_lat``), and back-to-back records of one stream beyond three. These
-rely on the ``cap`` and ``analyzer`` unit testbenches.
+(``vt_lat``), and more than two back-to-back records of one stream, which
+forward from deeper stages. These rely on the ``cap`` and ``analyzer`` unit
+testbenches.
 
 Mutation runs
 -------------

@@ -1,7 +1,6 @@
 [tasks]
 streams2
 
-
 [options]
 mode prove
 depth 2
