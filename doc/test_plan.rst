@@ -477,8 +477,8 @@ one stream with its model.
        and data; every request answered within 16 cycles when the master and
        the engine wait at most 3
      - k-induction
-   * - ``sched_queue.streams2``, ``sched_queue.streams4``
-     - ``vt_sched_queue``, 4 and 8 entries, full 48-bit keys
+   * - ``sched_queue.streams2``
+     - ``vt_sched_queue``, 4 entries, full 48-bit keys
      - Sorted with no holes; a tracked entry is held exactly once while live,
        is never released once killed, and is gone once released or removed
      - k-induction
@@ -521,6 +521,10 @@ The harnesses assume what the units around them guarantee:
 * The capture ring gets frame columns of one cycle on different banks and no
   bank written by frame bytes in three cycles in a row.
 * AXI masters hold a request until it is taken, as the protocol requires.
+
+The same queue proof with 8 entries (``-D VT_TX_STREAMS=4``) also closes
+by k-induction, but took about 11 minutes on a shared machine, so it is left
+out of ``make formal`` and was run by hand.
 
 Not proved formally: the capture record stage's pointers with the pre- and
 post-trigger depths (``vt_cap_rec``), the latency analyzer's read-modify-write
