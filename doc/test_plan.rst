@@ -508,6 +508,11 @@ one stream with its model.
        verdict
      - bounded, 20 cycles
 
+All ten tasks pass (``make formal``). The run took 320 s of wall-clock time
+on 8 cores that other jobs were also using, with the longest tasks
+``an_seq.records2`` (313 s), ``sched_queue.streams2`` (304 s) and
+``ram_1r1w.macros`` (183 s).
+
 The harnesses assume what the units around them guarantee:
 
 * The launch queue gets no insert in the cycle after a reset or a kill of
@@ -581,6 +586,12 @@ remainder, at most 3 units of 2^-32 ns, so the start column changes only for
 a start time inside that sliver around a column edge.
 
 ``make mutants`` runs every proof and every row, and is part of ``make all``.
+Of the 30 rows, 22 are caught by their tests, 7 are proved equivalent (rows
+13, 15, 16, 18, 24, 26 and 27) and one is waived (row 33). The run with
+``JOBS=4`` took 23 minutes of wall-clock time on 8 cores that other jobs were also
+using, with the time limit of one test raised to 1,800 s
+(``MUTANT_TIME_LIMIT``), because rows 6 and 9 had passed the default 900 s in
+``unit_sched`` under that load before their tests failed.
 
 Requirements cases
 ------------------
