@@ -569,6 +569,8 @@ class tb_tests_an;
     // Columns a hair over 0.64 ns, so that 25 columns of delay are never
     // below 16 ns in the stamps. At the reset increment they are just under.
     env.regs.write(REG_TOD_INC_FRAC, 32'h8F5C_28F8);
+    env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
+                 env.bus.last_write_resp_cycle + 16, longint'({32'd2, 32'h8F5C_28F8}), 0);
     env.channel.set_rates(0, 0, 0, 0);
     for (int i = 0; i < LAT_EDGES; i++) edges[i] = 32'(16 * (first_unit + 2 * i));
     set_edges(edges);
