@@ -712,9 +712,10 @@ module vt_seq_an
   ))
   else $error("vt_seq_an: unknown verdict");
 
-  // One record a cycle, none lost: each gives its verdict ST_VERDICT cycles on
+  // One record a cycle, none lost: each gives its verdict after the entry
+  // stage and ST_VERDICT stages
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rec_valid |-> ##(ST_VERDICT) o_verdict.valid)
+      i_rec_valid |-> ##(ST_VERDICT + 1) o_verdict.valid)
   else $error("vt_seq_an: record without a verdict");
 `endif
 
