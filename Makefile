@@ -22,9 +22,9 @@ MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)
 RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS)) \
   $(addprefix $(BUILD)/results/pcap_,$(PCAP_TEST)) $(BUILD)/results/templates
 
-.PHONY: all lint test elab clean tests_run synth synth_units mutants
+.PHONY: all lint test elab clean tests_run synth synth_units mutants coverage coverage_run
 
-all: lint elab test mutants
+all: lint elab test coverage mutants
 
 # LINT
 lint:
@@ -79,6 +79,54 @@ $(BUILD)/results/templates:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs
 	@echo "run templates"
 	@dv/bin/run_test $@ $(BUILD)/logs/templates.log dv/bin/check_templates $(BUILD)/run/templates
+
+# COVERAGE
+# Line and branch coverage of rtl/ and the test plan's cover points, from the
+# same testbenches built by Verilator once per testbench. The DPI code links
+# in as it does for the simulator.
+COV := $(BUILD)/coverage
+COV_LIST := dv/coverage/tests.list
+COV_EXCLUDE := dv/coverage/exclusions.txt
+COV_TOP_TESTS := $(shell test -f $(COV_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "." $$2}' $(COV_LIST))
+COV_SOURCES := $(shell find rtl dv/tb dv/unit -type f)
+COV_RESULTS := $(addprefix $(COV)/results/unit_,$(UNIT_DIRS)) $(addprefix $(COV)/results/top_,$(COV_TOP_TESTS))
+VERILATOR_COV := verilator --binary --timing --assert --coverage-line --coverage-user \
+  -O1 --x-assign fast --x-initial fast -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
+  -CFLAGS -O1 -LDFLAGS -lz -j $(JOBS)
+
+coverage:
+	@rm -rf $(COV)/results $(COV)/dat
+	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage_run || true
+	@dv/bin/summarize $(COV)/results "" $(COV_RESULTS)
+	dv/bin/coverage_report $(COV) $(COV_EXCLUDE)
+
+coverage_run: $(COV_RESULTS)
+
+$(COV)/top/Vtb_top: $(COV_SOURCES)
+	@mkdir -p $(COV)/top
+	@echo "build coverage top"
+	@$(VERILATOR_COV) --top-module tb_top -Mdir $(COV)/top -f dv/tb/tb_top.f $(TOP_C) \
+	  > $(COV)/top/build.log 2>&1 || { tail -40 $(COV)/top/build.log; exit 1; }
+
+$(COV)/unit_%/Vtb: $(COV_SOURCES)
+	@mkdir -p $(COV)/unit_$*
+	@echo "build coverage unit_$*"
+	@$(VERILATOR_COV) --top-module tb_$* -Mdir $(COV)/unit_$* -o Vtb -f dv/unit/$*/$*.f \
+	  $(wildcard dv/unit/$*/*.c) > $(COV)/unit_$*/build.log 2>&1 || { tail -40 $(COV)/unit_$*/build.log; exit 1; }
+
+$(COV)/results/unit_%: $(COV)/unit_%/Vtb
+	@mkdir -p $(COV)/results $(COV)/logs $(COV)/dat $(COV)/run/unit_$*
+	@echo "run coverage unit_$*"
+	@dv/bin/run_test $@ $(COV)/logs/unit_$*.log $(COV)/unit_$*/Vtb +verilator+seed+1 \
+	  +verilator+coverage+file+$(COV)/dat/unit_$*.dat +OUTDIR=$(COV)/run/unit_$*
+
+$(COV)/results/top_%: $(COV)/top/Vtb_top
+	@mkdir -p $(COV)/results $(COV)/logs $(COV)/dat $(COV)/run/top_$*
+	@echo "run coverage top_$*"
+	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); \
+	  args=$$(awk -v n=$$name -v s=$$seed '$$1==n && $$2==s {for (i = 3; i <= NF; i++) printf "%s ", $$i}' $(COV_LIST)); \
+	  dv/bin/run_test $@ $(COV)/logs/top_$*.log $(COV)/top/Vtb_top +verilator+seed+$$seed \
+	    +verilator+coverage+file+$(COV)/dat/top_$*.dat +TEST=$$name +OUTDIR=$(COV)/run/top_$* $$args
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/table.tsv, each applied to a copy of the project.

@@ -7,6 +7,7 @@ package tb_pkg;
   `include "tb_axil.svh"
   `include "tb_regs.svh"
   typedef class tb_an_model;
+  typedef class tb_an_checkpoint;
   `include "tb_sched_gen.svh"
   `include "tb_model.svh"
   `include "tb_model_an.svh"

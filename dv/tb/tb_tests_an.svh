@@ -945,6 +945,7 @@ class tb_tests_an;
     foreach (commands[round]) begin
       bit [31:0] command = commands[round];
       bit [31:0] next_edges[LAT_EDGES] = edges[1-active];
+      bit [31:0] cut_edges[LAT_EDGES];
       longint unsigned accepted;
       longint unsigned answered;
       bit [63:0] rx_frames;
@@ -977,11 +978,12 @@ class tb_tests_an;
       end
 
       // the cut that explains the snapshot
+      if (command == CMD_AN_COMMIT) cut_edges = next_edges;
+      else cut_edges = edges[active];
       for (int i = from; i <= last; i++) begin
         tb_rx_state result[int];
         bit same = 1;
-        state_after(i, last, command, (command == CMD_AN_COMMIT) ? next_edges : edges[active],
-                    result);
+        state_after(i, last, command, cut_edges, result);
         foreach (watch[w]) same &= marks_equal(result[watch[w]], seen[watch[w]]);
         if (same) found.push_back(i);
       end

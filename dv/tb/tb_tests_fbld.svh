@@ -32,7 +32,12 @@ task put_template_byte(int address, byte unsigned value);
 endtask
 
 // Field of a seen frame, the same bit order as the modifiers
+`ifdef VERILATOR
+// A ref to an element of a queue of frames is refused there, so the frame is copied in.
+static function bit [31:0] field_of(input tb_bytes_t data, input int last, input int width);
+`else
 static function bit [31:0] field_of(const ref tb_bytes_t data, input int last, input int width);
+`endif
   bit [31:0] value = 0;
   for (int i = 0; i < width; i++) if (last - i / 8 >= 0) value[i] = data[last-i/8][i%8];
   return value;

@@ -4,3 +4,4 @@
 dv/tb/tb_if.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_top.sv
+dv/tb/tb_cover.sv
