@@ -16,6 +16,7 @@ package tb_pkg;
   `include "tb_scoreboard.svh"
   `include "tb_seq_checker.svh"
   `include "tb_env.svh"
+  `include "tb_cfg_rand.svh"
   typedef class tb_tests_an;
   typedef class tb_tests_mix;
   `include "tb_tests_cap.svh"

@@ -472,16 +472,19 @@ class tb_tests;
     int counts[$];
     int n_streams = 24;
     longint unsigned base;
+    tb_cfg_stream draw = new();
     env.loop_on = 0;
     setup_traffic();
+    draw.limit_length(64, 400);
+    draw.limit_period(4000, 40000);
     for (int s = 0; s < n_streams; s++) begin
       tb_stream_cfg c = new();
-      int length = (s % 3 == 0) ? 1518 : $urandom_range(64, 400);
-      longint unsigned period = longint'($urandom_range(4000, 40000));
-      c.set_rate(period, $urandom_range(999), (s % 4 == 0) ? 0 : 1000, length);
+      draw.draw();
+      c.set_rate(draw.period, draw.remainder, (s % 4 == 0) ? 0 : 1000,
+                 (s % 3 == 0) ? 1518 : draw.length);
       c.word[W_REPEAT] = 30;
-      c.word[W_FIRST_SEQ] = $urandom;
-      c.set_builder(1, s % 2, s % 2, s % 4, 42, $urandom_range(0, 20), 31'($urandom));
+      c.word[W_FIRST_SEQ] = draw.first_seq;
+      c.set_builder(1, s % 2, s % 2, s % 4, 42, draw.sig_offset, draw.prbs_seed);
       env.program_stream(s, c);
     end
     env.regs.commit_streams();
@@ -511,18 +514,26 @@ class tb_tests;
     int n_streams = 8;
     int frames = 150;
     longint unsigned base;
+    tb_cfg_stream draw = new();
+    tb_cfg_channel channel = new();
     setup_traffic(4, first_seq);
-    env.channel.delay_columns = 400;
-    env.channel.set_rates(30, 20, 30, 20);
+    channel.delay_min = 300;
+    channel.delay_max = 500;
+    channel.draw();
+    channel.apply(env.channel);
+    draw.limit_length(64, 200);
+    draw.limit_period(2500, 4000, 100);
     for (int s = 0; s < n_streams; s++) begin
       tb_stream_cfg c = new();
+      int length;
+      draw.draw();
       // stream 0 puts the last signature byte alone in a word at some columns
-      int length = (s == 0) ? 129 : $urandom_range(64, 200);
+      length = (s == 0) ? 129 : draw.length;
       if (s % 2 == 0) c.set_fixed_gap(length, 12 + 150 * n_streams);
-      else c.set_rate(longint'($urandom_range(2500, 4000)), $urandom_range(99), 100, length);
+      else c.set_rate(draw.period, draw.remainder, 100, length);
       c.word[W_REPEAT] = frames;
       c.word[W_FIRST_SEQ] = first_seq;
-      c.set_builder(1, 1, s % 2, 0, 42, 4, 31'($urandom));
+      c.set_builder(1, 1, s % 2, 0, 42, 4, draw.prbs_seed);
       env.program_stream(s, c);
     end
     env.regs.commit_streams();
@@ -915,31 +926,33 @@ class tb_tests;
     int counts[$];
     longint unsigned base;
     int frames = 3;
+    tb_cfg_stream draw = new();
     setup_traffic(0, 0);
     env.channel.delay_columns = 1300;
     env.channel.check_exact   = 1;
     env.tx_sb.open_pcap({env.out_dir, "/all_streams.pcap"}, {env.out_dir, "/all_streams.list"});
+    draw.limit_period(longint'(NUM_TX_STREAMS) * 2400, longint'(NUM_TX_STREAMS) * 2400 + 5000);
     for (int s = 0; s < NUM_TX_STREAMS; s++) begin
       tb_stream_cfg c = new();
       int kind = s % 8;
       int length;
       int slot = s % 4;
+      draw.draw();
       case (kind)
         0: length = 64;
         1: length = 9216;
-        2: length = $urandom_range(64, 1518);
+        2: length = draw.length;
         default: length = (slot == 0) ? 128 : (slot == 1) ? 256 : (slot == 2) ? 64 : 1518;
       endcase
-      c.set_rate(longint'(NUM_TX_STREAMS) * 2400 + longint'($urandom_range(0, 5000)),
-                 $urandom_range(999), 1000, length);
+      c.set_rate(draw.period, draw.remainder, 1000, length);
       if (kind == 2) begin
         c.word[W_GEN_CTRL][5:4] = 1;
         c.word[W_LEN_B] = 1518;
-        c.word[W_LEN_STEP] = $urandom_range(1, 700);
+        c.word[W_LEN_STEP] = draw.step;
       end
       c.word[W_REPEAT] = frames;
-      c.word[W_FIRST_SEQ] = $urandom;
-      c.set_builder(kind != 5, 1, (s / 8) % 2, slot, (slot == 1) ? 46 : 42, 0, 31'($urandom));
+      c.word[W_FIRST_SEQ] = draw.first_seq;
+      c.set_builder(kind != 5, 1, (s / 8) % 2, slot, (slot == 1) ? 46 : 42, 0, draw.prbs_seed);
       if (kind == 6) c.word[W_BLD_CTRL][1] = 0;
       if (kind == 6) c.word[W_SIG_OFFSET] = (slot == 1) ? 46 : 42;
       if (kind == 7 && s % 32 == 7) c.word[W_SIG_OFFSET] = 2000;  // does not fit

@@ -51,50 +51,68 @@ task test_fbld_streams();
   int counts[$];
   longint unsigned base;
   int frames = 4;
+  tb_cfg_stream draw = new();
+  tb_cfg_modifier mac = new();
+  tb_cfg_modifier field = new();
+  tb_cfg_template template = new('{0, 1, 2, 3, 4, 5});
   fbld_setup();
   env.channel.delay_columns = 1300;
   env.channel.check_exact   = 1;
   env.tx_sb.open_pcap({env.out_dir, "/fbld_streams.pcap"}, {env.out_dir, "/fbld_streams.list"});
+  draw.limit_length(80, 1518);
+  draw.limit_period(longint'(NUM_TX_STREAMS) * 2400, longint'(NUM_TX_STREAMS) * 2400 + 5000);
+  mac.step_max = 3;
   for (int s = 0; s < NUM_TX_STREAMS; s++) begin
     tb_stream_cfg c = new();
-    int slot = s % FBLD_SLOTS;
-    int o = fbld_ip_offset[slot];
-    int u = fbld_udp_offset[slot];
+    int slot;
+    int o;
+    int u;
     int kind = s % 8;
     int length;
     bit ip_on = (s % 7) != 3;
+    draw.draw();
+    template.draw();
+    slot = template.slot();
+    o = fbld_ip_offset[slot];
+    u = fbld_udp_offset[slot];
     case (kind)
       0: length = (fbld_tpl_len[slot] == 42) ? 64 : fbld_tpl_len[slot] + 28;
       1: length = 9216;
-      default: length = $urandom_range(80, 1518);
+      default: length = draw.length;
     endcase
-    c.set_rate(longint'(NUM_TX_STREAMS) * 2400 + longint'($urandom_range(0, 5000)),
-               $urandom_range(999), 1000, length);
+    c.set_rate(draw.period, draw.remainder, 1000, length);
     if (kind == 2 || kind == 5) begin
       c.word[W_GEN_CTRL][5:4] = 1;
       c.word[W_LEN_B] = 1518;
-      c.word[W_LEN_STEP] = $urandom_range(1, 700);
+      c.word[W_LEN_STEP] = draw.step;
     end
     c.word[W_REPEAT] = frames;
-    c.word[W_FIRST_SEQ] = $urandom;
-    c.set_builder(1, 1, (s / 8) % 2, slot, fbld_tpl_len[slot], 0, 31'($urandom));
+    c.word[W_FIRST_SEQ] = draw.first_seq;
+    c.set_builder(1, 1, (s / 8) % 2, slot, fbld_tpl_len[slot], 0, draw.prbs_seed);
 
     // MAC addresses: source low byte counts up, destination low bits at random
-    set_modifier(c, 0, MOD_INCREMENT, 11, 8, s, 8'hFF, $urandom_range(1, 3));
+    mac.draw_counter();
+    set_modifier(c, 0, MOD_INCREMENT, 11, 8, s, 8'hFF, mac.step);
     if (ip_on) begin
       set_ipv4(c, o);
       // IPv4 source at random within a mask, destination counting
-      set_modifier(c, 1, MOD_RANDOM, o + 15, 32, $urandom, 0, 0, $urandom & 32'h00FF_FFFF);
-      set_modifier(c, 2, (s % 2) ? MOD_INCREMENT : MOD_DECREMENT, o + 19, $urandom_range(8, 32),
-                   $urandom_range(0, 100), $urandom_range(0, 100), $urandom_range(1, 40));
-    end else set_modifier(c, 1, MOD_RANDOM, 5, 24, $urandom, 0, 0, $urandom);
+      field.draw_random(32'h00FF_FFFF);
+      set_modifier(c, 1, MOD_RANDOM, o + 15, 32, field.start, 0, 0, field.mask);
+      field.draw_counter();
+      set_modifier(c, 2, (s % 2) ? MOD_INCREMENT : MOD_DECREMENT, o + 19, field.width,
+                   field.start, field.end_value, field.step);
+    end else begin
+      field.draw_random();
+      set_modifier(c, 1, MOD_RANDOM, 5, 24, field.start, 0, 0, field.mask);
+    end
     // UDP source or destination port, kept clear of the tunnel ports that tshark would
     // dissect further; some overlap the IPv4 destination
+    field.draw_random();
     if (s % 16 == 5 && ip_on)
-      set_modifier(c, 3, MOD_RANDOM, o + 18, 16, $urandom, 0, 0, 32'h0F0F);
+      set_modifier(c, 3, MOD_RANDOM, o + 18, 16, field.start, 0, 0, 32'h0F0F);
     else if (s % 3 == 0)
       set_modifier(c, 3, MOD_DECREMENT, u + 1, 16, 16'(3000 + s), 16'(2990 + s), 1);
-    else set_modifier(c, 3, MOD_RANDOM, u + 3, 16, $urandom, 0, 0, 32'h00FF);
+    else set_modifier(c, 3, MOD_RANDOM, u + 3, 16, field.start, 0, 0, 32'h00FF);
     if (s % 64 == 13) c.word[W_BLD_CTRL][4] = 1;  // FCS error
     env.program_stream(s, c);
   end

@@ -101,40 +101,57 @@ class tb_tests_mix;
     int length_modes[8] = '{2, 3, 2, 3, 0, 1, 2, 3};
     int length_mode = length_modes[(stream / 16) % 8];
     int low = shortest(slot);
-    c.set_fixed_gap($urandom_range(low, 1518), 0);
+    tb_cfg_stream draw = new();
+    tb_cfg_stream spacing = new();
+    tb_cfg_modifier field = new();
+    draw.limit_length(low, 1518);
+    draw.draw();
+    c.set_fixed_gap(draw.length, 0);
     c.word[W_GEN_CTRL][1:0] = 2'(mode);
     c.word[W_REPEAT] = frames;
-    c.word[W_FIRST_SEQ] = $urandom;
+    c.word[W_FIRST_SEQ] = draw.first_seq;
     case (length_mode)
       1: begin
         c.word[W_GEN_CTRL][5:4] = 1;
         c.word[W_LEN_A] = low;
         c.word[W_LEN_B] = 1518;
-        c.word[W_LEN_STEP] = $urandom_range(1, 700);
+        c.word[W_LEN_STEP] = draw.step;
       end
-      2: c.set_lengths(2, low + $urandom_range(0, 20), (stream % 32 == 7) ? 9216 :
-                       $urandom_range(low + 60, 1518), $urandom);
-      3: c.set_lengths(3, low, 0, $urandom);
+      2: begin
+        draw.limit_length(low, low + 20);
+        draw.draw();
+        c.set_lengths(2, draw.length, 0, draw.len_seed);
+        draw.limit_length(low + 60, 1518);
+        draw.draw();
+        c.word[W_LEN_B] = (stream % 32 == 7) ? 9216 : draw.length;
+      end
+      3: c.set_lengths(3, low, 0, draw.len_seed);
       default: ;
     endcase
+    spacing.limit_gap(880000, 920000);
+    spacing.limit_period(900000, 940000, 999);
+    if (mode == 2) spacing.limit_gap(0, 3000);
+    spacing.limit_burst_gap(1800000, 1840000);
+    spacing.limit_abs_period(72_000, 75_000);
+    spacing.draw();
     case (mode)
-      0: c.word[W_GAP] = 880000 + $urandom_range(0, 40000);
+      0: c.word[W_GAP] = spacing.gap;
       1: begin
-        c.word[W_PERIOD_LO] = 900000 + $urandom_range(0, 40000);
+        c.word[W_PERIOD_LO] = 32'(spacing.period);
         // a few rate streams carry a remainder, which a commit restarts
         if (stream % 32 == 1) begin
-          c.word[W_PERIOD_REM] = $urandom_range(1, 998);
+          c.word[W_PERIOD_REM] = (spacing.remainder == 0) ? 1 : spacing.remainder;
           c.word[W_PERIOD_DEN] = 999;
         end
       end
       2: begin
-        c.word[W_GAP] = $urandom_range(0, 3000);
+        c.word[W_GAP] = spacing.gap;
         c.word[W_BURST_LEN] = 2 + stream % 2;
-        c.word[W_BURST_GAP] = 1800000 + $urandom_range(0, 40000);
+        c.word[W_BURST_GAP] = spacing.burst_gap;
         c.word[W_REPEAT] = (frames + 1) / 2;
       end
       default: begin
-        bit [127:0] period = ns_units(72_000 + $urandom_range(0, 3000)) | 128'($urandom);
+        bit [127:0] period = ns_units(spacing.abs_period_ns) | 128'(spacing.abs_period_frac);
         c.sched_ext_on = 1;
         c.sched_ext[X_ABS_PERIOD_SEC] = 0;
         c.sched_ext[X_ABS_PERIOD_NS] = 32'(period >> 32);
@@ -144,20 +161,25 @@ class tb_tests_mix;
     if (mode != 3 && (stream % 16) inside {4, 5, 6}) c.word[W_TIME_CTRL][0] = 1;
     if (stream % 32 == 9) c.word[W_TIME_CTRL][1] = 1;
     if (c.word[W_TIME_CTRL] != 0) c.sched_ext_on = 1;
-    c.set_builder(1, 1, (stream / 8) % 2, slot, base.fbld_tpl_len[slot], 0, 31'($urandom));
+    c.set_builder(1, 1, (stream / 8) % 2, slot, base.fbld_tpl_len[slot], 0, draw.prbs_seed);
     if (stream % 64 == 13) c.word[W_BLD_CTRL][4] = 1;
 
     // MAC source counting, IPv4 source at random within a mask, destination counting, a UDP port
-    tb_tests::set_modifier(c, 0, MOD_INCREMENT, 11, 8, stream, 8'hFF, $urandom_range(1, 3));
+    field.step_max = 3;
+    field.draw_counter();
+    tb_tests::set_modifier(c, 0, MOD_INCREMENT, 11, 8, stream, 8'hFF, field.step);
     tb_tests::set_ipv4(c, o);
-    tb_tests::set_modifier(c, 1, MOD_RANDOM, o + 15, 32, $urandom, 0, 0, $urandom & 32'h00FF_FFFF);
+    field.step_max = 40;
+    field.draw_random(32'h00FF_FFFF);
+    tb_tests::set_modifier(c, 1, MOD_RANDOM, o + 15, 32, field.start, 0, 0, field.mask);
+    field.draw_counter();
     tb_tests::set_modifier(c, 2, (stream % 2) ? MOD_INCREMENT : MOD_DECREMENT, o + 19,
-                           $urandom_range(8, 32), $urandom_range(0, 100), $urandom_range(0, 100),
-                           $urandom_range(1, 40));
+                           field.width, field.start, field.end_value, field.step);
+    field.draw_random();
     if (stream % 3 == 0)
       tb_tests::set_modifier(c, 3, MOD_DECREMENT, u + 1, 16, 16'(3000 + stream),
                              16'(2990 + stream), 1);
-    else tb_tests::set_modifier(c, 3, MOD_RANDOM, u + 3, 16, $urandom, 0, 0, 32'h00FF);
+    else tb_tests::set_modifier(c, 3, MOD_RANDOM, u + 3, 16, field.start, 0, 0, 32'h00FF);
     return c;
   endfunction
 
@@ -166,18 +188,24 @@ class tb_tests_mix;
     tb_stream_cfg c = old.copy();
     int slot = mix_slots[(stream / 4) % 4];
     int low = shortest(slot);
+    tb_cfg_stream draw = new();
+    draw.limit_length(low + 100, 9216);
+    draw.limit_gap((c.mode() == 2) ? 0 : 600000, (c.mode() == 2) ? 8000 : 640000);
+    draw.limit_period(650000, 690000);
+    draw.limit_burst_gap(1400000, 1440000);
+    draw.draw();
     case (c.len_mode())
       2: c.set_lengths(3, low, 0, c.word[W_LEN_SEED]);
-      3: c.set_lengths(2, low, $urandom_range(low + 100, 9216), c.word[W_LEN_SEED]);
+      3: c.set_lengths(2, low, draw.length, c.word[W_LEN_SEED]);
       default: c.set_lengths(2, low + 10, 1518, c.word[W_LEN_SEED]);
     endcase
     case (c.mode())
-      0: c.word[W_GAP] = 600000 + $urandom_range(0, 40000);
-      1: c.word[W_PERIOD_LO] = 650000 + $urandom_range(0, 40000);
+      0: c.word[W_GAP] = draw.gap;
+      1: c.word[W_PERIOD_LO] = 32'(draw.period);
       2: begin
         c.word[W_BURST_LEN] = 5 - c.burst_len();
-        c.word[W_GAP] = $urandom_range(0, 8000);
-        c.word[W_BURST_GAP] = 1400000 + $urandom_range(0, 40000);
+        c.word[W_GAP] = draw.gap;
+        c.word[W_BURST_GAP] = draw.burst_gap;
       end
       default: ;
     endcase
