@@ -88,7 +88,7 @@ COV := $(BUILD)/coverage
 COV_LIST := dv/coverage/tests.list
 COV_EXCLUDE := dv/coverage/exclusions.txt
 COV_TOP_TESTS := $(shell test -f $(COV_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "." $$2}' $(COV_LIST))
-COV_SOURCES := $(shell find rtl dv/tb dv/unit -type f)
+COV_RTL := $(shell find rtl -type f)
 COV_RESULTS := $(addprefix $(COV)/results/unit_,$(UNIT_DIRS)) $(addprefix $(COV)/results/top_,$(COV_TOP_TESTS))
 VERILATOR_COV := verilator --binary --timing --assert --coverage-line --coverage-user \
   -O1 --x-assign fast --x-initial fast -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
@@ -102,13 +102,13 @@ coverage:
 
 coverage_run: $(COV_RESULTS)
 
-$(COV)/top/Vtb_top: $(COV_SOURCES)
+$(COV)/top/Vtb_top: $(COV_RTL) $(wildcard dv/tb/*)
 	@mkdir -p $(COV)/top
 	@echo "build coverage top"
 	@$(VERILATOR_COV) --top-module tb_top -Mdir $(COV)/top -f dv/tb/tb_top.f $(TOP_C) \
 	  > $(COV)/top/build.log 2>&1 || { tail -40 $(COV)/top/build.log; exit 1; }
 
-$(COV)/unit_%/Vtb: $(COV_SOURCES)
+$(COV)/unit_%/Vtb: $(COV_RTL) $(wildcard dv/unit/*/*)
 	@mkdir -p $(COV)/unit_$*
 	@echo "build coverage unit_$*"
 	@$(VERILATOR_COV) --top-module tb_$* -Mdir $(COV)/unit_$* -o Vtb -f dv/unit/$*/$*.f \

@@ -512,3 +512,127 @@ checks it.
    * - Analyzer rate, one record per cycle
      - unit ``analyzer`` (one stream back to back and all 1,024 streams),
        ``an_line_rate``
+
+Random configurations
+---------------------
+
+Stream, template, modifier and channel settings are drawn from classes with
+``rand`` fields and constraints (``dv/tb/tb_cfg_rand.svh``). A test sets the
+limits of a class (lengths, periods, gaps, burst gaps, absolute-time periods,
+modifier widths and masks, template slots, fault rates and delay) and calls its
+``draw()``, which fails the test if no solution exists. Each stream takes a
+few draws at most, so a test of 256 streams randomizes about a thousand
+times, on the fixed seed of its line in ``dv/tests/tests.list``. Per-cycle and
+per-byte stimulus (bus delays, start keys, channel rolls, payload bytes) stays
+on ``$urandom``. The model and scoreboard take the drawn settings as before.
+
+The settings of ``launch``, ``loopback``, ``all_streams``, ``fbld_streams``
+and ``mix_traffic`` (with the new settings of its commit in traffic) are
+drawn this way, and ``loopback`` also draws its channel's fault rates (up to 30 per mille
+each) and delay (300 to 500 columns). ``latency`` draws nothing, because its
+streams are fixed by the accuracy target.
+
+Coverage
+--------
+
+``make coverage`` builds each testbench once with Verilator (the top level
+and every unit testbench, from the same sources and with the same DPI code),
+runs the top-level tests of ``dv/coverage/tests.list`` and every unit
+testbench, merges the data and counts line and branch coverage of the files
+under ``rtl/`` only. The simulator stays the test runner for ``make test``,
+since it counts no line or branch coverage. A test that fails under Verilator
+fails the target. The target also fails if either figure is below 90 %, if a
+cover point that is not waived was never hit, or if an exclusion matches
+nothing. Lines and branches are counted as Verilator writes them with
+``--write-info``, and ``build/coverage/annotated`` shows every source line
+with its count.
+
+Every exclusion and waiver is a line of ``dv/coverage/exclusions.txt`` with
+its reason: a file and line range of the RTL, or ``cover`` and the name of a
+cover point. Code that stimulus can reach gets a test instead.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups and ``cover property`` statements in
+``dv/tb/tb_cover.sv``, in checker modules bound to the ports of the engine's
+units. They are compiled into the top-level testbench for both tools and
+counted from the Verilator data, because ``get_coverage()`` returns 0 there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Counted when
+     - Bound to
+   * - ``cg_sched_mode.x_mode_length`` (16 bins)
+     - the generator takes a frame of each mode with each length kind
+     - ``vt_sched_gen``
+   * - ``c_timed_start``, ``c_timed_stop``
+     - frame 0 of a timed start is generated, a stop time is reached
+     - ``vt_sched_gen``, ``vt_sched_timed``
+   * - ``c_rx_fcs_error``, ``c_rx_runt``, ``c_rx_oversize``,
+       ``c_rx_code_error``, ``c_rx_bad_signature``
+     - a receive record of each error class
+     - ``vt_rx_dec``
+   * - ``c_latency_out_of_range``
+     - a tracked record with a latency out of range
+     - ``vt_lat``
+   * - ``cg_seq_verdict`` (6 bins)
+     - a verdict in order, reordered, duplicate, late and untracked, and one
+       that adds lost frames
+     - ``vt_seq_an``
+   * - ``c_trigger_*`` (11 points)
+     - the capture trigger fires with only one class enabled, for each of the
+       ten classes (field match included), and a host TRIGGER while armed
+     - ``vt_cap_rec``
+   * - ``c_key_inside_frame``
+     - a schedule-time key lies after the previous frame's key and before that
+       frame's end (its key plus preamble and length)
+     - ``vt_sched`` (descriptor port)
+   * - ``c_seconds_rollover``
+     - a good signature whose transmit and receive stamps lie in different
+       seconds
+     - ``vt_lat``
+   * - ``c_sig_one_byte_last_word``
+     - a good signature whose last byte is byte 0 of the frame's last receive
+       word
+     - ``vt_rx_dec_sig``
+   * - ``c_seq_wrap``
+     - sequence 0 follows 0xFFFFFFFF on one stream
+     - ``vt_seq_an``
+   * - ``c_commit_at_release``
+     - STREAM_COMMIT acts in the cycle of a release
+     - ``vt_sched``
+   * - ``c_tx_reset_in_traffic``, ``c_rx_reset_in_traffic``,
+       ``c_reset_in_traffic``
+     - the transmit path, receive path or whole reset is asserted with a frame
+       byte on the MII in the 64 cycles before
+     - ``vt_engine``
+   * - ``c_tx_reset_access_after``, ``c_rx_reset_access_after``,
+       ``c_reset_access_after``
+     - a bus request in the first cycle after each reset ends
+     - ``vt_engine``
+
+Differences for Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench is the same for both tools except for the points below. None
+of them removes a check.
+
+* ``field_of`` in ``tb_tests_fbld.svh`` takes its frame as an input under
+  ``ifdef VERILATOR``, because Verilator refuses a ``ref`` to an element of a
+  queue of frames.
+* ``tb_pkg.sv`` declares ``tb_an_checkpoint`` ahead of its use, and
+  ``an_lone_commands`` picks its edge set with ``if`` instead of the
+  conditional operator, which Verilator does not take on unpacked arrays.
+  Both are plain SystemVerilog and run the same in the simulator.
+* The unit testbench of the builder has module functions with ``ref``
+  arguments that write module variables. Verilator reports them as IMPURE,
+  which is waived on its command line.
+* Tests with ``+RANDOM_INIT`` or ``+MACROS`` are left out of the coverage
+  list, because their start state and the macro-mapped RAM wrappers are
+  options of the simulator's build. The macro-mapped wrappers are counted
+  through the unit testbench ``ram_macros``.
+* Verilator does not check the SVA operators ``or``, ``within`` and
+  ``[->N]``. Neither the RTL nor the testbench uses them.
