@@ -97,8 +97,9 @@ VERILATOR_COV := verilator --binary --timing --assert --coverage-line --coverage
 coverage:
 	@rm -rf $(COV)/results $(COV)/dat
 	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage_run || true
-	@dv/bin/summarize $(COV)/results "" $(COV_RESULTS)
-	dv/bin/coverage_report $(COV) $(COV_EXCLUDE)
+	@dv/bin/summarize $(COV)/results "" $(COV_RESULTS); runs=$$?; \
+	  dv/bin/coverage_report $(COV) $(COV_EXCLUDE) && [ $$runs -eq 0 ] || \
+	  { echo "coverage: FAILED"; exit 1; }
 
 coverage_run: $(COV_RESULTS)
 
