@@ -94,12 +94,13 @@ VERILATOR_COV := verilator --binary --timing --assert --coverage-line --coverage
   -O1 --x-assign fast --x-initial fast -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
   -CFLAGS -O1 -LDFLAGS -lz -j $(JOBS)
 
+# A run is repeated when its testbench is rebuilt or when it did not pass.
 coverage:
-	@rm -rf $(COV)/results $(COV)/dat
+	@for result in $(wildcard $(COV)/results/*); do grep -qx pass $$result || rm -f $$result; done
 	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage_run || true
 	@dv/bin/summarize $(COV)/results "" $(COV_RESULTS); runs=$$?; \
-	  dv/bin/coverage_report $(COV) $(COV_EXCLUDE) && [ $$runs -eq 0 ] || \
-	  { echo "coverage: FAILED"; exit 1; }
+	  dv/bin/coverage_report $(COV) $(COV_EXCLUDE) $(COV_RESULTS:$(COV)/results/%=$(COV)/dat/%.dat) && \
+	  [ $$runs -eq 0 ] || { echo "coverage: FAILED"; exit 1; }
 
 coverage_run: $(COV_RESULTS)
 

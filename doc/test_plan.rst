@@ -541,7 +541,9 @@ runs the top-level tests of ``dv/coverage/tests.list`` and every unit
 testbench, merges the data and counts line and branch coverage of the files
 under ``rtl/`` only. The simulator stays the test runner for ``make test``,
 since it counts no line or branch coverage. A test that fails under Verilator
-fails the target. The target also fails if either figure is below 90 %, if a
+fails the target. A run is repeated only when its testbench is rebuilt or when
+it did not pass, so a second ``make coverage`` on the same tree only merges
+and reports. The target also fails if either figure is below 90 %, if a
 cover point that is not waived was never hit, or if an exclusion matches
 nothing. Lines and branches are counted as Verilator writes them with
 ``--write-info``, and ``build/coverage/annotated`` shows every source line
