@@ -61,7 +61,8 @@ module tb_cover_sched
     input logic     i_desc_ready,
     input tx_desc_t i_desc,
     input logic     i_commit,
-    input logic     i_release_valid
+    input logic     i_release_valid,
+    input stime_t   i_stime
 );
   logic   last_valid;
   stime_t last_end;
@@ -82,6 +83,28 @@ module tb_cover_sched
 
   c_key_inside_frame :
   cover property (@(posedge i_clk) i_rst_n && i_desc_valid && i_desc_ready && in_frame);
+  // A released frame launches in the cycle whose schedule-time word holds its
+  // key rounded up to a column.
+  stime_t keys[$];
+  logic   launch;
+
+  function automatic stime_t word_of(stime_t key);
+    return (key + stime_t'(7)) >> 5;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keys.delete();
+    end else begin
+      while (keys.size() != 0 && word_of(keys[0]) < (i_stime >> 5)) void'(keys.pop_front());
+      if (i_desc_valid && i_desc_ready && !i_desc.tod_gate) keys.push_back(i_desc.key);
+    end
+  end
+
+  assign launch = keys.size() != 0 && word_of(keys[0]) == (i_stime >> 5);
+
+  c_commit_at_launch :
+  cover property (@(posedge i_clk) i_rst_n && i_commit && launch);
   c_commit_at_release :
   cover property (@(posedge i_clk) i_rst_n && i_commit && i_release_valid);
 endmodule
@@ -93,12 +116,22 @@ module tb_cover_rx
     input logic    i_clk,
     input logic    i_rst_n,
     input logic    i_rec_valid,
-    input rx_rec_t i_rec
+    input rx_rec_t i_rec,
+    input logic    i_stat_valid[STAT_LANES],
+    input rx_rec_t i_stat_rec  [STAT_LANES]
 );
+  // Runts reach the port counters only, on the record lanes of each word
+  logic runt;
+
+  always_comb begin
+    runt = 1'b0;
+    for (int lane = 0; lane < STAT_LANES; lane++) runt |= i_stat_valid[lane] && i_stat_rec[lane].runt;
+  end
+
   c_rx_fcs_error :
   cover property (@(posedge i_clk) i_rst_n && i_rec_valid && i_rec.fcs_err);
   c_rx_runt :
-  cover property (@(posedge i_clk) i_rst_n && i_rec_valid && i_rec.runt);
+  cover property (@(posedge i_clk) i_rst_n && runt);
   c_rx_oversize :
   cover property (@(posedge i_clk) i_rst_n && i_rec_valid && i_rec.oversize);
   c_rx_code_error :
@@ -163,18 +196,22 @@ module tb_cover_seq
   c_seq_wrap :
   cover property (@(posedge i_clk) wrap);
 
-  covergroup cg_seq_verdict @(posedge i_clk iff (i_rst_n && i_verdict.valid));
-    cp_class: coverpoint i_verdict.cls {
-      bins in_order = {SEQ_IN_ORDER};
-      bins reordered = {SEQ_REORDERED};
-      bins duplicate = {SEQ_DUPLICATE};
-      bins late = {SEQ_LATE};
-      bins untracked = {SEQ_UNTRACKED};
-    }
-    cp_lost: coverpoint i_verdict.lost_added != 0 {bins lost = {1'b1};}
-  endgroup
+  logic verdict;
 
-  cg_seq_verdict seq_verdict = new();
+  assign verdict = i_rst_n && i_verdict.valid;
+
+  c_seq_in_order :
+  cover property (@(posedge i_clk) verdict && i_verdict.cls == SEQ_IN_ORDER);
+  c_seq_reordered :
+  cover property (@(posedge i_clk) verdict && i_verdict.cls == SEQ_REORDERED);
+  c_seq_duplicate :
+  cover property (@(posedge i_clk) verdict && i_verdict.cls == SEQ_DUPLICATE);
+  c_seq_late :
+  cover property (@(posedge i_clk) verdict && i_verdict.cls == SEQ_LATE);
+  c_seq_untracked :
+  cover property (@(posedge i_clk) verdict && i_verdict.cls == SEQ_UNTRACKED);
+  c_seq_lost :
+  cover property (@(posedge i_clk) verdict && i_verdict.lost_added != 0);
 endmodule
 
 // LATENCY
@@ -306,14 +343,17 @@ bind vt_sched tb_cover_sched u_cover_sched (
     .i_desc_ready   (i_desc_ready),
     .i_desc         (o_desc),
     .i_commit       (i_commit),
-    .i_release_valid(o_release_valid)
+    .i_release_valid(o_release_valid),
+    .i_stime        (i_stime)
 );
 
 bind vt_rx_dec tb_cover_rx u_cover_rx (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .i_rec_valid(o_rec_valid),
-    .i_rec      (o_rec)
+    .i_rec_valid (o_rec_valid),
+    .i_rec       (o_rec),
+    .i_stat_valid(o_stat_valid),
+    .i_stat_rec  (o_stat_rec)
 );
 
 bind vt_rx_dec_sig tb_cover_sig u_cover_sig (
