@@ -575,12 +575,14 @@ counted from the Verilator data, because ``get_coverage()`` returns 0 there.
      - ``vt_sched_gen``, ``vt_sched_timed``
    * - ``c_rx_fcs_error``, ``c_rx_runt``, ``c_rx_oversize``,
        ``c_rx_code_error``, ``c_rx_bad_signature``
-     - a receive record of each error class
+     - a receive record of each error class (runts on the port counter
+       lanes, because the analyzers never see them)
      - ``vt_rx_dec``
    * - ``c_latency_out_of_range``
      - a tracked record with a latency out of range
      - ``vt_lat``
-   * - ``cg_seq_verdict`` (6 bins)
+   * - ``c_seq_in_order``, ``c_seq_reordered``, ``c_seq_duplicate``,
+       ``c_seq_late``, ``c_seq_untracked``, ``c_seq_lost``
      - a verdict in order, reordered, duplicate, late and untracked, and one
        that adds lost frames
      - ``vt_seq_an``
@@ -603,8 +605,9 @@ counted from the Verilator data, because ``get_coverage()`` returns 0 there.
    * - ``c_seq_wrap``
      - sequence 0 follows 0xFFFFFFFF on one stream
      - ``vt_seq_an``
-   * - ``c_commit_at_release``
-     - STREAM_COMMIT acts in the cycle of a release
+   * - ``c_commit_at_release``, ``c_commit_at_launch``
+     - STREAM_COMMIT acts in the cycle of a release, or in the cycle whose
+       schedule-time word holds the column of a released frame's key
      - ``vt_sched``
    * - ``c_tx_reset_in_traffic``, ``c_rx_reset_in_traffic``,
        ``c_reset_in_traffic``
@@ -638,3 +641,47 @@ of them removes a check.
   through the unit testbench ``ram_macros``.
 * Verilator does not check the SVA operators ``or``, ``within`` and
   ``[->N]``. Neither the RTL nor the testbench uses them.
+
+Figures
+~~~~~~~
+
+The last complete run of ``make coverage`` (``JOBS=6``) merged 44 runs: 31
+top-level tests and 13 unit testbenches. It was made before the cover points
+of sequence verdicts and runts were rewritten as ``cover property`` statements
+and before ``c_commit_at_launch`` was added, and the rewritten points have
+not yet been through a complete run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Result
+     - Target
+   * - Lines of ``rtl/``
+     - 4,890 of 4,904 (99.7 %)
+     - 90 %
+   * - Branches of ``rtl/``
+     - 1,291 of 1,304 (99.0 %)
+     - 90 %
+   * - Cover points
+     - 51 of 60 hit, none waived
+     - all hit or waived
+
+The target fails. Three runs fail under Verilator, so their data is missing
+from the figures:
+
+* ``unit_regs`` reads or writes a random address of the stream extension
+  table (0x10000 to 0x17FFF) that its model answers with SLVERR, while the
+  specification maps it. It fails the same way in the simulator on seeds 3
+  and 4, so the fault is in the unit testbench's model.
+* ``unit_tod`` finds the time of day one fraction step off the model after a
+  command in its random sequence. It fails the same way in the simulator on
+  seed 2, so the fault lies in the unit or in its model and is not yet
+  located.
+* ``cap_match`` on seed 1 draws too few patterns across a receive word for
+  its own check, so the coverage list runs it on seed 2.
+
+The points not hit were the six sequence verdict bins and the runt, whose
+covergroup and record port did not see them (both since rewritten), the
+field-match trigger (left to ``cap_match`` on seed 2), and the
+absolute-time mode with stepped lengths.
