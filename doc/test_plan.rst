@@ -645,8 +645,8 @@ of them removes a check.
 Figures
 ~~~~~~~
 
-The last complete run of ``make coverage`` (``JOBS=6``) merged 44 runs: 31
-top-level tests and 13 unit testbenches. It was made before the cover points
+The last complete run of ``make coverage`` (``JOBS=6``) merged 44 runs: 32
+top-level tests and 12 unit testbenches. It was made before the cover points
 of sequence verdicts and runts were rewritten as ``cover property`` statements
 and before ``c_commit_at_launch`` was added, and the rewritten points have
 not yet been through a complete run.
