@@ -645,11 +645,8 @@ of them removes a check.
 Figures
 ~~~~~~~
 
-The last complete run of ``make coverage`` (``JOBS=6``) merged 44 runs: 32
-top-level tests and 12 unit testbenches. It was made before the cover points
-of sequence verdicts and runts were rewritten as ``cover property`` statements
-and before ``c_commit_at_launch`` was added, and the rewritten points have
-not yet been through a complete run.
+The last run of ``make coverage`` (``JOBS=8``) merged 45 runs: 33
+top-level tests and 12 unit testbenches.
 
 .. list-table::
    :header-rows: 1
@@ -664,11 +661,11 @@ not yet been through a complete run.
      - 1,291 of 1,304 (99.0 %)
      - 90 %
    * - Cover points
-     - 51 of 60 hit, none waived
+     - 60 of 61 hit, none waived
      - all hit or waived
 
-The target fails. Three runs fail under Verilator, so their data is missing
-from the figures:
+The target fails. Two unit testbenches fail under Verilator, so their data is
+missing from the figures:
 
 * ``unit_regs`` reads or writes a random address of the stream extension
   table (0x10000 to 0x17FFF) that its model answers with SLVERR, while the
@@ -678,10 +675,10 @@ from the figures:
   command in its random sequence. It fails the same way in the simulator on
   seed 2, so the fault lies in the unit or in its model and is not yet
   located.
-* ``cap_match`` on seed 1 draws too few patterns across a receive word for
-  its own check, so the coverage list runs it on seed 2.
 
-The points not hit were the six sequence verdict bins and the runt, whose
-covergroup and record port did not see them (both since rewritten), the
-field-match trigger (left to ``cap_match`` on seed 2), and the
-absolute-time mode with stepped lengths.
+``cap_match`` on seed 1 draws too few patterns across a receive word for its
+own check under Verilator, so the coverage list runs it on seed 2.
+
+The one point not hit is an absolute-time stream with stepped lengths
+(``cg_sched_mode.x_mode_length.absolute_x_stepped``). Stimulus can reach it,
+so it needs a test of its own, which is not written yet.
