@@ -7,6 +7,7 @@ package tb_pkg;
   `include "tb_axil.svh"
   `include "tb_regs.svh"
   typedef class tb_an_model;
+  typedef class tb_an_checkpoint;
   `include "tb_sched_gen.svh"
   `include "tb_model.svh"
   `include "tb_model_an.svh"
@@ -16,6 +17,7 @@ package tb_pkg;
   `include "tb_sched_rec.svh"
   `include "tb_seq_checker.svh"
   `include "tb_env.svh"
+  `include "tb_cfg_rand.svh"
   typedef class tb_tests_an;
   typedef class tb_tests_mix;
   typedef class tb_tests_rx;
