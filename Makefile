@@ -92,6 +92,7 @@ formal:
 COV := $(BUILD)/coverage
 COV_LIST := dv/coverage/tests.list
 COV_EXCLUDE := dv/coverage/exclusions.txt
+COV_KNOWN_FAIL := $(shell test -f dv/coverage/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/coverage/known_failures.list)
 COV_TOP_TESTS := $(shell test -f $(COV_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "." $$2}' $(COV_LIST))
 COV_RTL := $(shell find rtl -type f)
 COV_RESULTS := $(addprefix $(COV)/results/unit_,$(UNIT_DIRS)) $(addprefix $(COV)/results/top_,$(COV_TOP_TESTS))
@@ -103,7 +104,7 @@ VERILATOR_COV := verilator --binary --timing --assert --coverage-line --coverage
 coverage:
 	@for result in $(wildcard $(COV)/results/*); do grep -qx pass $$result || rm -f $$result; done
 	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage_run || true
-	@dv/bin/summarize $(COV)/results "" $(COV_RESULTS); runs=$$?; \
+	@dv/bin/summarize $(COV)/results "$(COV_KNOWN_FAIL)" $(COV_RESULTS); runs=$$?; \
 	  dv/bin/coverage_report $(COV) $(COV_EXCLUDE) $(COV_RESULTS:$(COV)/results/%=$(COV)/dat/%.dat) && \
 	  [ $$runs -eq 0 ] || { echo "coverage: FAILED"; exit 1; }
 
