@@ -176,6 +176,7 @@ module tb_regs;
   typedef logic [31:0] tbl_bank_t[int];
 
   class reg_model;
+    localparam int EXT_BASE = 32 * 256;  // extension words after the table's
     logic [31:0] rw[int];
     logic [31:0] tpl[int];
     tbl_bank_t hv[2];  // host view of each bank, indexed by row and word
@@ -295,6 +296,13 @@ module tb_regs;
         hv[!active][32*row+word] = data;
         return OKAY;
       end
+      // stream table extension, kept after the 256 rows of the table
+      if (addr >= 32'h10000 && addr <= 32'h17FFF) begin
+        row = (addr - 32'h10000) / 128;
+        word = ((addr - 32'h10000) % 128) / 4;
+        hv[!active][EXT_BASE+32*row+word] = data;
+        return OKAY;
+      end
       case (addr)
         32'h00C: begin
           if (data[0]) begin
@@ -395,6 +403,16 @@ module tb_regs;
         word = ((addr - 32'h8000) % 128) / 4;
         if (hv[!active].exists(32 * row + word)) data = hv[!active][32*row+word];
         else care = 0;
+        return;
+      end
+      if (addr >= 32'h10000 && addr <= 32'h17FFF) begin
+        row  = (addr - 32'h10000) / 128;
+        word = ((addr - 32'h10000) % 128) / 4;
+        if (hv[!active].exists(EXT_BASE + 32 * row + word)) begin
+          data = hv[!active][EXT_BASE+32*row+word];
+        end else begin
+          care = 0;
+        end
         return;
       end
       case (addr)
