@@ -103,10 +103,15 @@ set clock_period [get_property [get_clocks core_clk] period]
 
 # A trade-off of 20 counts 1% of period as worth 20% of area, so the build
 # goes for the shortest period and shows the paths that limit it.
+# SYNTH_STAGES names a folder for the hints of the equivalence check.
+set stage_options {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  set stage_options [list -stages $::env(SYNTH_STAGES)]
+}
 if {$goal eq "speed"} {
-  synthesize -effort $effort -tradeoff 20
+  synthesize -effort $effort -tradeoff 20 {*}$stage_options
 } else {
-  synthesize -effort $effort
+  synthesize -effort $effort {*}$stage_options
 }
 
 # REPORTS

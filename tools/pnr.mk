@@ -1,0 +1,62 @@
+# Layout of each unit: gatesyn at the slow corner, then laypnr under the stock
+# OpenROAD-flow-scripts from syn/config.mk, then eqcheck of the routed netlist
+# against the unit's RTL. The Makefile's pnr target calls $(PNR_RUN). Every
+# unit runs, its exit status is kept beside its reports, and the report script
+# fails the target at the end on any miss.
+#
+#   make pnr PNR_UNITS="vt_tod vt_regs"   units to lay out, one at a time
+#   make pnr PNR_STEPS=report             reread the reports of earlier runs
+
+PNR_DIR = $(BUILD)/pnr
+PNR_UNITS ?= vt_tod vt_regs vt_pstat vt_rx_dec vt_sig_ins vt_tx_enc
+PNR_CORES ?= 4
+PNR_STEPS ?= synth layout equiv report
+PNR_EFFORT ?= medium
+PNR_REPORT = python3 syn/pnr_report.py
+PNR_LAYPNR = $(shell command -v laypnr)
+
+# Per-unit parameter overrides for units past 40,000 cells, as gatesyn
+# -define options (PNR_DEFINES_vt_sched = VT_SCHED_SMALL, say).
+pnr_defines = $(addprefix -define ,$(PNR_DEFINES_$(1)))
+
+# SYNTHESIS
+# The netlist and the stage hints for eqcheck go under the unit's folder.
+pnr_synth = rm -rf $(2)/syn && mkdir -p $(2)/syn/stages && \
+  SYNTH_STAGES=$(abspath $(2)/syn/stages) \
+  gatesyn $(SYNTH_SCRIPT) $(1) $(2)/syn $(PNR_CORES) syn/vt_engine_synth.sdc clock $(PNR_EFFORT) \
+    $(call synth_unit_files,$(1)) > $(2)/syn/synth.log 2>&1; \
+  echo $$? > $(2)/syn/status
+
+# LAYOUT
+pnr_layout = rm -rf $(2)/flow && mkdir -p $(2)/flow && \
+  { test -x "$(PNR_LAYPNR)" || { echo "pnr: laypnr is not on PATH"; false; }; } && \
+  $(MAKE) --no-print-directory -C $(2)/flow -f $$FLOW_HOME/Makefile \
+    DESIGN_CONFIG=$(CURDIR)/syn/config.mk VT_TOP=$(1) WORK_HOME=$(abspath $(2)/flow) \
+    OPENROAD_EXE=$(PNR_LAYPNR) NUM_CORES=$(PNR_CORES) \
+    SYNTH_NETLIST_FILES=$(abspath $(2)/syn/$(1).v) finish > $(2)/flow/flow.log 2>&1; \
+  echo $$? > $(2)/flow/status
+
+# EQUIVALENCE
+# eqcheck refuses inputs in its working folder and paths through symbolic
+# links, so the job runs in the real equiv folder with its inputs one below.
+pnr_equiv = rm -rf $(2)/equiv && mkdir -p $(2)/equiv/in && \
+  cp $(2)/flow/results/asap7/$(1)/base/6_final.v $(2)/equiv/in/net.v && \
+  gatesyn ref --top $(1) -D VT_ASAP7_MACROS -o $(2)/equiv/in/ref.v --findings $(2)/equiv/in/findings.txt \
+    $(foreach lib,$(PNR_EQUIV_LIBS),--lib $(lib)) $(call synth_unit_files,$(1)) > $(2)/equiv/ref.log 2>&1 && \
+  cp -r $(2)/syn/stages $(2)/equiv/in/stages && \
+  tools/pnr_equiv_job $(1) $(PNR_EQUIV_LIBS) > $(2)/equiv/job.yaml && \
+  ( cd $$(realpath $(2)/equiv) && eqcheck --config job.yaml > check.log 2>&1 ); \
+  echo $$? > $(2)/equiv/status
+
+PNR_EQUIV_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*) \
+  $(foreach macro,2048x39 256x256 256x32 256x34 128x64 64x256 64x28 64x25 64x21,$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_$(macro).lib)
+
+define PNR_RUN
+@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+@gatesyn --version; laypnr -version; eqcheck --version
+@$(foreach unit,$(PNR_UNITS), \
+  $(if $(filter synth,$(PNR_STEPS)),echo "synthesize $(unit)"; $(call pnr_synth,$(unit),$(PNR_DIR)/$(unit));) \
+  $(if $(filter layout,$(PNR_STEPS)),echo "lay out $(unit)"; $(call pnr_layout,$(unit),$(PNR_DIR)/$(unit));) \
+  $(if $(filter equiv,$(PNR_STEPS)),echo "check $(unit)"; $(call pnr_equiv,$(unit),$(PNR_DIR)/$(unit));))
+@$(PNR_REPORT) $(PNR_DIR)/summary.txt $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
+endef
