@@ -7,6 +7,7 @@ JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 UNIT_DIRS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/*.f)))))
 TOP_LIST := dv/tests/tests.list
@@ -22,7 +23,7 @@ MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)
 RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS)) \
   $(addprefix $(BUILD)/results/pcap_,$(PCAP_TEST)) $(BUILD)/results/templates
 
-.PHONY: all lint test elab clean tests_run synth synth_units mutants
+.PHONY: all lint test elab clean tests_run synth synth_units pnr mutants
 
 all: lint elab test mutants
 
@@ -102,6 +103,12 @@ synth:
 
 synth_units:
 	$(SYNTH_UNITS_RUN)
+
+# LAYOUT
+# Outside the per-landing checks: each unit placed and routed alone, its
+# routed netlist checked against its RTL, and one row of figures a unit.
+pnr:
+	$(PNR_RUN)
 
 clean:
 	rm -rf $(BUILD)

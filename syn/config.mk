@@ -46,3 +46,7 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
+
+# REPORTS
+# Corner slacks, size and unrouted nets for the unit summary
+export POST_FINAL_REPORT_TCL = $(VT_ROOT)/syn/pnr_summary.tcl
