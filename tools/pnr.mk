@@ -15,14 +15,14 @@ PNR_EFFORT ?= medium
 PNR_REPORT = python3 syn/pnr_report.py
 PNR_LAYPNR = $(shell command -v laypnr)
 
-# Per-unit parameter overrides for units past 40,000 cells, as gatesyn
-# -define options (PNR_DEFINES_vt_sched = VT_SCHED_SMALL, say).
-pnr_defines = $(addprefix -define ,$(PNR_DEFINES_$(1)))
+# Size defines of a unit past 40,000 cells, set in syn/config.mk as
+# VT_SIZE_DEFINES_<unit>, go to both synthesis and the reference.
+pnr_defines = $(VT_SIZE_DEFINES_$(1))
 
 # SYNTHESIS
 # The netlist and the stage hints for eqcheck go under the unit's folder.
 pnr_synth = rm -rf $(2)/syn && mkdir -p $(2)/syn/stages && \
-  SYNTH_STAGES=$(abspath $(2)/syn/stages) \
+  SYNTH_STAGES=$(abspath $(2)/syn/stages) SYNTH_DEFINES="$(call pnr_defines,$(1))" \
   gatesyn $(SYNTH_SCRIPT) $(1) $(2)/syn $(PNR_CORES) syn/vt_engine_synth.sdc clock $(PNR_EFFORT) \
     $(call synth_unit_files,$(1)) > $(2)/syn/synth.log 2>&1; \
   echo $$? > $(2)/syn/status
@@ -41,7 +41,7 @@ pnr_layout = rm -rf $(2)/flow && mkdir -p $(2)/flow && \
 # links, so the job runs in the real equiv folder with its inputs one below.
 pnr_equiv = rm -rf $(2)/equiv && mkdir -p $(2)/equiv/in && \
   cp $(2)/flow/results/asap7/$(1)/base/6_final.v $(2)/equiv/in/net.v && \
-  gatesyn ref --top $(1) -D VT_ASAP7_MACROS -o $(2)/equiv/in/ref.v --findings $(2)/equiv/in/findings.txt \
+  gatesyn ref --top $(1) -D VT_ASAP7_MACROS $(addprefix -D ,$(call pnr_defines,$(1))) -o $(2)/equiv/in/ref.v --findings $(2)/equiv/in/findings.txt \
     $(foreach lib,$(PNR_EQUIV_LIBS),--lib $(lib)) $(call synth_unit_files,$(1)) > $(2)/equiv/ref.log 2>&1 && \
   cp -r $(2)/syn/stages $(2)/equiv/in/stages && \
   tools/pnr_equiv_job $(1) $(PNR_EQUIV_LIBS) > $(2)/equiv/job.yaml && \

@@ -92,6 +92,12 @@ flow_source $platform/setRC.tcl
 
 # DESIGN
 set read_options [list -top $top -define VT_ASAP7_MACROS]
+# SYNTH_DEFINES adds size defines for a reduced build of a large unit.
+if {[info exists ::env(SYNTH_DEFINES)]} {
+  foreach define $::env(SYNTH_DEFINES) {
+    lappend read_options -define $define
+  }
+}
 foreach dir $include_dirs {
   lappend read_options -include $dir
 }
