@@ -47,6 +47,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
+# PINS
+# The signature inserter has more ports than the default pin pitch fits
+# around a core of its size, so its pins take every track.
+VT_PIN_BOUND_UNITS = vt_sig_ins
+ifneq ($(filter $(VT_TOP),$(VT_PIN_BOUND_UNITS)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # REPORTS
 # Corner slacks, size and unrouted nets for the unit summary
 export POST_FINAL_REPORT_TCL = $(VT_ROOT)/syn/pnr_summary.tcl
