@@ -6,11 +6,12 @@
 #
 #   make pnr PNR_UNITS="vt_tod vt_regs"   units to lay out, one at a time
 #   make pnr PNR_STEPS=report             reread the reports of earlier runs
+#   make pnr PNR_STEPS=gate               only the engine's gate-level run
 
 PNR_DIR = $(BUILD)/pnr
 PNR_UNITS ?= vt_tod vt_regs vt_pstat vt_rx_dec vt_sig_ins vt_tx_enc
 PNR_CORES ?= 4
-PNR_STEPS ?= synth layout equiv report
+PNR_STEPS ?= synth layout equiv gate report
 PNR_EFFORT ?= medium
 PNR_REPORT = python3 syn/pnr_report.py
 PNR_LAYPNR = $(shell command -v laypnr)
@@ -51,6 +52,27 @@ pnr_equiv = rm -rf $(2)/equiv && mkdir -p $(2)/equiv/in && \
 PNR_EQUIV_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*) \
   $(foreach macro,2048x39 256x256 256x32 256x34 128x64 64x256 64x28 64x25 64x21,$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_$(macro).lib)
 
+# GATE-LEVEL RUN
+# The whole engine is synthesized and its netlist runs one top-level test in
+# Poppy from unknown values, with the kit's cell models and no timing. The
+# netlist is taken whether or not synthesis met the clock, because make synth
+# judges timing.
+PNR_GATE_TEST ?= loopback
+PNR_GATE_SEED ?= 1
+PNR_GATE_DIR = $(PNR_DIR)/$(TOP)
+PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+PNR_GATE_TB = dv/tb/tb_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/gate/tb_gate_known.sv
+
+pnr_gate = rm -rf $(PNR_GATE_DIR) && mkdir -p $(PNR_GATE_DIR)/gate && \
+  { $(call synth_one,$(TOP),$(PNR_GATE_DIR)/syn,medium,-f $(RTL_F)); } && \
+  if test -s $(PNR_GATE_DIR)/syn/$(TOP).v; then \
+    dv/bin/run_test $(PNR_GATE_DIR)/gate/result $(PNR_GATE_DIR)/gate/sim.log \
+      $(SIM) --timescale 1ns/1ps -nospecify +incdir+dv/tb $(PNR_CELL_MODELS) $(MACRO_MODELS) \
+      $(PNR_GATE_DIR)/syn/$(TOP).v $(PNR_GATE_TB) $(TOP_C) $(SIM_DPI_LIBS) \
+      $(SIM_TOP) tb_top $(SIM_SEED) $(PNR_GATE_SEED) +TEST=$(PNR_GATE_TEST) +OUTDIR=$(PNR_GATE_DIR)/gate; \
+  else echo "fail: no netlist of $(TOP)" > $(PNR_GATE_DIR)/gate/result; fi
+
 define PNR_RUN
 @test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 @gatesyn --version; laypnr -version; eqcheck --version
@@ -58,5 +80,12 @@ define PNR_RUN
   $(if $(filter synth,$(PNR_STEPS)),echo "synthesize $(unit)"; $(call pnr_synth,$(unit),$(PNR_DIR)/$(unit));) \
   $(if $(filter layout,$(PNR_STEPS)),echo "lay out $(unit)"; $(call pnr_layout,$(unit),$(PNR_DIR)/$(unit));) \
   $(if $(filter equiv,$(PNR_STEPS)),echo "check $(unit)"; $(call pnr_equiv,$(unit),$(PNR_DIR)/$(unit));))
-@$(PNR_REPORT) $(PNR_DIR)/summary.txt $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
+$(if $(filter gate,$(PNR_STEPS)),@echo "gate-level run of $(TOP)"; $(call pnr_gate))
+@$(PNR_REPORT) $(PNR_DIR)/summary.txt $(addprefix $(PNR_DIR)/,$(PNR_UNITS)); status=$$?; \
+  if [ -n "$(filter gate,$(PNR_STEPS))" ]; then \
+    echo "$(TOP) netlist, $(PNR_GATE_TEST).$(PNR_GATE_SEED): $$(cat $(PNR_GATE_DIR)/gate/result 2>/dev/null || echo 'fail: not run')"; \
+    grep -qx pass $(PNR_GATE_DIR)/gate/result 2>/dev/null || status=1; \
+  fi; exit $$status
 endef
+
+pnr: SYNTH_THREADS = $(PNR_CORES)
