@@ -59,6 +59,7 @@ PNR_EQUIV_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_
 # judges timing.
 PNR_GATE_TEST ?= loopback
 PNR_GATE_SEED ?= 1
+PNR_GATE_LIMIT ?= 7200
 PNR_GATE_DIR = $(PNR_DIR)/$(TOP)
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -67,7 +68,7 @@ PNR_GATE_TB = dv/tb/tb_if.sv dv/tb/tb_pkg.sv dv/tb/tb_top.sv dv/gate/tb_gate_kno
 pnr_gate = rm -rf $(PNR_GATE_DIR) && mkdir -p $(PNR_GATE_DIR)/gate && \
   { $(call synth_one,$(TOP),$(PNR_GATE_DIR)/syn,medium,-f $(RTL_F)); } && \
   if test -s $(PNR_GATE_DIR)/syn/$(TOP).v; then \
-    dv/bin/run_test $(PNR_GATE_DIR)/gate/result $(PNR_GATE_DIR)/gate/sim.log \
+    TEST_TIME_LIMIT=$(PNR_GATE_LIMIT) dv/bin/run_test $(PNR_GATE_DIR)/gate/result $(PNR_GATE_DIR)/gate/sim.log \
       $(SIM) --timescale 1ns/1ps -nospecify +incdir+dv/tb $(PNR_CELL_MODELS) $(MACRO_MODELS) \
       $(PNR_GATE_DIR)/syn/$(TOP).v $(PNR_GATE_TB) $(TOP_C) $(SIM_DPI_LIBS) \
       $(SIM_TOP) tb_top $(SIM_SEED) $(PNR_GATE_SEED) +TEST=$(PNR_GATE_TEST) +OUTDIR=$(PNR_GATE_DIR)/gate; \
