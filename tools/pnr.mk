@@ -9,7 +9,11 @@
 #   make pnr PNR_STEPS=gate               only the engine's gate-level run
 
 PNR_DIR = $(BUILD)/pnr
-PNR_UNITS ?= vt_tod vt_regs vt_pstat vt_rx_dec vt_sig_ins vt_tx_enc
+PNR_UNITS ?= vt_tod vt_regs vt_pstat vt_rx_dec vt_sig_ins vt_tx_enc vt_seq_an vt_cap vt_lat vt_fbld vt_sched
+# The scheduler is past 700,000 cells and has no size defines yet, so it is
+# not laid out. It stays in the summary, where it fails as not run.
+PNR_SKIP ?= vt_sched
+PNR_RUN_UNITS = $(filter-out $(PNR_SKIP),$(PNR_UNITS))
 PNR_CORES ?= 4
 PNR_STEPS ?= synth layout equiv gate report
 PNR_EFFORT ?= medium
@@ -77,7 +81,7 @@ pnr_gate = rm -rf $(PNR_GATE_DIR) && mkdir -p $(PNR_GATE_DIR)/gate && \
 define PNR_RUN
 @test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 @gatesyn --version; laypnr -version; eqcheck --version
-@$(foreach unit,$(PNR_UNITS), \
+@$(foreach unit,$(PNR_RUN_UNITS), \
   $(if $(filter synth,$(PNR_STEPS)),echo "synthesize $(unit)"; $(call pnr_synth,$(unit),$(PNR_DIR)/$(unit));) \
   $(if $(filter layout,$(PNR_STEPS)),echo "lay out $(unit)"; $(call pnr_layout,$(unit),$(PNR_DIR)/$(unit));) \
   $(if $(filter equiv,$(PNR_STEPS)),echo "check $(unit)"; $(call pnr_equiv,$(unit),$(PNR_DIR)/$(unit));))
