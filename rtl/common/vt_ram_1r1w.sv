@@ -147,7 +147,7 @@ module vt_ram_1r1w #(
       @(posedge i_clk) disable iff (!i_rst_n)
       (i_rst_n && i_we, address = i_waddr, data = i_wdata)
       ##1 (i_rst_n && !(i_we && (i_waddr == address)))[*0:$]
-      ##1 (i_rst_n && i_re && (i_raddr == address)) |=> (o_rdata == data);
+      ##1 (i_rst_n && i_re && (i_raddr == address)) |=> (o_rdata === data);
     endproperty
     assert property (p_last_write)
     else $error("vt_ram_1r1w: read differs from the last write");
