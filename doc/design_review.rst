@@ -585,7 +585,11 @@ issues.
        512 + 17 (2b + 24) cycles, never more than 4,096.
      - ``unit_abs_search`` (results and cycles of the units), ``unit_sched``
        (256 starts against the bound, SET and STEP reloads),
-       ``top_sched_abs_step.1``, ``top_sched_abs_commit.1``
+       ``top_sched_abs_step.1``, ``top_sched_abs_commit.1``,
+       ``top_sched_abs_step_all``, ``top_sched_abs_set_all`` and
+       ``top_sched_abs_start_past`` (256 streams at 1 us and 100 ns, seeds 1
+       and 2); ``top_sched_abs_commit_all`` fails on the reload rule and is
+       listed as a known issue
    * - R3-3
      - A commit that shortened ABS_PERIOD sent every key that had already
        passed as soon as the port allowed, a late burst.
@@ -623,7 +627,8 @@ issues.
        is limited to 2,560 cycles, after which the frames still waiting lose
        their gate and start at their schedule-time key, so a SET or STEP
        takes effect within 2,600 cycles of its write response at any port
-       load and increment.
+       load and increment. A freed frame can start before its time-of-day
+       key only at an increment below about 1.6 ns.
      - ``unit_tx_enc`` (freed gated frames), ``top_sched_tod_overbooked``,
        ``top_sched_timed_tod.1``
    * - R3-7
@@ -640,9 +645,9 @@ issues.
        compare at the gate starts a key just past the wrap at once.
      - Medium
      - The seconds wrap modulo 2^32, and the gate compares them by the sign
-       of their difference over 2^31 s. The scheduler's keys, skips and STOP
-       across the wrap are not tested.
-     - ``unit_tx_enc`` (gated frames across the wrap)
+       of their difference over 2^31 s.
+     - ``unit_tx_enc`` (gated frames across the wrap), ``top_sched_tod_wrap.1``
+       (absolute-time keys, skips, timed start and STOP across the wrap)
    * - R3-9
      - A stop key taken in schedule time was not taken again after a SET or
        STEP, so a STEP of -1 s stopped the stream 1 s early. No frame 0 is
@@ -650,9 +655,8 @@ issues.
        timed start 1 to 3 us late.
      - Medium
      - Stop keys are dropped by a SET or STEP and taken again at the next
-       visit. Frame 0 is placed behind the last released key instead of
-       beyond the whole lookahead, and a frame 0 removed by a SET or STEP is
-       placed again by the sweep, which restarts at the command. Frame 0
+       visit. A frame 0 removed by a SET or STEP is placed again by the
+       sweep, which restarts at the command. Frame 0
        then starts at START when START lies at least 4,096 ns after the
        command takes effect, and otherwise no later than 4,096 ns after it.
      - ``unit_sched``, ``top_sched_timed_tod.1``, ``top_sched_timed_near_step``
@@ -695,7 +699,8 @@ issues.
      - ABS_SKIP_COUNT saturates at 2^32 - 1 until a start command or a
        transmit reset clears it.
      - ``unit_abs_search`` (saturated counts of the units), ``unit_sched``
-       (a start that skips more than 2^32 indices)
+       (a start that skips more than 2^32 indices),
+       ``top_sched_abs_skip_sat.1`` (START 10^10 periods in the past)
    * - R3-15
      - Whether indices at or after STOP count as skipped was open.
      - Low

@@ -46,7 +46,8 @@ at the first column whose ToD is at or after its key, and its launch error is
 measured in ToD. Where the specification leaves the order free (frames less
 than two columns from an absolute-time frame), the scoreboard accepts either
 order and no other. Every SET or STEP is expected to act within 2,616 cycles of
-its write response. A test whose next absolute-time key after a SET or STEP would lie less
+its write response, which is looser than the 2,600 cycles of the
+specification. A test whose next absolute-time key after a SET or STEP would lie less
 than 4 us ahead reports a setup error, because such a frame may be placed
 behind the frames already released and start late by an amount the
 specification leaves open. Frames of a stopped stream that were not yet released may
@@ -359,7 +360,11 @@ Top-level tests
        START, START of one stream, COMMIT, START of another, and STOP, START,
        COMMIT. A start written before the commit reads the old bank and the
        commit then applies to the restarted stream (new length, gap and
-       FIRST_SEQ). ``STREAM_RUNNING`` is read 600 cycles after the writes
+       FIRST_SEQ). ``STREAM_RUNNING`` is read 600 cycles after the writes.
+       On a copy of the RTL whose queued commands no longer look at the bank
+       active at the commit (a deliberate test bug, not kept), this test and
+       ``sched_cmd_order`` both still passed, so neither is shown to reach
+       that race
    * - ``line_rate_mix``
      - Two, four and eight fixed-gap streams of 64-byte frames share the port
        at the 12-byte gap, each keyed on its own column phase of the 84-byte

@@ -60,18 +60,29 @@ Built and tested at the top level and in the unit testbenches:
   its own commit.
 - Time of day (seconds, nanoseconds, 32-bit fraction) with increment, set,
   step and slew, PPS capture and a second tick. Schedule time counts bytes on
-  the wire, so steps and a non-nominal increment never move a stream. SET and
-  STEP wait while gated frames are released and not yet sent (STATUS.TOD_WAIT);
-  a later SET replaces a waiting command and a later STEP adds to it.
+  the wire, so steps and a non-nominal increment never move a stream. The
+  reset increment is 2 ns + 0x8F5C28F4, a multiple of four fraction units, so
+  the four columns of a word are equally long. SET and STEP wait only for
+  gated frames already released (STATUS.TOD_WAIT), at most 2,560 cycles, and
+  take effect within 2,600 cycles of their write response at any port load;
+  a placed frame 0 of a timed start that is not yet released is parked again
+  and placed on the new time base. A later SET replaces a waiting command and
+  a later STEP adds to it.
 - Scheduler with a sorted launch queue of 512 entries, provisional generation
-  from a committed per-stream state, and a stream pick over two cycles.
+  from a committed per-stream state, and a stream pick over two cycles with
+  four refill slots for streams released with one frame in flight.
   Fixed-gap, rate and burst modes (REPEAT counts bursts, the inter-burst gap
   is measured from end to start), repeat counts, immediate start and stop,
   and timed start and stop in time of day through a continuous table sweep.
   Absolute-time mode with keys kept exactly as START + k * ABS_PERIOD in time
   of day, placed in the one launch queue once within 4,096 ns and gated on
-  the time of day at the port; passed keys after a start, a commit or a SET
-  or STEP are skipped and counted per stream (ABS_SKIP_COUNT). Frame 0 of a
+  the time of day at the port. Passed keys after a start, a commit or a SET
+  or STEP are skipped by sixteen search units side by side, with the limit
+  taken when a stream's search begins, so that every stream of one event is
+  resolved within 512 + 17(2b + 24) cycles (at most 4,096) and no frame is
+  late because the search was busy. Skips are counted per stream in
+  ABS_SKIP_COUNT, which saturates at 2^32 - 1. The next keys are kept in
+  RAM. Frame 0 of a
   timed start is gated on START as well. Stream commands and commits act in
   the order of their writes.
   Fixed, stepped, random and weighted lengths, drawn from a per-stream
@@ -96,7 +107,8 @@ Built and tested at the top level and in the unit testbenches:
   column resolution, FCS check, runt, oversize and code errors, gap in bytes,
   signature extraction from the end across words.
 - Sequence analyzer and latency unit for 1,024 streams with seven-stage
-  read-modify-write pipelines that take one record per cycle with forwarding: in order, lost,
+  read-modify-write pipelines that take one record per cycle with forwarding,
+  with the state RAMs addressed from registers: in order, lost,
   duplicate, reordered and late; latency minimum, maximum and sum, delay
   variation, and a 16-bin latency histogram (40-bit bins, 15 shared edges).
 - Per-stream snapshot by copy-on-write, cut at the same record as the port
@@ -104,7 +116,9 @@ Built and tested at the top level and in the unit testbenches:
 - Port counters (64 bits) with a snapshot, last-second counts, transmit and
   receive frame-size histograms and a receive gap histogram.
 - Capture into a 64 KiB ring of records (16-byte header and a programmed
-  slice of the frame), fed with the decoder's frame ends, with pre- and post-trigger depths in records, triggers
+  slice of the frame), fed with every frame end of the decoder's words
+  through a queue of 28 held records, with pre- and post-trigger depths in
+  records, triggers
   on nine error classes, a masked 16-byte field match at any offset and the
   host, read through the window at 0x80000.
 
@@ -135,94 +149,140 @@ every test and leaves the logs in `build/logs/`.
 | Mixed traffic, 256 streams on IPv4 templates with random and weighted lengths | each mode alone and all four mixed, about 1,000 frames a seed, every start, byte and stamp equal to the model, a STREAM_COMMIT during traffic, every frame dissected by tshark with a valid IPv4 checksum and IPv4 and UDP lengths equal to the frame's | `top_mix_traffic.1` to `.6`, `pcap_mix_traffic.*` |
 | Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
-| Mutation runs | of the 26 rows left in the table, 19 caught by their tests and 7 proved equivalent (row 24's proof is run by hand), none waived; of the 30 lines drawn, one did not build and three lines are gone with design changes | `make mutants` |
-| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +10.1 ps beyond the allowance by the synthesis tool's layout estimate; 1,099,244 cells, 209,028 registers, 589 RAM macros; worst path from the stream table's read register into the builder's modifier stage (41 cells); before the tool's repair a 19-cell path from the decoder into the sequence analyzer's state RAM address missed by 2,968 ps | `make synth` |
-| Every unit alone, with the same allowance | all meet the clock; beyond the allowance vt_cap +6.4, vt_fbld +76.1, vt_lat +46.9, vt_pstat +34.1, vt_regs +472.2, vt_rx_dec +34.7, vt_sched +50.5 (741,746 cells), vt_seq_an +76.7, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
+| Mutation runs | 30 rows: 22 caught by their tests, 7 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, which no test can aim at); of the 34 lines drawn, one did not build and three lines are gone with design changes | `make mutants` |
+| Formal proofs at small sizes | 10 proofs pass: launch queue sorted with every entry leaving once (4 entries), launch gate never early and on time (16 cycles), FIFO and transmit FIFO order and fill, AXI4-Lite front end, 1R1W wrapper bank choice (10 cycles), capture ring banks, sequence analyzer back to back against spaced (20 cycles); seven close by induction | `make formal` |
+| Skip search units | 6,200 searches against a model, counts up to 92 bits (662 saturated), a lone search in 2q + 3 cycles | `unit_abs_search` |
+| 256 absolute-time streams started by one command, START 1 s back, 4 us periods | every stream resolved within the bound (1,532 cycles), the last first key 2,630 ns inside it, none placed late, every skip count read back | `unit_sched` |
+| Launch gate at the reset increment | keys one to four fraction units after every column edge: largest lateness 2,748,779,068 units (0.6399999997 ns) | `unit_tx_enc`, `top_sched_abs_accuracy.2` |
+| Line rate with streams on different column phases | 2, 4 and 8 fixed-gap streams of 64-byte frames at a 12-byte gap: frames and idle bytes exactly the model's (40,000 frames and 479,984 idle bytes for 4 streams), largest DIC 4 | `top_line_rate_mix.1` to `.3` |
+| Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
+| Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
+| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +6.7 ps beyond the allowance, 1,130,389 cells, in the last run, which was before this release's scheduler and time-of-day changes; the decoder-to-analyzer path no longer misses before the tool's repair | `make synth` |
+| Every unit alone, with the same allowance | vt_sched misses by 18.1 ps (674,619 cells, 97,588 registers, down from 741,746 and 112,478), on a 50-cell path from a launch queue entry through the pick into the generation-state RAM; beyond the allowance vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_seq_an +40.9 ps; the other units were not synthesized again in this release (vt_tod and vt_tx_enc changed since): vt_fbld +76.1, vt_lat +46.9, vt_pstat +34.1, vt_regs +472.2, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
 spare slack for area, so a figure near zero beyond the allowance is the
-normal result of a path that meets it. The block has not been
-placed and routed, and no equivalence check has been run.
+normal result of a path that meets it.
+
+## Layout
+
+`make pnr` lays the engine out unit by unit at 2.56 ns from `syn/config.mk`
+and `syn/vt_engine.sdc`, at the slow (WC) and fast (BC) corners with minimum
+and maximum delays on every port, then proves each routed netlist equal to
+its unit's RTL. Every unit below was laid out at full size. The layout does
+not pass yet.
+
+| Unit | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|
+| vt_tod | 17,884 | 0 | 436.1 | 37.1 | 1,516.6 | 8.0 | 0 | 0 | proved |
+| vt_regs | 47,011 | 128 | 63.1 | 13.5 | 825.4 | 16.6 | 0 | 0 | proved |
+| vt_pstat | 22,620 | 0 | 892.0 | 53.9 | 1,503.9 | 15.6 | 0 | 0 | proved |
+| vt_rx_dec | 46,019 | 0 | 1,069.2 | 37.2 | 1,669.0 | 7.0 | 0 | 0 | proved |
+| vt_sig_ins | 6,576 | 0 | 1,214.5 | 20.3 | 1,428.4 | 12.2 | 0 | 0 | proved |
+| vt_tx_enc | 91,983 | 6 | 560.0 | 37.3 | 1,225.0 | 0.7 | 0 | 0 | proved |
+| vt_seq_an | 83,326 | 176 | 165.3 | 36.8 | 1,118.7 | 6.7 | 0 | 0 | proved |
+| vt_cap | 39,498 | 65 | 116.4 | 32.8 | 1,149.2 | 8.9 | 0 | 0 | not finished |
+| vt_lat | 131,720 | 80 | -123.0 | 4.8 | 1,116.8 | -0.68 | 0 | 0 | not run |
+
+Slacks are in ps, cells are counted after layout, and every figure is from
+`make pnr`. vt_lat misses setup at WC on a path from its record input into
+the first register of the difference stage and hold by 0.68 ps at BC (one
+attempt). vt_fbld has not been laid out. vt_sched (753,588 cells) has no
+size parameters for a reduced build and is not laid out. The whole engine,
+synthesized at medium effort, ran `top_loopback.1` as a netlist from unknown
+values with every control output known from the end of the first reset
+(`make pnr PNR_STEPS=gate`).
 
 ## Known issues
 
-- The scheduler's pick holds one refill register for a stream released with
-  one frame in flight. If two streams need a refill at the same moment, the
-  second falls back to the slow path and could again settle at one release
-  every four cycles. This was found by reading the pick and is not tested.
-- Skipped absolute-time indices are found one stream at a time by a
-  sequential divider (up to about 600 cycles a stream), so after a start or a
-  SET or STEP of many absolute-time streams with short periods the frames of
-  the last streams go out late in a burst (review row R3-2). One stream keeps
-  up with periods down to about 100 ns, and the time against which a start
-  skips is taken up to 300 cycles after the start command.
-- SET and STEP also wait for a placed frame 0 of a timed start that is not
-  yet released, so the 2,600-cycle bound on the wait holds only while the
-  port is not overbooked and the increment is nominal, and a backward step
-  can skip about 2 us of absolute-time frames (R3-6). No frame 0 is placed
-  while a SET or STEP waits, so a small forward STEP can start a timed start
-  1 to 3 us late (R3-9).
-- ABS_SKIP_COUNT is 32 bits and wraps, which a START far in the past can
-  reach (R3-14). The scheduler's keys, skips and STOP across the 2^32 s wrap
-  of the seconds are not tested (R3-8).
+- The stop keys of timed stop (256 x 48 bits) are still held in flip-flops
+  behind a 256-way multiplexer, although only the head's stream reads them,
+  because the stop is decided in the cycle a head appears. Moving them to RAM
+  needs the head's stream a cycle earlier.
+- The pick's four refill slots replace a single refill register whose fault
+  (a second stream needing a refill at the same moment fell back to one
+  release every four cycles) was found by reading. The new shared line-rate
+  cases in `unit_sched_pick` and `top_line_rate_mix.*` also passed on the
+  single register, so no test reproduces that fault.
+- A SET or STEP frees gated frames that have not started 2,560 cycles after
+  the command, and they start by the port rule at their schedule-time key.
+  Such a frame can start before its time-of-day key, but only when the
+  increment is below about 1.6 ns. After a SET or STEP, a frame 0 whose START
+  lies less than 4,096 ns after the command takes effect can start up to that
+  late, never early.
+- `top_sched_abs_commit_all.1` and `.2` and `top_sched_tod_overbooked.1` fail
+  (listed in `dv/tests/known_failures.list`). They expect a reload after a
+  commit or a STEP to skip keys before T(c) + 2,400 ns, while the
+  specification skips only when the next key is less than 1,000 ns ahead.
+  `top_sched_abs_commit_all.1` also sees ten frames of three streams start
+  120 to 165 ns before the keys it expects around the reload, and whether
+  the test or the RTL is wrong there is not resolved. The encoder's own
+  assertion that no gated frame starts before its time-of-day key did not
+  fire in these runs.
+- While many absolute-time streams reload after a commit or a time-of-day
+  command, frames keyed after a reloading stream's last released key wait,
+  for up to the resolve bound of 4,096 cycles. This is seen by reading and is
+  not measured.
 - The column prediction for start and stop times and absolute-time keys
   holds within 100 ppm of 2.56 ns. Outside it a gated frame is still never
   early, but it is late by the prediction's error or holds the frames behind
-  it (R3-10). At the reset increment a gated frame can start Q plus one
-  fraction unit (0.640000000130 ns) after its key, just over the 0.64 ns of
-  the requirements (R3-13).
-- The scheduler has grown with absolute-time mode to 741,746 cells and
-  112,478 registers alone (`make synth_units`), from about 520,000 and
-  77,000. The sorted queue is about a third of its area, the absolute-time
-  key engine holds 24,576 key bits in flip-flops and the stop keys 12,288.
-  vt_sched.sv and vt_sched_abs.sv are about 800 lines each, over the
-  600-line guide.
+  it (R3-10).
 - The deficit idle count is bounded to 0 to 7, not the 0 to 3 of the
   requirements. That range belongs to 10G XGMII, where a start may fall on any
   4-byte boundary. Here a start falls only on an 8-byte column, and 64-byte
   frames at a 12-byte gap need a deficit of 4, so a bound of 3 would force
   16-byte gaps and miss line rate.
-- Synthesis holds 256 ps of every period back for placement and wires
-  (setup uncertainty 40 + 256 ps), and every unit and the whole engine meet
-  the clock with it (`make synth_units`, `make synth`). Some margins beyond
-  the allowance are small: the whole engine +10.1 ps, vt_tod +2.1 ps (its
-  master counter's add-and-wrap loop) and vt_cap +6.4 ps. Before the tool's
-  repair, a 19-cell path from the decoder's record valid into the sequence
-  analyzer's state RAM address missed by 2,968 ps in the whole engine, so the
-  engine's figure rests on the repair's buffering and sizing. These are
+- The time-of-day unit test fails on seed 2 (and under Verilator, so in
+  `make coverage`): from one cycle of a random phase the time of day is off
+  the unit model by a fraction of a nanosecond. The cause, in the unit or in
+  its model, is not found. `make test` runs the unit tests on seed 1 only.
+- The cover point of an absolute-time stream with stepped lengths is not hit
+  in `make coverage`, although `top_mix_traffic.1` programs such streams. The
+  cause is not found.
+- The proofs of `make formal` leave out the capture's pre- and post-trigger
+  depths and the latency unit. The analyzer proof covers two records back to
+  back, and the launch queue proof four entries (eight entries close in 11
+  minutes and are run by hand). The launch queue's insert compare bits are not
+  reset, so an insert in the first cycle after a reset or after a kill of
+  every entry would leave a hole; the scheduler never inserts then, and an
+  assertion holds it to that.
+- vt_sched alone misses the clock by 18.1 ps beyond the 256 ps allowance
+  (`make synth_units`), on a 50-cell path from a launch queue entry through
+  the pick into the generation-state RAM. Before the tool's repair a 44-cell
+  path from the command FIFO into the release's pending-frame RAM address
+  misses by 695.1 ps. The whole engine was last synthesized before the
+  scheduler and time-of-day changes were merged (`make synth`). These are
   estimates before layout.
-- The per-stream snapshot doubles the analyzers' RAM.
-- Capture takes only the first frame that ends in a receive word, so a runt
-  of 23 bytes or less that ends second is counted in CAP_SKIP_WORD. Runts
-  back to back can fill the 28-record header queue (78 of 600 counted in
-  CAP_SKIP_BUSY in `top_cap_burst.1`). Frames of 64 bytes or more are never
-  skipped. The pre-trigger depth is kept whole only if PRE + POST + 2 records
-  fit in 61,440 bytes, which the host must ensure.
+- The per-stream snapshot doubles the analyzers' RAM, and capture's queue of
+  28 held records took vt_cap from 28,399 to 56,567 cells (`make
+  synth_units`).
 - Transport checksums are not corrected, so templates carry a zero UDP
   checksum. A signature placed over the IPv4 header leaves its checksum
   invalid.
-- The reference model does not model the last-second port counters, so the
-  tests that move the seconds of the time of day leave them out of their
-  final check. A SET or STEP written 2 to 4 us before a timed START, when it
-  is not known whether frame 0 is placed yet, is not tested.
+- Near a second tick the last-second receive counters are checked against a
+  range, because a record is counted up to 64 cycles after its frame ends.
 - The top-level scoreboard checks each start against the port rule, so a
   frame whose key is late while the port is busy starts at the rule's
   candidate and is not seen as late; only the frames' order shows it. A
   commit that lands at the release of a stream it changes is tested for one
-  stream at a time, not in dense mixed traffic. The test of stream commands
-  and commits acting in write order (`top_sched_cmd_order.1`) also passed
-  before that order was built, so it may not reach the race.
-- Coverage and the formal property proofs are not set up, and the top-level
-  testbench runs only in the simulator. Place and route, the equivalence
-  check and a gate-level run have not been done.
+  stream at a time, not in dense mixed traffic.
+- The layout does not pass: vt_lat misses setup and hold, vt_cap's
+  equivalence proof has not finished, and vt_fbld and vt_sched are not laid
+  out (see the layout section).
+- The write order of stream commands and commits is tested by
+  `top_sched_cmd_order.1` and `top_sched_cmd_race.1` (a START and a
+  STREAM_COMMIT written back to back on a stream being released). On a copy
+  of the RTL whose queued commands no longer look at the bank active at the
+  commit, both still pass, so neither is shown to reach that race.
 
 ## Running the tests
 
-`make all` runs lint, the elaboration check, every test and the mutation
-runs. It needs Verilator, slang, Yosys with SymbiYosys, Python 3, zlib,
+`make all` runs lint, the elaboration check, every test, line, branch and
+cover point coverage, the formal proofs and the mutation runs. It needs
+Verilator, slang, Yosys with SymbiYosys and its solvers, Python 3, zlib,
 tshark and scapy, and the simulator and synthesis tools named in
 `tools/README.rst`. `.ci/run` installs the open packages and runs it. `make
-synth` and `make synth_units` run synthesis at the slow corner and stay
+synth`, `make synth_units` and `make pnr` run synthesis and layout and stay
 outside the per-landing checks.
 
 ## Documents
