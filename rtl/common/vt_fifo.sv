@@ -94,6 +94,9 @@ module vt_fifo #(
   // reset is also part of every step of the sequence, because the simulator
   // neither ends a running attempt nor skips a new one when the disable
   // condition is true.
+  // The local variables of this sequence are misread by Verilator, which
+  // fires on correct traffic, so the property runs in the simulator only.
+`ifndef VERILATOR
   // verilog_format: off
   // verilator lint_off SIDEEFFECT
   property p_order;
@@ -108,6 +111,7 @@ module vt_fifo #(
   else $error("vt_fifo: entry out of order or changed");
   // verilator lint_on SIDEEFFECT
   // verilog_format: on
+`endif
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
   else $error("vt_fifo: unknown input valid");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(i_ready))

@@ -139,6 +139,9 @@ module vt_ram_1r1w #(
       else $error("vt_ram_1r1w: read and write on bank %0d", bank);
     end
 
+    // The local variables of this sequence are misread by Verilator, which
+    // fires on correct traffic, so the property runs in the simulator only.
+`ifndef VERILATOR
     // verilog_format: off
     // verilator lint_off SIDEEFFECT
     property p_last_write;
@@ -153,6 +156,7 @@ module vt_ram_1r1w #(
     else $error("vt_ram_1r1w: read differs from the last write");
     // verilator lint_on SIDEEFFECT
     // verilog_format: on
+`endif
   end
 `endif
 
