@@ -150,6 +150,7 @@ every test and leaves the logs in `build/logs/`.
 | Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
 | Mutation runs | 30 rows: 22 caught by their tests, 7 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, which no test can aim at); of the 34 lines drawn, one did not build and three lines are gone with design changes | `make mutants` |
+| Line, branch and cover point coverage of `rtl/`, 34 top-level tests and 14 unit testbenches under Verilator | 99.5 % of lines (5,123 of 5,150), 98.3 % of branches (1,327 of 1,350), 60 of 61 cover points hit and one listed; `unit_tod` and `unit_sched` fail under Verilator and are listed | `make coverage` |
 | Formal proofs at small sizes | 10 proofs pass: launch queue sorted with every entry leaving once (4 entries), launch gate never early and on time (16 cycles), FIFO and transmit FIFO order and fill, AXI4-Lite front end, 1R1W wrapper bank choice (10 cycles), capture ring banks, sequence analyzer back to back against spaced (20 cycles); seven close by induction | `make formal` |
 | Skip search units | 6,200 searches against a model, counts up to 92 bits (662 saturated), a lone search in 2q + 3 cycles | `unit_abs_search` |
 | 256 absolute-time streams started by one command, START 1 s back, 4 us periods | every stream resolved within the bound (1,532 cycles), the last first key 2,630 ns inside it, none placed late, every skip count read back | `unit_sched` |
@@ -236,6 +237,10 @@ values with every control output known from the end of the first reset
   `make coverage`): from one cycle of a random phase the time of day is off
   the unit model by a fraction of a nanosecond. The cause, in the unit or in
   its model, is not found. `make test` runs the unit tests on seed 1 only.
+- The scheduler unit test fails under Verilator's random sequence (`make
+  coverage`): in random round 5 stream 50 is keyed 2,560 bytes later than
+  the unit model expects. The simulator's seed 1 does not reach it, and
+  whether the scheduler or the model is wrong is not diagnosed.
 - The cover point of an absolute-time stream with stepped lengths is not hit
   in `make coverage`, although `top_mix_traffic.1` programs such streams. The
   cause is not found.
