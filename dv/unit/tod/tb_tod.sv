@@ -109,6 +109,7 @@ module tb_tod;
   } pend_t;
 
   pend_t pend[4];
+  pend_t inc_queue[$];  // increment changes written behind pend[CMD_INC]
 
   // SET and STEP mirror: a command waits until jump_go of the cycle before
   // allows it, applies in cycle f and reaches the host view in cycle
@@ -149,6 +150,13 @@ module tb_tod;
     pend[cmd].active = 1'b0;
   endfunction
 
+  // Increment changes take effect one by one in write order, so a change
+  // written inside the window of the one before waits behind it.
+  function automatic void next_inc();
+    if (inc_queue.size() != 0) pend[CMD_INC] = inc_queue.pop_front();
+    else pend[CMD_INC].active = 1'b0;
+  endfunction
+
   // HOST VIEW
   // A pending command may take effect in any one cycle of its window. The
   // model takes it in the cycle whose time matches it, and otherwise requires
@@ -163,6 +171,7 @@ module tb_tod;
       slew_left = 0;
       slew_val  = 0;
       foreach (pend[cmd]) pend[cmd].active = 1'b0;
+      inc_queue.delete();
       jm_pend = 1'b0;
       jm_fire_prev = 1'b0;
       jm_go_prev = 1'b1;
@@ -203,6 +212,8 @@ module tb_tod;
         applied(CMD_SLEW);
       end
     end
+    // A change to the increment in use cannot be seen.
+    while (pend[CMD_INC].active && pend[CMD_INC].inc == inc_base) next_inc();
     if (pend[CMD_INC].active) begin
       longint unsigned changed;
       changed = pend[CMD_INC].inc + slew_part;
@@ -211,6 +222,7 @@ module tb_tod;
         inc_eff = changed;
         inc_base = pend[CMD_INC].inc;
         applied(CMD_INC);
+        next_inc();
       end
     end
 
@@ -223,11 +235,10 @@ module tb_tod;
       if (pend[cmd].active && cur - pend[cmd].issued > CMD_WINDOW) begin
         if (cmd == CMD_SLEW && pend[cmd].slew_cycles == 0) begin
           pend[cmd].active = 1'b0;
-        end else if (cmd == CMD_INC && pend[cmd].inc == inc_base) begin
-          pend[cmd].active = 1'b0;
         end else begin
           fail($sformatf("command %0d of cycle %0d never took effect", cmd, pend[cmd].issued));
-          pend[cmd].active = 1'b0;
+          if (cmd == CMD_INC) next_inc();
+          else pend[cmd].active = 1'b0;
         end
       end
     end
@@ -430,10 +441,13 @@ module tb_tod;
   endtask
 
   task automatic set_inc(input logic [INC_NS_W-1:0] ns, input logic [FRAC_W-1:0] frac);
+    pend_t change;
     ctrl.inc_ns = ns;
     ctrl.inc_frac = frac;
-    pend[CMD_INC] = '{active: 1, issued: cur, default: 0};
-    pend[CMD_INC].inc = 64'({ns, frac});
+    change = '{active: 1, issued: cur, default: 0};
+    change.inc = 64'({ns, frac});
+    if (pend[CMD_INC].active) inc_queue.push_back(change);
+    else pend[CMD_INC] = change;
     @(negedge clk);
   endtask
 
