@@ -111,6 +111,11 @@ increment is 2 ns + 0x8F5C28F4, which is 1.76 fraction units (0.16 ppb) short
 of 2.56 ns. Its fraction is rounded down to a multiple of 4, so that the four
 columns of a word are equally long (see below). The seconds wrap modulo 2^32.
 
+``TOD_INC_NS`` accepts only 2, so the increment lies between 2 ns and 3 ns,
+and a slew moves it by at most 0.5 ns either way. A smaller increment is
+refused because a gated frame freed by the wait limit of SET and STEP could
+then start before its time-of-day key.
+
 ``T(n)`` is the ToD of the word at the transmit port in cycle ``n``. After
 reset ``T(0) = 0`` and ``T(n+1) = T(n) + INC(n)``, changed only by the host
 commands below. The host view (``TOD_*`` registers), the transmit stamps and the
@@ -1396,9 +1401,9 @@ Access rules
 
 Addresses are byte addresses. Every access is one aligned 32-bit word with all
 four write strobes set. A misaligned address, a partial strobe, an unmapped
-address or a write to a read-only location gets SLVERR and changes nothing. A
-read with SLVERR returns 0. A read of a write-only location returns 0 with
-OKAY. An error reported by the unit behind a window is returned as SLVERR.
+address, a write to a read-only location or a write of any value but 2 to
+``TOD_INC_NS`` gets SLVERR and changes nothing. A read with SLVERR returns 0.
+A read of a write-only location returns 0 with OKAY. An error reported by the unit behind a window is returned as SLVERR.
 A STREAM_CMD with OP 0 or 3 is answered OKAY and does nothing.
 
 The port handles one write and one read at a time. ``o_axil_awready`` and
@@ -1529,7 +1534,7 @@ Control and status
      - TOD_INC_NS
      - RW
      - 2
-     - [7:0]
+     - Only 2 is accepted
    * - 0x050
      - TOD_INC_FRAC
      - RW

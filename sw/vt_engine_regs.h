@@ -80,7 +80,7 @@
 #define VT_TOD_NS                   0x044u
 #define VT_TOD_FRAC                 0x048u
 #define VT_TOD_INC_NS               0x04Cu
-#define VT_TOD_INC_NS_MASK          0x000000FFu
+#define VT_TOD_INC_NS_ONLY          2u  /* any other value answers SLVERR */
 #define VT_TOD_INC_NS_DEFAULT       2u
 #define VT_TOD_INC_FRAC             0x050u
 #define VT_TOD_INC_FRAC_DEFAULT     0x8F5C28F4u

@@ -85,6 +85,9 @@ module vt_regs
   localparam logic [ADDR_W-1:0] TPL_BASE = 20'h2_0000;
   localparam logic [ADDR_W-1:0] RES_BASE = 20'h4_0000;
   localparam logic [13:0] AN_MAX_LEN_DEFAULT = 14'(FRAME_MAX);
+  // TOD_INC_NS takes no other value, because below about 1.6 ns a gated frame
+  // freed by the SET and STEP wait limit could start before its key.
+  localparam logic [DATA_W-1:0] TOD_INC_NS_ONLY = DATA_W'(INC_NS_DEFAULT);
 
   // CMD and TOD_CMD bits
   localparam int CMD_STREAM_COMMIT = 0;
@@ -400,6 +403,7 @@ module vt_regs
 
     dec_err = (op_addr_r[1:0] != 2'b00) || (op_we_r && !op_strb_ok_r) ||
         (dec_area == AREA_NONE) || (op_we_r && dec_ro) ||
+        (op_we_r && (dec_reg == REG_TOD_INC_NS) && (op_wdata_r != TOD_INC_NS_ONLY)) ||
         ((dec_area == AREA_TPL) && csr_r.tx_reset) ||
         ((dec_reg == REG_STREAM_CMD) && csr_r.tx_reset) ||
         ((dec_area == AREA_RES) && csr_r.rx_reset) ||

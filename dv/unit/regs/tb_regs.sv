@@ -276,6 +276,7 @@ module tb_regs;
       int row;
       int word;
       if (addr[1:0] != 0 || strb != 4'hF) return SLVERR;
+      if (addr == 32'h04C && data != 32'd2) return SLVERR;
       if (rw.exists(addr)) begin
         rw[addr] = data & rw_mask(addr);
         return OKAY;
@@ -1132,6 +1133,25 @@ module tb_regs;
       fail("a rejected access reached a window");
   endtask
 
+  // TOD_INC_NS takes only 2, and a refused write leaves it as it was
+  task automatic test_inc_ns();
+    logic [1:0] resp;
+    logic [31:0] data;
+    logic [31:0] refused[4] = '{32'd0, 32'd1, 32'd3, 32'hFFFF_FFFF};
+    $display("[%0d] increment nanoseconds", cycle);
+    foreach (refused[i]) begin
+      write_resp(20'h04C, refused[i], resp);
+      expect_eq($sformatf("TOD_INC_NS write of 0x%08h", refused[i]), 32'(resp), 32'(SLVERR));
+      axi_read(20'h04C, data);
+      expect_eq("TOD_INC_NS after a refused write", data, 32'd2);
+      expect_eq("increment output after a refused write", 32'(tod_ctrl.inc_ns), 32'd2);
+    end
+    write_resp(20'h04C, 32'd2, resp);
+    expect_eq("TOD_INC_NS write of 2", 32'(resp), 32'(OKAY));
+    axi_read(20'h04C, data);
+    expect_eq("TOD_INC_NS after a write of 2", data, 32'd2);
+  endtask
+
   task automatic test_live_views();
     logic [31:0] sec;
     logic [31:0] ns;
@@ -1713,6 +1733,7 @@ module tb_regs;
     test_reset_values();
     test_access_types();
     test_slverr();
+    test_inc_ns();
     test_live_views();
     test_windows();
     test_ordering();
