@@ -6,11 +6,14 @@ rtl/common/vt_ram_1r1w.sv
 rtl/common/vt_fifo.sv
 rtl/common/vt_sync.sv
 rtl/common/vt_crc32_256.sv
+rtl/vt_regs/vt_regs_pkg.sv
 rtl/vt_regs/vt_regs_tbl.sv
 rtl/vt_regs/vt_regs_stream.sv
 rtl/vt_regs/vt_regs_sched.sv
 rtl/vt_regs/vt_regs_axi.sv
 rtl/vt_regs/vt_regs_an.sv
+rtl/vt_regs/vt_regs_win.sv
+rtl/vt_regs/vt_regs_csr.sv
 rtl/vt_regs/vt_regs.sv
 rtl/vt_tod/vt_tod_col.sv
 rtl/vt_tod/vt_tod.sv

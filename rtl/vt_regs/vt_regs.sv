@@ -1,6 +1,7 @@
-// Host register file, stream and analyzer shadow tables, and memory windows.
+// Register unit: the access engine between the AXI4-Lite front end and the register parts.
 module vt_regs
   import vt_pkg::*;
+  import vt_regs_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -79,73 +80,9 @@ module vt_regs
   // CONSTANTS
   localparam int ADDR_W = 20;
   localparam int DATA_W = 32;
-  localparam logic [DATA_W-1:0] ID_VALUE = 32'h5654_4741;
-  localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
-  localparam logic [ADDR_W-1:0] CNT_BASE = 20'h0_0400;
-  localparam logic [ADDR_W-1:0] TPL_BASE = 20'h2_0000;
-  localparam logic [ADDR_W-1:0] RES_BASE = 20'h4_0000;
-  localparam logic [13:0] AN_MAX_LEN_DEFAULT = 14'(FRAME_MAX);
   // TOD_INC_NS takes no other value, because below about 1.6 ns a gated frame
   // freed by the SET and STEP wait limit could start before its key.
   localparam logic [DATA_W-1:0] TOD_INC_NS_ONLY = DATA_W'(INC_NS_DEFAULT);
-
-  // CMD and TOD_CMD bits
-  localparam int CMD_STREAM_COMMIT = 0;
-  localparam int CMD_AN_COMMIT = 1;
-  localparam int CMD_SNAPSHOT = 2;
-  localparam int CMD_PORT_CLEAR = 3;
-  localparam int CMD_RX_STATE_CLEAR = 4;
-  localparam int CMD_RX_COUNT_CLEAR = 5;
-  localparam int TOD_CMD_SET = 0;
-  localparam int TOD_CMD_STEP = 1;
-  localparam int TOD_CMD_SLEW = 2;
-
-  typedef enum logic [2:0] {
-    AREA_NONE,
-    AREA_CSR,
-    AREA_CNT,
-    AREA_TBL,
-    AREA_TPL,
-    AREA_RES,
-    AREA_CAP
-  } area_e;
-
-  typedef enum logic [5:0] {
-    REG_NONE,
-    REG_ID,
-    REG_VERSION,
-    REG_CTRL,
-    REG_CMD,
-    REG_STATUS,
-    REG_STREAM_CMD,
-    REG_START_KEY_LO,
-    REG_START_KEY_HI,
-    REG_STIME_LO,
-    REG_STIME_HI,
-    REG_PORT_IPG,
-    REG_TOD_SEC,
-    REG_TOD_NS,
-    REG_TOD_FRAC,
-    REG_TOD_INC_NS,
-    REG_TOD_INC_FRAC,
-    REG_TOD_SET_SEC,
-    REG_TOD_SET_NS,
-    REG_TOD_STEP_SEC,
-    REG_TOD_STEP_NS,
-    REG_TOD_SLEW_FRAC,
-    REG_TOD_SLEW_CYCLES,
-    REG_TOD_CMD,
-    REG_TOD_STATUS,
-    REG_PPS_SEC,
-    REG_PPS_NS,
-    REG_PPS_FRAC,
-    REG_RUNNING,
-    REG_AN_FIRST_SEQ,
-    REG_AN_MAX_LEN,
-    REG_AN_SIG_OFFSET,
-    REG_AN_EDGE,
-    REG_SCHED
-  } reg_e;
 
   typedef enum logic [2:0] {
     ENG_IDLE,
@@ -155,138 +92,66 @@ module vt_regs
     ENG_TBL
   } eng_state_e;
 
-  // Host-writable state and read latches
-  typedef struct packed {
-    logic                tx_reset;
-    logic                rx_reset;
-    logic [31:0]         start_key_lo;
-    logic [15:0]         start_key_hi;
-    logic [7:0]          port_ipg;
-    logic [INC_NS_W-1:0] tod_inc_ns;
-    logic [FRAC_W-1:0]   tod_inc_frac;
-    logic [SEC_W-1:0]    tod_set_sec;
-    logic [NS_W-1:0]     tod_set_ns;
-    logic [SEC_W-1:0]    tod_step_sec;
-    logic [NS_W-1:0]     tod_step_ns;
-    logic [31:0]         tod_slew_frac;
-    logic [31:0]         tod_slew_cycles;
-    an_cfg_t             an_shadow;
-    an_cfg_t             an_active;
-    logic [15:0]         stime_hi_latch;
-    logic [NS_W-1:0]     tod_ns_latch;
-    logic [FRAC_W-1:0]   tod_frac_latch;
-  } csr_t;
-
-  localparam an_cfg_t AN_CFG_RESET = '{
-      first_seq: '0,
-      max_len: AN_MAX_LEN_DEFAULT,
-      sig_offset: '0
-  };
-
-  localparam csr_t CSR_RESET = '{
-      tx_reset: 1'b0,
-      rx_reset: 1'b0,
-      start_key_lo: '0,
-      start_key_hi: '0,
-      port_ipg: 8'(PORT_IPG_DEFAULT),
-      tod_inc_ns: INC_NS_DEFAULT,
-      tod_inc_frac: INC_FRAC_DEFAULT,
-      tod_set_sec: '0,
-      tod_set_ns: '0,
-      tod_step_sec: '0,
-      tod_step_ns: '0,
-      tod_slew_frac: '0,
-      tod_slew_cycles: '0,
-      an_shadow: AN_CFG_RESET,
-      an_active: AN_CFG_RESET,
-      stime_hi_latch: '0,
-      tod_ns_latch: '0,
-      tod_frac_latch: '0
-  };
-
-  // One-cycle command outputs
-  typedef struct packed {
-    logic snapshot;
-    logic cnt_clear;
-    logic rx_state_clear;
-    logic rx_cnt_clear;
-    logic tod_set;
-    logic tod_step;
-    logic tod_slew;
-  } pulse_t;
-
   // HOST ACCESS
-  logic                     req_valid;
-  logic                     req_we;
-  logic        [ADDR_W-1:0] req_addr;
-  logic        [DATA_W-1:0] req_wdata;
-  logic                     req_strb_ok;
+  logic                    req_valid;
+  logic                    req_we;
+  logic       [ADDR_W-1:0] req_addr;
+  logic       [DATA_W-1:0] req_wdata;
+  logic                    req_strb_ok;
 
   // ACCESS ENGINE
-  eng_state_e               state_r;
-  eng_state_e               state_nxt;
-  logic                     op_we_r;
-  logic                     op_we_nxt;
-  logic        [ADDR_W-1:0] op_addr_r;
-  logic        [ADDR_W-1:0] op_addr_nxt;
-  logic        [DATA_W-1:0] op_wdata_r;
-  logic        [DATA_W-1:0] op_wdata_nxt;
-  logic                     op_strb_ok_r;
-  logic                     op_strb_ok_nxt;
-  area_e                    dec_area;
-  reg_e                     dec_reg;
-  logic                     dec_ro;
-  logic                     dec_err;
-  area_e                    area_r;
-  reg_e                     reg_r;
-  logic                     err_r;
-  logic                     exec;
-  logic                     commit_wait;
-  logic                     csr_go;
-  logic                     cmd_wait;
-  logic                     tbl_host_en;
-  logic        [DATA_W-1:0] csr_rdata;
-  logic        [      31:0] an_edge_rdata;
-  logic                     res_lat;
-  logic        [DATA_W-1:0] win_rdata;
-  logic                     win_ack;
-  logic                     win_err;
-  logic                     resp_go;
-  logic                     resp_err;
-  logic        [DATA_W-1:0] resp_data;
+  eng_state_e              state_r;
+  eng_state_e              state_nxt;
+  logic                    op_we_r;
+  logic                    op_we_nxt;
+  logic       [ADDR_W-1:0] op_addr_r;
+  logic       [ADDR_W-1:0] op_addr_nxt;
+  logic       [DATA_W-1:0] op_wdata_r;
+  logic       [DATA_W-1:0] op_wdata_nxt;
+  logic                    op_strb_ok_r;
+  logic                    op_strb_ok_nxt;
+  area_e                   dec_area;
+  reg_e                    dec_reg;
+  logic                    dec_ro;
+  logic                    dec_err;
+  area_e                   area_r;
+  reg_e                    reg_r;
+  logic                    err_r;
+  logic                    exec;
+  logic                    commit_wait;
+  logic                    csr_go;
+  logic                    cmd_wait;
+  logic                    tbl_host_en;
+  logic                    res_lat;
+  logic                    resp_go;
+  logic                    resp_err;
+  logic       [DATA_W-1:0] resp_data;
 
-  // WINDOW REQUESTS
-  win_req_t                 tpl_req_r;
-  win_req_t                 tpl_req_nxt;
-  win_req_t                 seq_req_r;
-  win_req_t                 seq_req_nxt;
-  win_req_t                 lat_req_r;
-  win_req_t                 lat_req_nxt;
-  win_req_t                 cnt_req_r;
-  win_req_t                 cnt_req_nxt;
-  win_req_t                 cap_req_r;
-  win_req_t                 cap_req_nxt;
+  // WINDOWS
+  logic                    win_start;
+  logic       [DATA_W-1:0] win_rdata;
+  logic                    win_ack;
+  logic                    win_err;
 
-  // REGISTERS AND COMMANDS
-  csr_t                     csr_r;
-  csr_t                     csr_nxt;
-  pulse_t                   pulse_r;
-  pulse_t                   pulse_nxt;
-  stream_cmd_t              stream_cmd_r;
-  stream_cmd_t              stream_cmd_nxt;
-  stream_op_e               stream_op;
+  // REGISTER FILE
+  logic                    csr_read;
+  logic                    csr_write;
+  logic       [DATA_W-1:0] csr_rdata;
+  logic                    tx_reset;
+  logic                    rx_reset;
+  logic       [      31:0] an_edge_rdata;
 
   // STREAM TABLE
-  logic                     commit_busy;
-  logic                     commit_go;
-  logic                     active_bank;
-  logic        [DATA_W-1:0] tbl_host_rdata;
+  logic                    commit_busy;
+  logic                    commit_go;
+  logic                    active_bank;
+  logic       [DATA_W-1:0] tbl_host_rdata;
 
   // SCHEDULER REGISTERS
-  logic                     sched_mapped;
-  logic                     sched_read_only;
-  logic                     sched_wait;
-  logic        [DATA_W-1:0] sched_rdata;
+  logic                    sched_mapped;
+  logic                    sched_read_only;
+  logic                    sched_wait;
+  logic       [DATA_W-1:0] sched_rdata;
 
   // AXI FRONT END
   vt_regs_axi #(
@@ -404,10 +269,10 @@ module vt_regs
     dec_err = (op_addr_r[1:0] != 2'b00) || (op_we_r && !op_strb_ok_r) ||
         (dec_area == AREA_NONE) || (op_we_r && dec_ro) ||
         (op_we_r && (dec_reg == REG_TOD_INC_NS) && (op_wdata_r != TOD_INC_NS_ONLY)) ||
-        ((dec_area == AREA_TPL) && csr_r.tx_reset) ||
-        ((dec_reg == REG_STREAM_CMD) && csr_r.tx_reset) ||
-        ((dec_area == AREA_RES) && csr_r.rx_reset) ||
-        ((dec_area == AREA_CAP) && csr_r.rx_reset);
+        ((dec_area == AREA_TPL) && tx_reset) ||
+        ((dec_reg == REG_STREAM_CMD) && tx_reset) ||
+        ((dec_area == AREA_RES) && rx_reset) ||
+        ((dec_area == AREA_CAP) && rx_reset);
   end
 
   // ENGINE
@@ -422,43 +287,6 @@ module vt_regs
   assign csr_go = exec && (area_r == AREA_CSR) && !(op_we_r && (commit_wait || cmd_wait)) &&
       !((reg_r == REG_SCHED) && sched_wait);
   assign tbl_host_en = exec && (area_r == AREA_TBL) && !commit_busy;
-
-  always_comb begin
-    win_ack   = 1'b0;
-    win_err   = 1'b0;
-    win_rdata = '0;
-    case (area_r)
-      AREA_TPL: begin
-        win_ack   = i_tpl_win_rsp.ack;
-        win_err   = i_tpl_win_rsp.err;
-        win_rdata = i_tpl_win_rsp.rdata;
-      end
-      AREA_RES: begin
-        if (res_lat) begin
-          win_ack   = i_lat_win_rsp.ack;
-          win_err   = i_lat_win_rsp.err;
-          win_rdata = i_lat_win_rsp.rdata;
-        end else begin
-          win_ack   = i_seq_win_rsp.ack;
-          win_err   = i_seq_win_rsp.err;
-          win_rdata = i_seq_win_rsp.rdata;
-        end
-      end
-      AREA_CNT: begin
-        win_ack   = i_cnt_win_rsp.ack;
-        win_err   = i_cnt_win_rsp.err;
-        win_rdata = i_cnt_win_rsp.rdata;
-      end
-      AREA_CAP: begin
-        win_ack   = i_cap_win_rsp.ack;
-        win_err   = i_cap_win_rsp.err;
-        win_rdata = i_cap_win_rsp.rdata;
-      end
-      default: begin
-        win_ack = 1'b0;
-      end
-    endcase
-  end
 
   always_comb begin
     state_nxt = state_r;
@@ -556,216 +384,73 @@ module vt_regs
     op_strb_ok_r <= op_strb_ok_nxt;
   end
 
-  // WINDOW REQUESTS
-  // Each request holds until its ack. The window offset drops the base.
-  always_comb begin
-    tpl_req_nxt = tpl_req_r;
-    seq_req_nxt = seq_req_r;
-    lat_req_nxt = lat_req_r;
-    cnt_req_nxt = cnt_req_r;
-    cap_req_nxt = cap_req_r;
+  // WINDOWS
+  assign win_start = exec && (state_nxt == ENG_WIN);
 
-    if (i_tpl_win_rsp.ack) begin
-      tpl_req_nxt.valid = 1'b0;
-    end
-    if (i_seq_win_rsp.ack) begin
-      seq_req_nxt.valid = 1'b0;
-    end
-    if (i_lat_win_rsp.ack) begin
-      lat_req_nxt.valid = 1'b0;
-    end
-    if (i_cnt_win_rsp.ack) begin
-      cnt_req_nxt.valid = 1'b0;
-    end
-    if (i_cap_win_rsp.ack) begin
-      cap_req_nxt.valid = 1'b0;
-    end
+  vt_regs_win #(
+      .ADDR_W(ADDR_W)
+  ) u_win (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (win_start),
+      .i_area       (area_r),
+      .i_res_lat    (res_lat),
+      .i_we         (op_we_r),
+      .i_addr       (op_addr_r),
+      .i_wdata      (op_wdata_r),
+      .o_ack        (win_ack),
+      .o_err        (win_err),
+      .o_rdata      (win_rdata),
+      .o_tpl_win_req(o_tpl_win_req),
+      .i_tpl_win_rsp(i_tpl_win_rsp),
+      .o_seq_win_req(o_seq_win_req),
+      .i_seq_win_rsp(i_seq_win_rsp),
+      .o_lat_win_req(o_lat_win_req),
+      .i_lat_win_rsp(i_lat_win_rsp),
+      .o_cnt_win_req(o_cnt_win_req),
+      .i_cnt_win_rsp(i_cnt_win_rsp),
+      .o_cap_win_req(o_cap_win_req),
+      .i_cap_win_rsp(i_cap_win_rsp)
+  );
 
-    if (exec && (state_nxt == ENG_WIN)) begin
-      case (area_r)
-        AREA_TPL: begin
-          tpl_req_nxt.valid = 1'b1;
-          tpl_req_nxt.we = op_we_r;
-          tpl_req_nxt.addr = op_addr_r - TPL_BASE;
-          tpl_req_nxt.wdata = op_wdata_r;
-        end
-        AREA_RES: begin
-          if (res_lat) begin
-            lat_req_nxt.valid = 1'b1;
-            lat_req_nxt.we = 1'b0;
-            lat_req_nxt.addr = op_addr_r - RES_BASE;
-            lat_req_nxt.wdata = '0;
-          end else begin
-            seq_req_nxt.valid = 1'b1;
-            seq_req_nxt.we = 1'b0;
-            seq_req_nxt.addr = op_addr_r - RES_BASE;
-            seq_req_nxt.wdata = '0;
-          end
-        end
-        AREA_CAP: begin
-          cap_req_nxt.valid = 1'b1;
-          cap_req_nxt.we = op_we_r;
-          cap_req_nxt.addr = op_addr_r;
-          cap_req_nxt.wdata = op_wdata_r;
-        end
-        default: begin
-          cnt_req_nxt.valid = 1'b1;
-          cnt_req_nxt.we = 1'b0;
-          cnt_req_nxt.addr = op_addr_r - CNT_BASE;
-          cnt_req_nxt.wdata = '0;
-        end
-      endcase
-    end
-  end
+  // REGISTER FILE
+  assign csr_read  = csr_go && !op_we_r;
+  assign csr_write = csr_go && op_we_r;
+  assign commit_go = csr_write && (reg_r == REG_CMD) && op_wdata_r[CMD_STREAM_COMMIT];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tpl_req_r <= '0;
-      seq_req_r <= '0;
-      lat_req_r <= '0;
-      cnt_req_r <= '0;
-      cap_req_r <= '0;
-    end else begin
-      tpl_req_r <= tpl_req_nxt;
-      seq_req_r <= seq_req_nxt;
-      lat_req_r <= lat_req_nxt;
-      cnt_req_r <= cnt_req_nxt;
-      cap_req_r <= cap_req_nxt;
-    end
-  end
-
-  assign o_tpl_win_req = tpl_req_r;
-  assign o_seq_win_req = seq_req_r;
-  assign o_lat_win_req = lat_req_r;
-  assign o_cnt_win_req = cnt_req_r;
-  assign o_cap_win_req = cap_req_r;
-
-  // REGISTER READ
-  always_comb begin
-    csr_rdata = '0;
-    case (reg_r)
-      REG_ID: csr_rdata = ID_VALUE;
-      REG_VERSION: csr_rdata = VERSION_VALUE;
-      REG_CTRL: csr_rdata = {30'd0, csr_r.rx_reset, csr_r.tx_reset};
-      REG_STATUS:
-      csr_rdata = {
-        27'd0, i_tod_stat.jump_wait, active_bank, csr_r.rx_reset, csr_r.tx_reset, commit_busy
-      };
-      REG_START_KEY_LO: csr_rdata = csr_r.start_key_lo;
-      REG_START_KEY_HI: csr_rdata = {16'd0, csr_r.start_key_hi};
-      REG_STIME_LO: csr_rdata = i_tod_stat.stime[31:0];
-      REG_STIME_HI: csr_rdata = {16'd0, csr_r.stime_hi_latch};
-      REG_PORT_IPG: csr_rdata = {24'd0, csr_r.port_ipg};
-      REG_TOD_SEC: csr_rdata = i_tod_stat.now.sec;
-      REG_TOD_NS: csr_rdata = csr_r.tod_ns_latch;
-      REG_TOD_FRAC: csr_rdata = csr_r.tod_frac_latch;
-      REG_TOD_INC_NS: csr_rdata = {24'd0, csr_r.tod_inc_ns};
-      REG_TOD_INC_FRAC: csr_rdata = csr_r.tod_inc_frac;
-      REG_TOD_SET_SEC: csr_rdata = csr_r.tod_set_sec;
-      REG_TOD_SET_NS: csr_rdata = csr_r.tod_set_ns;
-      REG_TOD_STEP_SEC: csr_rdata = csr_r.tod_step_sec;
-      REG_TOD_STEP_NS: csr_rdata = csr_r.tod_step_ns;
-      REG_TOD_SLEW_FRAC: csr_rdata = csr_r.tod_slew_frac;
-      REG_TOD_SLEW_CYCLES: csr_rdata = csr_r.tod_slew_cycles;
-      REG_TOD_STATUS: csr_rdata = {30'd0, i_tod_stat.pps_seen, i_tod_stat.slew_active};
-      REG_PPS_SEC: csr_rdata = i_tod_stat.pps.sec;
-      REG_PPS_NS: csr_rdata = i_tod_stat.pps.ns;
-      REG_PPS_FRAC: csr_rdata = i_tod_stat.pps.frac;
-      REG_RUNNING: csr_rdata = i_stream_running[32*op_addr_r[4:2]+:32];
-      REG_AN_FIRST_SEQ: csr_rdata = csr_r.an_shadow.first_seq;
-      REG_AN_MAX_LEN: csr_rdata = {18'd0, csr_r.an_shadow.max_len};
-      REG_AN_SIG_OFFSET: csr_rdata = {26'd0, csr_r.an_shadow.sig_offset};
-      REG_AN_EDGE: csr_rdata = an_edge_rdata;
-      REG_SCHED: csr_rdata = sched_rdata;
-      default: csr_rdata = '0;
-    endcase
-  end
-
-  // REGISTER WRITE AND COMMANDS
-  assign commit_go = csr_go && op_we_r && (reg_r == REG_CMD) && op_wdata_r[CMD_STREAM_COMMIT];
-
-  always_comb begin
-    csr_nxt = csr_r;
-    pulse_nxt = '0;
-    stream_cmd_nxt = stream_cmd_r;
-    stream_cmd_nxt.valid = 1'b0;
-    stream_op = stream_op_e'(op_wdata_r[9:8]);
-
-    if (csr_go && !op_we_r) begin
-      case (reg_r)
-        REG_STIME_LO: csr_nxt.stime_hi_latch = i_tod_stat.stime[STIME_W-1:32];
-        REG_TOD_SEC: begin
-          csr_nxt.tod_ns_latch   = i_tod_stat.now.ns;
-          csr_nxt.tod_frac_latch = i_tod_stat.now.frac;
-        end
-        default: ;
-      endcase
-    end
-
-    if (csr_go && op_we_r) begin
-      case (reg_r)
-        REG_CTRL: begin
-          csr_nxt.tx_reset = op_wdata_r[0];
-          csr_nxt.rx_reset = op_wdata_r[1];
-        end
-        REG_CMD: begin
-          pulse_nxt.snapshot = op_wdata_r[CMD_SNAPSHOT];
-          pulse_nxt.cnt_clear = op_wdata_r[CMD_PORT_CLEAR];
-          pulse_nxt.rx_state_clear = op_wdata_r[CMD_RX_STATE_CLEAR];
-          pulse_nxt.rx_cnt_clear = op_wdata_r[CMD_RX_COUNT_CLEAR];
-          if (op_wdata_r[CMD_AN_COMMIT]) begin
-            csr_nxt.an_active = csr_r.an_shadow;
-          end
-        end
-        REG_STREAM_CMD: begin
-          stream_cmd_nxt.valid = (stream_op == SCMD_START) || (stream_op == SCMD_STOP);
-          stream_cmd_nxt.op = stream_op;
-          stream_cmd_nxt.all = op_wdata_r[16];
-          stream_cmd_nxt.stream = op_wdata_r[TX_SID_W-1:0];
-          stream_cmd_nxt.start_key = {csr_r.start_key_hi, csr_r.start_key_lo};
-        end
-        REG_START_KEY_LO:    csr_nxt.start_key_lo = op_wdata_r;
-        REG_START_KEY_HI:    csr_nxt.start_key_hi = op_wdata_r[15:0];
-        REG_PORT_IPG:        csr_nxt.port_ipg = op_wdata_r[7:0];
-        REG_TOD_INC_NS:      csr_nxt.tod_inc_ns = op_wdata_r[INC_NS_W-1:0];
-        REG_TOD_INC_FRAC:    csr_nxt.tod_inc_frac = op_wdata_r;
-        REG_TOD_SET_SEC:     csr_nxt.tod_set_sec = op_wdata_r;
-        REG_TOD_SET_NS:      csr_nxt.tod_set_ns = op_wdata_r;
-        REG_TOD_STEP_SEC:    csr_nxt.tod_step_sec = op_wdata_r;
-        REG_TOD_STEP_NS:     csr_nxt.tod_step_ns = op_wdata_r;
-        REG_TOD_SLEW_FRAC:   csr_nxt.tod_slew_frac = op_wdata_r;
-        REG_TOD_SLEW_CYCLES: csr_nxt.tod_slew_cycles = op_wdata_r;
-        REG_TOD_CMD: begin
-          pulse_nxt.tod_set  = op_wdata_r[TOD_CMD_SET];
-          pulse_nxt.tod_step = op_wdata_r[TOD_CMD_STEP];
-          pulse_nxt.tod_slew = op_wdata_r[TOD_CMD_SLEW];
-        end
-        REG_AN_FIRST_SEQ:    csr_nxt.an_shadow.first_seq = op_wdata_r;
-        REG_AN_MAX_LEN:      csr_nxt.an_shadow.max_len = op_wdata_r[LEN_W-1:0];
-        REG_AN_SIG_OFFSET:   csr_nxt.an_shadow.sig_offset = op_wdata_r[5:0];
-        default:             ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      csr_r <= CSR_RESET;
-      pulse_r <= '0;
-      stream_cmd_r <= '0;
-    end else begin
-      csr_r <= csr_nxt;
-      pulse_r <= pulse_nxt;
-      stream_cmd_r <= stream_cmd_nxt;
-    end
-  end
+  vt_regs_csr u_csr (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_read          (csr_read),
+      .i_write         (csr_write),
+      .i_reg           (reg_r),
+      .i_running_word  (op_addr_r[4:2]),
+      .i_wdata         (op_wdata_r),
+      .o_rdata         (csr_rdata),
+      .i_tod_stat      (i_tod_stat),
+      .i_stream_running(i_stream_running),
+      .i_commit_busy   (commit_busy),
+      .i_active_bank   (active_bank),
+      .i_an_edge_rdata (an_edge_rdata),
+      .i_sched_rdata   (sched_rdata),
+      .o_tx_reset      (tx_reset),
+      .o_rx_reset      (rx_reset),
+      .o_tod_ctrl      (o_tod_ctrl),
+      .o_stream_cmd    (o_stream_cmd),
+      .o_port_ipg      (o_port_ipg),
+      .o_an_cfg        (o_an_cfg),
+      .o_snapshot      (o_snapshot),
+      .o_cnt_clear     (o_cnt_clear),
+      .o_rx_state_clear(o_rx_state_clear),
+      .o_rx_cnt_clear  (o_rx_cnt_clear)
+  );
 
   // LATENCY HISTOGRAM EDGES
   vt_regs_an u_an (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_write (csr_go && op_we_r && (reg_r == REG_AN_EDGE)),
-      .i_commit(csr_go && op_we_r && (reg_r == REG_CMD) && op_wdata_r[CMD_AN_COMMIT]),
+      .i_write (csr_write && (reg_r == REG_AN_EDGE)),
+      .i_commit(csr_write && (reg_r == REG_CMD) && op_wdata_r[CMD_AN_COMMIT]),
       .i_index (op_addr_r[2+:AN_LAT_EDGE_INDEX_W]),
       .i_wdata (op_wdata_r),
       .o_rdata (an_edge_rdata),
@@ -774,31 +459,9 @@ module vt_regs
 
   // OUTPUTS
   // The path resets follow the block reset in the same cycle.
-  assign o_tx_rst_n = i_rst_n && !csr_r.tx_reset;
-  assign o_rx_rst_n = i_rst_n && !csr_r.rx_reset;
-
-  assign o_port_ipg = csr_r.port_ipg;
-  assign o_an_cfg = csr_r.an_active;
-  assign o_stream_cmd = stream_cmd_r;
+  assign o_tx_rst_n = i_rst_n && !tx_reset;
+  assign o_rx_rst_n = i_rst_n && !rx_reset;
   assign o_gen_bank = active_bank;
-  assign o_snapshot = pulse_r.snapshot;
-  assign o_cnt_clear = pulse_r.cnt_clear;
-  assign o_rx_state_clear = pulse_r.rx_state_clear;
-  assign o_rx_cnt_clear = pulse_r.rx_cnt_clear;
-
-  always_comb begin
-    o_tod_ctrl.set = pulse_r.tod_set;
-    o_tod_ctrl.step = pulse_r.tod_step;
-    o_tod_ctrl.slew = pulse_r.tod_slew;
-    o_tod_ctrl.set_sec = csr_r.tod_set_sec;
-    o_tod_ctrl.set_ns = csr_r.tod_set_ns;
-    o_tod_ctrl.step_sec = csr_r.tod_step_sec;
-    o_tod_ctrl.step_ns = csr_r.tod_step_ns;
-    o_tod_ctrl.inc_ns = csr_r.tod_inc_ns;
-    o_tod_ctrl.inc_frac = csr_r.tod_inc_frac;
-    o_tod_ctrl.slew_frac = csr_r.tod_slew_frac;
-    o_tod_ctrl.slew_cycles = csr_r.tod_slew_cycles;
-  end
 
   // STREAM TABLE
   vt_regs_stream u_stream (
@@ -829,7 +492,7 @@ module vt_regs
   vt_regs_sched u_sched_regs (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_we            (csr_go && op_we_r && (reg_r == REG_SCHED)),
+      .i_we            (csr_write && (reg_r == REG_SCHED)),
       .i_word          (op_addr_r[6:2]),
       .i_wdata         (op_wdata_r[LEN_W-1:0]),
       .o_rdata         (sched_rdata),
@@ -846,41 +509,6 @@ module vt_regs
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) !i_rst_n |-> !o_tx_rst_n && !o_rx_rst_n)
   else $error("vt_regs: path reset released during the block reset");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {tpl_req_r.valid, seq_req_r.valid, lat_req_r.valid, cnt_req_r.valid}
-  ))
-  else $error("vt_regs: two window requests at once");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tpl_req_r.valid && !i_tpl_win_rsp.ack |=> tpl_req_r.valid && $stable(
-      tpl_req_r
-  ))
-  else $error("vt_regs: template request changed before its ack");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seq_req_r.valid && !i_seq_win_rsp.ack |=> seq_req_r.valid && $stable(
-      seq_req_r
-  ))
-  else $error("vt_regs: sequence request changed before its ack");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lat_req_r.valid && !i_lat_win_rsp.ack |=> lat_req_r.valid && $stable(
-      lat_req_r
-  ))
-  else $error("vt_regs: latency request changed before its ack");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cnt_req_r.valid && !i_cnt_win_rsp.ack |=> cnt_req_r.valid && $stable(
-      cnt_req_r
-  ))
-  else $error("vt_regs: counter request changed before its ack");
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cap_req_r.valid && !i_cap_win_rsp.ack |=> cap_req_r.valid && $stable(
-      cap_req_r
-  ))
-  else $error("vt_regs: capture request changed before its ack");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> o_gen_bank != $past(
       o_gen_bank
