@@ -112,9 +112,10 @@ of 2.56 ns. Its fraction is rounded down to a multiple of 4, so that the four
 columns of a word are equally long (see below). The seconds wrap modulo 2^32.
 
 ``TOD_INC_NS`` accepts only 2, so the increment lies between 2 ns and 3 ns,
-and a slew moves it by at most 0.5 ns either way. A smaller increment is
-refused because a gated frame freed by the wait limit of SET and STEP could
-then start before its time-of-day key.
+and ``TOD_SLEW_FRAC`` accepts only values from -2^28 to 2^28, so a slew moves
+it by at most 0.0625 ns either way and the increment never falls below
+1.9375 ns. A smaller increment is refused because a gated frame freed by the
+wait limit of SET and STEP could then start before its time-of-day key.
 
 ``T(n)`` is the ToD of the word at the transmit port in cycle ``n``. After
 reset ``T(0) = 0`` and ``T(n+1) = T(n) + INC(n)``, changed only by the host
@@ -1401,8 +1402,9 @@ Access rules
 
 Addresses are byte addresses. Every access is one aligned 32-bit word with all
 four write strobes set. A misaligned address, a partial strobe, an unmapped
-address, a write to a read-only location or a write of any value but 2 to
-``TOD_INC_NS`` gets SLVERR and changes nothing. A read with SLVERR returns 0.
+address, a write to a read-only location, a write of any value but 2 to
+``TOD_INC_NS`` or a write to ``TOD_SLEW_FRAC`` outside -2^28 to 2^28 gets
+SLVERR and changes nothing. A read with SLVERR returns 0.
 A read of a write-only location returns 0 with OKAY. An error reported by the unit behind a window is returned as SLVERR.
 A STREAM_CMD with OP 0 or 3 is answered OKAY and does nothing.
 
@@ -1564,7 +1566,7 @@ Control and status
      - TOD_SLEW_FRAC
      - RW
      - 0
-     - Signed
+     - Signed, -2^28 to 2^28 accepted
    * - 0x068
      - TOD_SLEW_CYCLES
      - RW

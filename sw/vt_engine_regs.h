@@ -89,6 +89,7 @@
 #define VT_TOD_STEP_SEC             0x05Cu
 #define VT_TOD_STEP_NS              0x060u
 #define VT_TOD_SLEW_FRAC            0x064u
+#define VT_TOD_SLEW_FRAC_MAX        0x10000000u  /* magnitude; a larger one answers SLVERR */
 #define VT_TOD_SLEW_CYCLES          0x068u
 
 #define VT_TOD_CMD                  0x06Cu

@@ -80,9 +80,11 @@ module vt_regs
   // CONSTANTS
   localparam int ADDR_W = 20;
   localparam int DATA_W = 32;
-  // TOD_INC_NS takes no other value, because below about 1.6 ns a gated frame
-  // freed by the SET and STEP wait limit could start before its key.
+  // TOD_INC_NS takes no other value and a slew at most 2^28 fraction units
+  // either way, because below about 1.6 ns a gated frame freed by the SET and
+  // STEP wait limit could start before its key.
   localparam logic [DATA_W-1:0] TOD_INC_NS_ONLY = DATA_W'(INC_NS_DEFAULT);
+  localparam logic signed [DATA_W-1:0] TOD_SLEW_MAX = DATA_W'(32'sh1000_0000);
 
   typedef enum logic [2:0] {
     ENG_IDLE,
@@ -114,6 +116,7 @@ module vt_regs
   reg_e                    dec_reg;
   logic                    dec_ro;
   logic                    dec_err;
+  logic                    slew_ok;
   area_e                   area_r;
   reg_e                    reg_r;
   logic                    err_r;
@@ -266,9 +269,11 @@ module vt_regs
       default: dec_ro = (dec_area == AREA_CNT) || (dec_area == AREA_RES);
     endcase
 
+    slew_ok = ($signed(op_wdata_r) <= TOD_SLEW_MAX) && ($signed(op_wdata_r) >= -TOD_SLEW_MAX);
     dec_err = (op_addr_r[1:0] != 2'b00) || (op_we_r && !op_strb_ok_r) ||
         (dec_area == AREA_NONE) || (op_we_r && dec_ro) ||
         (op_we_r && (dec_reg == REG_TOD_INC_NS) && (op_wdata_r != TOD_INC_NS_ONLY)) ||
+        (op_we_r && (dec_reg == REG_TOD_SLEW_FRAC) && !slew_ok) ||
         ((dec_area == AREA_TPL) && tx_reset) ||
         ((dec_reg == REG_STREAM_CMD) && tx_reset) ||
         ((dec_area == AREA_RES) && rx_reset) ||

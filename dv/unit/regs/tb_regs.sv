@@ -277,6 +277,8 @@ module tb_regs;
       int word;
       if (addr[1:0] != 0 || strb != 4'hF) return SLVERR;
       if (addr == 32'h04C && data != 32'd2) return SLVERR;
+      if (addr == 32'h064 && ($signed(data) > 32'sh1000_0000 || $signed(data) < -32'sh1000_0000))
+        return SLVERR;
       if (rw.exists(addr)) begin
         rw[addr] = data & rw_mask(addr);
         return OKAY;
@@ -1152,6 +1154,29 @@ module tb_regs;
     expect_eq("TOD_INC_NS after a write of 2", data, 32'd2);
   endtask
 
+  // TOD_SLEW_FRAC takes at most 2^28 either way
+  task automatic test_slew_range();
+    logic [1:0] resp;
+    logic [31:0] data;
+    logic [31:0] refused[4] = '{32'h1000_0001, 32'hEFFF_FFFF, 32'h7FFF_FFFF, 32'h8000_0000};
+    logic [31:0] accepted[3] = '{32'h1000_0000, 32'hF000_0000, 32'h0000_0001};
+    $display("[%0d] slew range", cycle);
+    write_resp(20'h064, 32'h0000_1234, resp);
+    expect_eq("TOD_SLEW_FRAC write of 0x00001234", 32'(resp), 32'(OKAY));
+    foreach (refused[i]) begin
+      write_resp(20'h064, refused[i], resp);
+      expect_eq($sformatf("TOD_SLEW_FRAC write of 0x%08h", refused[i]), 32'(resp), 32'(SLVERR));
+      axi_read(20'h064, data);
+      expect_eq("TOD_SLEW_FRAC after a refused write", data, 32'h0000_1234);
+    end
+    foreach (accepted[i]) begin
+      write_resp(20'h064, accepted[i], resp);
+      expect_eq($sformatf("TOD_SLEW_FRAC write of 0x%08h", accepted[i]), 32'(resp), 32'(OKAY));
+      axi_read(20'h064, data);
+      expect_eq("TOD_SLEW_FRAC after an accepted write", data, accepted[i]);
+    end
+  endtask
+
   task automatic test_live_views();
     logic [31:0] sec;
     logic [31:0] ns;
@@ -1734,6 +1759,7 @@ module tb_regs;
     test_access_types();
     test_slverr();
     test_inc_ns();
+    test_slew_range();
     test_live_views();
     test_windows();
     test_ordering();
