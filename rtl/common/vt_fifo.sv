@@ -18,8 +18,10 @@ module vt_fifo #(
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam logic [PTR_W-1:0] LAST_SLOT = PTR_W'(DEPTH - 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
+  localparam int SLOTS = 1 << PTR_W;  // depth rounded up to a power of two
 
   logic [  WIDTH-1:0] mem        [DEPTH];
+  logic [  WIDTH-1:0] read_view  [SLOTS];
   logic [  PTR_W-1:0] wr_ptr_r;
   logic [  PTR_W-1:0] wr_ptr_nxt;
   logic [  PTR_W-1:0] rd_ptr_r;
@@ -72,9 +74,20 @@ module vt_fifo #(
     end
   end
 
+  // READ MUX
+  // The mux has a power-of-two number of inputs, the spare ones tied to zero,
+  // so no pointer value reads past the end of the array.
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_read_view
+    if (slot < DEPTH) begin : g_used
+      assign read_view[slot] = mem[slot];
+    end else begin : g_spare
+      assign read_view[slot] = '0;
+    end
+  end
+
   assign o_ready = (count_r != FULL_COUNT);
   assign o_valid = (count_r != '0);
-  assign o_data  = mem[rd_ptr_r];
+  assign o_data  = read_view[rd_ptr_r];
   assign o_count = count_r;
 
   // ASSERTIONS

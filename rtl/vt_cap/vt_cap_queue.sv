@@ -17,8 +17,10 @@ module vt_cap_queue #(
 
   localparam int PTR_W = $clog2(DEPTH);
   localparam int STEP_W = $clog2(PUSH_N + 1);
+  localparam int SLOTS = 1 << PTR_W;  // depth rounded up to a power of two
 
   logic [  WIDTH-1:0] mem      [ DEPTH];
+  logic [  WIDTH-1:0] read_view[ SLOTS];
   logic [  PTR_W-1:0] wr_ptr_r;
   logic [  PTR_W-1:0] rd_ptr_r;
   logic [COUNT_W-1:0] count_r;
@@ -69,8 +71,19 @@ module vt_cap_queue #(
     end
   end
 
+  // READ MUX
+  // Spare inputs of the power-of-two mux are tied to zero, so no pointer
+  // value reads past the end of the array.
+  for (genvar entry = 0; entry < SLOTS; entry++) begin : g_read_view
+    if (entry < DEPTH) begin : g_used
+      assign read_view[entry] = mem[entry];
+    end else begin : g_spare
+      assign read_view[entry] = '0;
+    end
+  end
+
   assign o_valid = count_r != '0;
-  assign o_data  = mem[rd_ptr_r];
+  assign o_data  = read_view[rd_ptr_r];
   assign o_count = count_r;
 
   // ASSERTIONS
