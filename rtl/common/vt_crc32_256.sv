@@ -67,7 +67,7 @@ module vt_crc32_256
   assign end_count    = in_last_r + 5'd1;
   assign tail_a_sel   = end_count[4:3];
   assign tail_b_sel   = end_count[2:0];
-  assign tail_b_bytes = 56'(lead_masked >> (64 * int'(tail_a_sel)));
+  assign tail_b_bytes = 56'(lead_masked >> {tail_a_sel, 6'd0});
 
   for (genvar choice = 0; choice < TAIL_A_N; choice++) begin : g_tail_a_term
     localparam crc32_dmat_t DATA = crc32_data_matrix(8 * choice);

@@ -27,6 +27,7 @@ module vt_tx_enc_fifo
   localparam int HQ_CNT_W = HQ_PTR_W + 1;
   localparam int INFO_CNT_W = $clog2(INFO_QUEUE_N + 1);
   localparam int COMPLETE_W = ROW_PTR_W;
+  localparam int CREDIT_W = ((HQ_CNT_W > INFO_CNT_W) ? HQ_CNT_W : INFO_CNT_W) + 2;
 
   // INPUT ROW
   fifo_row_t in_row;
@@ -91,9 +92,11 @@ module vt_tx_enc_fifo
   logic      [  HQ_PTR_W-1:0] half_tail;
 
   assign accept = i_beat_valid && o_beat_ready;
-  assign in_flight = HQ_CNT_W'(2 * (int'(read1_valid_r) + int'(read2_valid_r)));
-  assign credit_ok = (int'(half_count_r) + int'(in_flight) + 2 <= HALF_QUEUE_N) &&
-      (int'(info_count) + int'(read1_valid_r) + int'(read2_valid_r) + 1 <= INFO_QUEUE_N);
+  assign in_flight = HQ_CNT_W'(2) * (HQ_CNT_W'(read1_valid_r) + HQ_CNT_W'(read2_valid_r));
+  assign credit_ok = (CREDIT_W'(half_count_r) + CREDIT_W'(in_flight) + CREDIT_W'(2) <=
+                      CREDIT_W'(HALF_QUEUE_N)) &&
+      (CREDIT_W'(info_count) + CREDIT_W'(read1_valid_r) + CREDIT_W'(read2_valid_r) + CREDIT_W'(1) <=
+       CREDIT_W'(INFO_QUEUE_N));
   assign read_en = (read_ptr_r != commit_ptr_r) && credit_ok;
   assign read_bank = read_ptr_r[0];
   assign write_bank = commit_ptr_r[0];
@@ -132,7 +135,7 @@ module vt_tx_enc_fifo
     end
 
     used_nxt  = accept_ptr_nxt - read_ptr_nxt;
-    ready_nxt = (int'(used_nxt) < ROW_N) && (stage_cnt_nxt < 2'(STAGE_N));
+    ready_nxt = (used_nxt < ROW_PTR_W'(ROW_N)) && (stage_cnt_nxt < 2'(STAGE_N));
   end
 
   always_ff @(posedge i_clk) begin

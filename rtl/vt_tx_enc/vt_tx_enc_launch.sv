@@ -158,7 +158,7 @@ module vt_tx_enc_launch
   // cycle for the next word from the terminate and the gap, so that a
   // PORT_IPG write during a long frame reaches the frame behind it.
   assign ipg_eff = (i_ipg < 8'(PORT_IPG_MIN)) ? 8'(PORT_IPG_MIN) : i_ipg;
-  assign end_rel = REM_W'(COL_BYTES * int'(last_col_r) + PREAMBLE_BYTES) + REM_W'(last_len_r);
+  assign end_rel = REM_W'(last_col_r) * REM_W'(COL_BYTES) + REM_W'(PREAMBLE_BYTES) + REM_W'(last_len_r);
 
   always_comb begin
     if (cand_calc_r) begin
@@ -303,7 +303,7 @@ module vt_tx_enc_launch
     if (launch) begin
       cur_act_nxt = 1'b1;
       cur_rem_nxt    = REM_W'(i_info.len) + REM_W'(PREAMBLE_BYTES + 1 - WORD_BYTES) +
-          REM_W'(COL_BYTES * int'(start_col));
+          REM_W'(start_col) * REM_W'(COL_BYTES);
       cur_halves_nxt = new_halves - HALF_CNT_W'(start_col != 2'd3);
       cur_col_nxt = start_col;
       cur_slot_nxt = slot_r;
@@ -453,7 +453,7 @@ module vt_tx_enc_launch
   placed_word_t                 place_r;
 
   assign cur_shift = 5'({dec_r.cur_col + 2'd1, 3'b000});
-  assign new_shift = 6'(COL_BYTES * int'(dec_r.new_col) + COL_BYTES);
+  assign new_shift = 6'(dec_r.new_col) * 6'(COL_BYTES) + 6'(COL_BYTES);
   assign new_half = dec_r.cur_pop ? dec_second_r : dec_first_r;
   assign new_sig_off = SIG_OFF_W'(new_shift) + SIG_OFF_W'(dec_r.new_info.sig_pos);
 
@@ -469,7 +469,7 @@ module vt_tx_enc_launch
 
     for (int lane = 0; lane < WORD_BYTES; lane++) begin
       from_end = dec_r.cur_rem - 6'(lane) - 6'd1;
-      new_lane = 6'(lane) - 6'(COL_BYTES * int'(dec_r.new_col));
+      new_lane = 6'(lane) - 6'(dec_r.new_col) * 6'(COL_BYTES);
       cur_byte = 5'(lane) - cur_shift;
       new_byte = 5'(6'(lane) - new_shift);
       if (dec_r.cur_valid && (6'(lane) < dec_r.cur_rem)) begin
@@ -485,7 +485,7 @@ module vt_tx_enc_launch
           lane_data[8*lane+:8] = dec_first_r[8*cur_byte+:8];
           lane_ctrl[lane]      = 1'b0;
         end
-      end else if (dec_r.new_valid && (lane >= COL_BYTES * int'(dec_r.new_col))) begin
+      end else if (dec_r.new_valid && (6'(lane) >= 6'(dec_r.new_col) * 6'(COL_BYTES))) begin
         if (new_lane == '0) begin
           lane_data[8*lane+:8] = CC_START;
         end else if (new_lane < 6'(PREAMBLE_LAST)) begin
@@ -605,13 +605,13 @@ module vt_tx_enc_launch
   stime_t launch_late;
   stime_t launch_due;
 
-  assign launch_pos  = key_base_r - stime_t'(WORD_BYTES) + stime_t'(COL_BYTES * int'(start_col));
+  assign launch_pos = key_base_r - stime_t'(WORD_BYTES) + stime_t'(start_col) * stime_t'(COL_BYTES);
   assign launch_late = launch_pos - i_info.key;
-  assign launch_due  = key_base_r - stime_t'(COL_BYTES) - i_info.key;
+  assign launch_due = key_base_r - stime_t'(COL_BYTES) - i_info.key;
 
   // The sop row brings two halves and the frame's info in one push, so the
   // first two halves of the head frame are always there with its info.
-  assign halves_ok   = (int'(i_half_count) - int'(cur_pop)) >= 2;
+  assign halves_ok = i_half_count >= 5'd2 + 5'(cur_pop);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dic_r <= DIC_W'(DIC_MAX))
   else $error("vt_tx_enc_launch: DIC out of range");
