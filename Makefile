@@ -33,6 +33,9 @@ lint:
 	slang --top $(TOP) -f $(RTL_F)
 
 # ELABORATION CHECK
+# The build with macros still warns on the unknown-value checks of the macro
+# models. They are simulation models read as trusted, and their checks are
+# meant to see the unknown read data that they drive themselves.
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB_CHECK) > $(BUILD)/elab/elab.log 2>&1; rc=$$?; cat $(BUILD)/elab/elab.log; \
