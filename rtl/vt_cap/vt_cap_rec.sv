@@ -515,6 +515,78 @@ module vt_cap_rec
   else $error("vt_cap_rec: more records in flight than credits");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(run_r && stop_r))
   else $error("vt_cap_rec: running and stopped");
+
+  // Depths and ring pointers
+  // A shadow of every record start since the ARM, with the columns kept
+  // before it, gives the oldest record that the ring must hold. The span check
+  // applies only where the host keeps PRE + POST + 2 records within 61,440
+  // bytes.
+  localparam int KEPT_COLS = 7680;
+
+  logic [RING_COL_W-1:0] start_shadow   [HIST_DEPTH];
+  logic [          31:0] total_shadow   [HIST_DEPTH];
+  logic [          31:0] total_cols_r;
+  logic [RING_COL_W-1:0] first_expect_r;
+  logic [          31:0] first_total_r;
+  logic [   COUNT_W-1:0] shadow_records;
+  logic [   COUNT_W-1:0] shadow_first;
+  logic                  first_known;
+  logic                  host_rule;
+
+  assign shadow_records = records_next;
+  assign shadow_first = (shadow_records > COUNT_W'(i_cfg.pre)) ? shadow_records - COUNT_W'(i_cfg.pre) : '0;
+  assign first_known = o_stat.flags.triggered || o_stat.flags.stopped;
+  assign host_rule = (32'(i_cfg.pre) + 32'(i_cfg.post) + 32'd2) *
+      (32'(HDR_COLS) + ((32'(i_cfg.slice) + 32'd7) >> 3)) <= 32'(KEPT_COLS);
+
+  always_ff @(posedge i_clk) begin
+    if (kept) begin
+      start_shadow[records_r[HIST_W-1:0]] <= judged.pos;
+      total_shadow[records_r[HIST_W-1:0]] <= total_cols_r;
+    end
+    if (!i_rst_n || i_arm) begin
+      total_cols_r   <= '0;
+      first_expect_r <= '0;
+      first_total_r  <= '0;
+    end else begin
+      if (kept) begin
+        total_cols_r <= total_cols_r + 32'(size);
+      end
+      if (trig_hit && (i_cfg.pre == '0)) begin
+        first_expect_r <= judged.pos;
+        first_total_r  <= total_cols_r;
+      end else if (trig_hit) begin
+        first_expect_r <= start_shadow[back_pre];
+        first_total_r  <= total_shadow[back_pre];
+      end else if (host_stop && !triggered_r) begin
+        if ((i_cfg.pre == '0) || (shadow_records == '0)) begin
+          first_expect_r <= kept ? end_pos[RING_COL_W-1:0] : write_pos_r;
+          first_total_r  <= total_cols_r + (kept ? 32'(size) : '0);
+        end else if (kept && (shadow_first == records_r)) begin
+          first_expect_r <= judged.pos;
+          first_total_r  <= total_cols_r;
+        end else begin
+          first_expect_r <= start_shadow[shadow_first[HIST_W-1:0]];
+          first_total_r  <= total_shadow[shadow_first[HIST_W-1:0]];
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) triggered_r |-> trig_index_r >= COUNT_W'(i_cfg.pre))
+  else $error("vt_cap_rec: trigger record before PRE");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      triggered_r && run_r |-> records_r <= trig_index_r + COUNT_W'(i_cfg.post))
+  else $error("vt_cap_rec: record kept past POST");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      post_stop && !i_arm |=> records_r == trig_index_r + COUNT_W'(i_cfg.post) + 1'b1)
+  else $error("vt_cap_rec: stopped before POST records");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_known |-> first_pos_r == first_expect_r)
+  else $error("vt_cap_rec: first position is not the oldest record kept");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      first_known && host_rule |-> (total_cols_r - first_total_r <= 32'(KEPT_COLS)) &&
+      (RING_COL_W'(write_pos_r - first_pos_r) == RING_COL_W'(total_cols_r - first_total_r)))
+  else $error("vt_cap_rec: write position came round to the oldest record kept");
 `endif
 
 endmodule
