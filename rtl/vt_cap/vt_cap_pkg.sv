@@ -21,8 +21,13 @@ package vt_cap_pkg;
   localparam int COUNT_W = 32;
   localparam int PRE_W = 11;
   localparam int POST_W = 12;
-  localparam int HIST_DEPTH = 2048;
+  // Formal runs shrink the record start history through VT_CAP_HIST_W.
+`ifdef VT_CAP_HIST_W
+  localparam int HIST_W = `VT_CAP_HIST_W;
+`else
   localparam int HIST_W = 11;
+`endif
+  localparam int HIST_DEPTH = 1 << HIST_W;
 
   // Verdicts follow the analyzer record by a fixed number of cycles.
   localparam int SEQ_LAG = 5;
