@@ -574,9 +574,10 @@ task each, through ``dv/formal/run_formal``. Each proof has a harness module
 that instantiates the unit, drives its inputs freely within the stated
 assumptions and checks the properties as immediate assertions, reaching
 internal state by hierarchical names where an invariant needs it. The target
-fails on any task that does not end in a pass, including a time-out (600 s per
-task), an undecided induction, a missing tool or a log without a result.
-Small builds use the package defines ``VT_TX_STREAMS`` and ``VT_RX_STREAMS``
+fails on any task that does not end in a pass, including a time-out (1,200 s
+per task unless ``FORMAL_TIME_LIMIT`` says otherwise), an undecided
+induction, a missing tool or a log without a result. Small builds use the
+package defines ``VT_TX_STREAMS``, ``VT_RX_STREAMS`` and ``VT_CAP_HIST_W``
 or the unit's own parameters, never a changed copy of the RTL.
 
 Every proved property is also a concurrent assertion in the unit's assertion
@@ -640,6 +641,20 @@ one stream with its model.
        header never meets the host read; a host read is granted within two
        cycles
      - k-induction
+   * - ``cap_rec.depths``
+     - ``vt_cap_rec`` with a start history of 8 records
+       (``-D VT_CAP_HIST_W=3``), PRE up to 7 and POST up to 3, one record
+       number followed
+     - The trigger record is at least PRE; no record is kept past ``T +
+       POST``, and a run that stops after its trigger without a STOP holds
+       exactly ``T + POST + 1`` records; CAP_TRIG_POS is ``P_T``;
+       CAP_FIRST_POS is ``P_{T-PRE}``, or after a STOP without a trigger the
+       start of the last ``min(PRE, N)`` records (CAP_WRITE_POS when there
+       are none); from CAP_FIRST_POS to CAP_WRITE_POS the ring holds exactly
+       the records from there on, at most PRE + POST + 1 of them and no longer
+       than as many records of the longest slice, which the host's rule keeps
+       within 61,440 bytes, so writes never reach the oldest record kept
+     - bounded, 20 cycles
    * - ``an_seq.records2``
      - ``vt_seq_an`` with 2 receive streams, two copies
      - Two records of one stream in consecutive cycles give the same
@@ -648,10 +663,17 @@ one stream with its model.
        verdict
      - bounded, 20 cycles
 
-All ten tasks pass (``make formal``). The run took 320 s of wall-clock time
-on 8 cores that other jobs were also using, with the longest tasks
-``an_seq.records2`` (313 s), ``sched_queue.streams2`` (304 s) and
-``ram_1r1w.macros`` (183 s).
+The ten tasks other than ``cap_rec.depths`` passed in the last full run of
+``make formal``, which took 320 s of wall-clock time on 8 cores that other
+jobs were also using, with the longest tasks ``an_seq.records2`` (313 s),
+``sched_queue.streams2`` (304 s) and ``ram_1r1w.macros`` (183 s).
+``cap_rec.depths`` was added later and run alone with ``sby``. It passed in
+600 s on the same shared machine, most of it in the last four cycles, so it
+is the longest task and the one nearest the time limit.
+
+The capture proof was checked against two planted faults, each in a copy of
+the RTL: the first record looked up one place late (caught at cycle 13) and
+the run stopped one record after POST (caught at cycle 11).
 
 The harnesses assume what the units around them guarantee:
 
@@ -665,17 +687,30 @@ The harnesses assume what the units around them guarantee:
   a reset, because the frame FIFO is reset with it.
 * The capture ring gets frame columns of one cycle on different banks and no
   bank written by frame bytes in three cycles in a row.
+* The capture record stage gets at most one record a word, each record it
+  keeps placed at the end of the one before, as the front end places them,
+  and no more records in its queue than it has credits. Header fields that
+  reach no pointer are held at zero.
 * AXI masters hold a request until it is taken, as the protocol requires.
 
 The same queue proof with 8 entries (``-D VT_TX_STREAMS=4``) also closes
 by k-induction, but took about 11 minutes on a shared machine, so it is left
 out of ``make formal`` and was run by hand.
 
-Not proved formally: the capture record stage's pointers with the pre- and
-post-trigger depths (``vt_cap_rec``), the latency analyzer's read-modify-write
-(``vt_lat``), and more than two back-to-back records of one stream, which
-forward from deeper stages. These rely on the ``cap`` and ``analyzer`` unit
-testbenches.
+Not proved formally: the latency analyzer's read-modify-write (``vt_lat``),
+and more than two back-to-back records of one stream, which forward from
+deeper stages. These rely on the ``analyzer`` unit testbench. The capture
+proof covers the record stage alone, with one record a word. Several
+records ending in one word, and the frame bytes that the front end writes
+for records still in flight after the stop (the last 4 KiB of the ring), are
+left to the ``cap`` tests.
+
+In the simulator, ``vt_cap_rec`` checks the first position against a shadow
+of every record start since the ARM. Where PRE + POST + 2 records of the
+longest slice fit in 61,440 bytes, it also checks that the kept records span
+no more than that and that CAP_WRITE_POS has not come round to
+CAP_FIRST_POS. Tests may break that rule on purpose, so the check is
+skipped for them.
 
 Mutation runs
 -------------
