@@ -581,6 +581,16 @@ module vt_cap_rec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       post_stop && !i_arm |=> records_r == trig_index_r + COUNT_W'(i_cfg.post) + 1'b1)
   else $error("vt_cap_rec: stopped before POST records");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      triggered_r |-> records_r <= trig_index_r + COUNT_W'(i_cfg.post) + 1'b1)
+  else $error("vt_cap_rec: more than POST records after the trigger");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_stat.flags.triggered && (records_r - trig_index_r < COUNT_W'(HIST_DEPTH)) |->
+      trig_pos_r == start_shadow[trig_index_r[HIST_W-1:0]])
+  else $error("vt_cap_rec: trigger position is not the trigger record");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      kept |-> 32'(size) <= 32'(HDR_COLS) + ((32'(i_cfg.slice) + 32'd7) >> 3))
+  else $error("vt_cap_rec: record longer than the slice");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) first_known |-> first_pos_r == first_expect_r)
   else $error("vt_cap_rec: first position is not the oldest record kept");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
