@@ -89,8 +89,9 @@ module cap_rec_check
   logic [RING_COL_W-1:0] size;
 
   // FRONT END
-  // Every record kept starts where the last one ended, as the front end
-  // places them, and the record queue holds no more records than credits.
+  // Records come one a word. Every record kept starts where the last one
+  // ended, as the front end places them, and the record queue holds no more
+  // records than credits.
   logic [           3:0] pushes;
 
   always_comb begin
