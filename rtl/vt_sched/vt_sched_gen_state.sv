@@ -108,8 +108,12 @@ module vt_sched_gen_state
   always_comb begin
     if (gen_fwd_r) begin
       o_read_row = gen_fwd_row_r;
+    end else if (read_bank_r == 2'd0) begin
+      o_read_row = gen_row_t'(bank_rdata[0]);
+    end else if (read_bank_r == 2'd1) begin
+      o_read_row = gen_row_t'(bank_rdata[1]);
     end else begin
-      o_read_row = gen_row_t'(bank_rdata[read_bank_r]);
+      o_read_row = gen_row_t'(bank_rdata[2]);
     end
   end
 
