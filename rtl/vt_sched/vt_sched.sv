@@ -193,7 +193,10 @@ module vt_sched
 
   // CONFIGURATION CACHE
   logic [    TX_SID_W-1:0] pick_stream;
+  logic                    pick_try;
   logic                    pick_valid;
+  logic [             3:0] pick_from;
+  logic [    TX_SID_W-1:0] from_stream [4];
   logic [$bits(cfg_t)-1:0] cfg_rdata;
 
   vt_ram_1r1w #(
@@ -205,7 +208,7 @@ module vt_sched
       .i_we   (rsp_accept),
       .i_waddr(rsp_row),
       .i_wdata(rsp_cfg),
-      .i_re   (pick_valid),
+      .i_re   (pick_try),
       .i_raddr(pick_stream),
       .o_rdata(cfg_rdata)
   );
@@ -427,8 +430,11 @@ module vt_sched
       .i_kill_valid  (kill_valid),
       .i_kill_all    (kill_all),
       .i_kill_stream (kill_stream),
+      .o_pick_try    (pick_try),
       .o_pick_valid  (pick_valid),
       .o_pick_stream (pick_stream),
+      .o_pick_from   (pick_from),
+      .o_from_stream (from_stream),
       .o_g1_valid    (g1_valid),
       .o_g1_stream   (g1_stream)
   );
@@ -469,8 +475,11 @@ module vt_sched
   vt_sched_gen_state u_gen_state (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_pick_try    (pick_try),
       .i_pick_valid  (pick_valid),
       .i_pick_stream (pick_stream),
+      .i_pick_from   (pick_from),
+      .i_from_stream (from_stream),
       .i_read_stream (g1_stream),
       .o_read_row    (g1_row),
       .i_gen_write   (g2_apply),

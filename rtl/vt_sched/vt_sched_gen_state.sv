@@ -5,8 +5,11 @@ module vt_sched_gen_state
 (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  logic                    i_pick_try,
     input  logic                    i_pick_valid,
     input  logic     [TX_SID_W-1:0] i_pick_stream,
+    input  logic     [         3:0] i_pick_from,
+    input  logic     [TX_SID_W-1:0] i_from_stream [4],
     input  logic     [TX_SID_W-1:0] i_read_stream,
     output gen_row_t                o_read_row,
     input  logic                    i_gen_write,
@@ -38,24 +41,35 @@ module vt_sched_gen_state
   gen_row_t              gen_fwd_row_r;
 
   // BANK CHOICE
-  // The writes take the two banks that the read leaves free.
+  // The writes take the two banks that the read leaves free. The live bank
+  // of each pick source is looked up before the pick settles, and the source
+  // selects among them. A pick that a kill removes still reads, so that the
+  // bank choice waits for no kill. Its row is never used.
   always_comb begin
-    read_bank   = live_r[i_pick_stream];
+    read_bank = '0;
+    for (int source = 0; source < 4; source++) begin
+      if (i_pick_from[source]) begin
+        read_bank = read_bank | live_r[i_from_stream[source]];
+      end
+    end
     gen_write   = i_rst_n && i_gen_write;
     regen_write = i_rst_n && i_regen_write;
-    gen_bank    = (i_pick_valid && (read_bank == 2'd0)) ? 2'd1 : 2'd0;
-    regen_bank  = (i_pick_valid && (read_bank != 2'd2)) ? 2'd2 : 2'd1;
+    gen_bank    = (i_pick_try && (read_bank == 2'd0)) ? 2'd1 : 2'd0;
+    regen_bank  = (i_pick_try && (read_bank != 2'd2)) ? 2'd2 : 2'd1;
   end
 
   // BANKS
+  // Bank 0 is written only by the generator and bank 2 only by the refresh.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic read_here;
     logic gen_here;
     logic regen_here;
+    logic take_gen;
 
-    assign read_here  = i_pick_valid && (read_bank == BANK_W'(bank));
+    assign read_here  = i_pick_try && (read_bank == BANK_W'(bank));
     assign gen_here   = gen_write && (gen_bank == BANK_W'(bank));
     assign regen_here = regen_write && (regen_bank == BANK_W'(bank));
+    assign take_gen   = (bank == 0) || ((bank == 1) && gen_here);
 
     vt_ram_1p #(
         .WIDTH(ROW_W),
@@ -64,8 +78,8 @@ module vt_sched_gen_state
         .i_clk  (i_clk),
         .i_en   (read_here || gen_here || regen_here),
         .i_we   (gen_here || regen_here),
-        .i_addr (gen_here ? i_gen_stream : (regen_here ? i_regen_stream : i_pick_stream)),
-        .i_wdata(gen_here ? i_gen_row : i_regen_row),
+        .i_addr (read_here ? i_pick_stream : (take_gen ? i_gen_stream : i_regen_stream)),
+        .i_wdata(take_gen ? i_gen_row : i_regen_row),
         .o_rdata(bank_rdata[bank])
     );
   end
@@ -86,7 +100,7 @@ module vt_sched_gen_state
       if (regen_write) begin
         live_r[i_regen_stream] <= regen_bank;
       end
-      if (i_pick_valid) begin
+      if (i_pick_try) begin
         read_bank_r <= read_bank;
       end
     end
@@ -132,10 +146,13 @@ module vt_sched_gen_state
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_gen_write && i_regen_write |-> (i_gen_stream != i_regen_stream))
   else $error("vt_sched: generator and refresh write one stream");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_valid |-> (read_bank < 2'(BANKS)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pick_try |-> (read_bank == live_r[i_pick_stream]))
+  else $error("vt_sched: live bank of the pick source differs from the picked stream's");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_try |-> (read_bank < 2'(BANKS)))
   else $error("vt_sched: live bank out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (gen_bank != regen_bank) && !(i_pick_valid && ((read_bank == gen_bank) ||
+      (gen_bank != regen_bank) && !(i_pick_try && ((read_bank == gen_bank) ||
       (read_bank == regen_bank))))
   else $error("vt_sched: two requests on one bank");
 `endif

@@ -2,19 +2,22 @@
 module vt_sched_pick
   import vt_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic [TX_STREAMS-1:0] i_can_generate,
-    input  logic [           1:0] i_need        [TX_STREAMS],
-    input  logic                  i_pop,
-    input  logic [  TX_SID_W-1:0] i_pop_stream,
-    input  logic                  i_kill_valid,
-    input  logic                  i_kill_all,
-    input  logic [  TX_SID_W-1:0] i_kill_stream,
-    output logic                  o_pick_valid,
-    output logic [  TX_SID_W-1:0] o_pick_stream,
-    output logic                  o_g1_valid,
-    output logic [  TX_SID_W-1:0] o_g1_stream
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [TX_STREAMS-1:0] i_can_generate,
+    input logic [1:0] i_need[TX_STREAMS],
+    input logic i_pop,
+    input logic [TX_SID_W-1:0] i_pop_stream,
+    input logic i_kill_valid,
+    input logic i_kill_all,
+    input logic [TX_SID_W-1:0] i_kill_stream,
+    output logic o_pick_try,  // a pick before the kill
+    output logic o_pick_valid,
+    output logic [TX_SID_W-1:0] o_pick_stream,
+    output logic [3:0] o_pick_from,  // hand-over, deferred, refill, picker
+    output logic [TX_SID_W-1:0] o_from_stream[4],
+    output logic o_g1_valid,
+    output logic [TX_SID_W-1:0] o_g1_stream
 );
 
   // A release hands its stream straight to the generator, so the frame after
@@ -62,6 +65,7 @@ module vt_sched_pick
   logic [REFILL_SLOTS-1:0] refill_take;
   logic [REFILL_SLOTS-1:0] refill_hit;  // a slot already holds the released stream
   logic [REFILL_SLOTS-1:0] refill_load;
+  logic                    kill_hit;  // the picked stream is killed
 
   always_comb begin
     for (int s = 0; s < TX_STREAMS; s++) begin
@@ -136,17 +140,30 @@ module vt_sched_pick
         refill_take   = REFILL_SLOTS'(1) << slot;
       end
     end
-    if (fast_ok) begin
-      o_pick_stream = i_pop_stream;
-    end else if (defer_ok) begin
-      o_pick_stream = defer_stream_r;
-    end else if (refill_ok) begin
-      o_pick_stream = refill_stream;
-    end else begin
-      o_pick_stream = pre_stream_r;
+
+    // Pick select. The kill compare is made on each source before the select,
+    // and the source is given out, so that users of the pick can look up each
+    // source stream in parallel with the release decision.
+    o_from_stream[0] = i_pop_stream;
+    o_from_stream[1] = defer_stream_r;
+    o_from_stream[2] = refill_stream;
+    o_from_stream[3] = pre_stream_r;
+    o_pick_from = {
+      !fast_ok && !defer_ok && !refill_ok,
+      !fast_ok && !defer_ok && refill_ok,
+      !fast_ok && defer_ok,
+      fast_ok
+    };
+    o_pick_stream = '0;
+    kill_hit = 1'b0;
+    for (int source = 0; source < 4; source++) begin
+      if (o_pick_from[source]) begin
+        o_pick_stream = o_pick_stream | o_from_stream[source];
+        kill_hit = kill_hit | (o_from_stream[source] == i_kill_stream);
+      end
     end
-    o_pick_valid = i_rst_n && (fast_ok || defer_ok || refill_ok || slow_ok) &&
-        !(i_kill_valid && (i_kill_all || (o_pick_stream == i_kill_stream)));
+    o_pick_try   = i_rst_n && (fast_ok || defer_ok || refill_ok || slow_ok);
+    o_pick_valid = o_pick_try && !(i_kill_valid && (i_kill_all || kill_hit));
   end
 
   // A release that meets its own stream in the first stage is handed over
@@ -238,6 +255,8 @@ module vt_sched_pick
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pick_valid && g1_valid_r |-> (o_pick_stream != g1_stream_r))
   else $error("vt_sched: stream picked in two consecutive cycles");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(o_pick_from))
+  else $error("vt_sched: pick from no source or from two");
   for (genvar slot = 0; slot < REFILL_SLOTS; slot++) begin : g_refill_check
     for (genvar other = slot + 1; other < REFILL_SLOTS; other++) begin : g_other
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
