@@ -140,7 +140,7 @@ module vt_sched_release
       .i_we   (i_ins_apply),
       .i_waddr({i_ins_entry.stream, i_ins_entry.slot}),
       .i_wdata(i_ins_pend),
-      .i_re   (o_pop),
+      .i_re   (i_rst_n && i_head_valid),
       .i_raddr({i_head.stream, i_head.slot}),
       .o_rdata(pend_rdata)
   );
