@@ -91,6 +91,7 @@ module vt_sched
   logic                      start_apply;
   logic                      stop_apply;
   logic                      start_wait;
+  logic                      cmd_hold;
   logic     [TX_STREAMS-1:0] start_mask;
   logic     [TX_STREAMS-1:0] stop_mask;
   stime_t                    start_key;
@@ -124,6 +125,7 @@ module vt_sched
       .o_start_apply     (start_apply),
       .o_stop_apply      (stop_apply),
       .o_start_wait      (start_wait),
+      .o_cmd_hold        (cmd_hold),
       .o_start           (start_mask),
       .o_stop            (stop_mask),
       .o_start_key       (start_key),
@@ -259,8 +261,13 @@ module vt_sched
   com_row_t                com_row;
   logic                    release_hold;
   logic                    timed_hold;
+  logic                    timed_hit;
 
-  assign release_hold = kill_valid || start_wait || abs_placing || timed_hold;
+  // The command and time-stop terms are taken before the stale and startable
+  // lookups and before their own hold, which changes nothing because the
+  // release waits in either case. This keeps the command queue off the path
+  // into the release.
+  assign release_hold = cmd_hold || timed_hit || abs_placing || timed_hold;
 
   vt_sched_release u_release (
       .i_clk          (i_clk),
@@ -354,6 +361,7 @@ module vt_sched
       .o_repark       (repark),
       .o_repark_stream(repark_stream),
       .o_release_hold (timed_hold),
+      .o_hold_hit     (timed_hit),
       .i_head_valid   (head_valid),
       .i_head_key     (head.key),
       .i_head_stream  (head.stream),
@@ -582,6 +590,10 @@ module vt_sched
       head.key, order_key_r
   ))
   else $error("vt_sched: released key earlier than the previous one");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_hold == (kill_valid || start_wait || abs_placing || timed_hold))
+  else $error("vt_sched: early release hold differs from the command and stop terms");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && i_jump_wait |-> !head.absolute)
   else $error("vt_sched: absolute-time frame released while a SET or STEP waits");

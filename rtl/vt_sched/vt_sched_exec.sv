@@ -21,6 +21,7 @@ module vt_sched_exec
     output logic                         o_start_apply,
     output logic                         o_stop_apply,
     output logic                         o_start_wait,        // a start is queued
+    output logic                         o_cmd_hold,          // a commit, or a start or stop queued
     output logic        [TX_STREAMS-1:0] o_start,
     output logic        [TX_STREAMS-1:0] o_stop,
     output stime_t                       o_start_key,
@@ -112,6 +113,7 @@ module vt_sched_exec
     o_start_apply = (cmd_go && cmd_is_start && start_startable[cmd_stream]) || start_all_now;
     o_stop_apply = cmd_go && cmd_is_stop;
     o_start_wait = cmd_head_valid && cmd_is_start;
+    o_cmd_hold = i_commit || (cmd_head_valid && (cmd_is_start || cmd_is_stop));
 
     all_ptr_nxt = all_ptr_r;
     cmd_pop = cmd_go || start_all_now;

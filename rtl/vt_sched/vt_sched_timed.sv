@@ -36,6 +36,7 @@ module vt_sched_timed
     output logic o_repark,
     output logic [TX_SID_W-1:0] o_repark_stream,
     output logic o_release_hold,
+    output logic o_hold_hit,  // a stop or a repark due, before the hold
     // Launch queue head
     input logic i_head_valid,
     input stime_t i_head_key,
@@ -152,10 +153,14 @@ module vt_sched_timed
   // A head at or after its stream's stop key ends the stream instead of
   // leaving. Commands and commits go first and the head waits for them.
   // An absolute-time stream compares STOP in time of day instead.
-  assign o_stop = i_head_valid && stop_valid_r[i_head_stream] && !i_absolute[i_head_stream] &&
+  logic stop_hit;
+  logic repark_hit;
+
+  assign stop_hit = i_head_valid && stop_valid_r[i_head_stream] && !i_absolute[i_head_stream] &&
       !key_earlier(
       i_head_key, stop_key_r[i_head_stream]
-  ) && !i_hold;
+  );
+  assign o_stop = stop_hit && !i_hold;
   assign o_stop_stream = i_head_stream;
 
   // SET AND STEP WAIT
@@ -217,8 +222,9 @@ module vt_sched_timed
     walk_stream_r <= walk_next;
   end
 
-  assign o_repark = walk_valid_r && i_jump_wait && jump_wait_r && i_placed[walk_stream_r] &&
-      !i_hold && !o_stop;
+  assign repark_hit = walk_valid_r && i_jump_wait && jump_wait_r && i_placed[walk_stream_r];
+  assign o_repark = repark_hit && !i_hold && !o_stop;
+  assign o_hold_hit = stop_hit || repark_hit;
   assign o_repark_stream = walk_stream_r;
   assign o_release_hold = i_jump_wait && i_head_valid && i_placed[i_head_stream];
 
