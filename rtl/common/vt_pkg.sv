@@ -29,14 +29,20 @@ package vt_pkg;
   localparam int DIC_MAX = 7;
 
   // STREAMS
-  // Formal runs shrink the launch queue through VT_TX_STREAMS,
+  // Formal runs shrink the launch queue through VT_TX_STREAMS. A reduced
+  // layout of the scheduler also narrows the stream number through
+  // VT_TX_SID_W, which must then be $clog2 of the stream count.
 `ifdef VT_TX_STREAMS
   localparam int TX_STREAMS = `VT_TX_STREAMS;
 `else
   localparam int TX_STREAMS = 256;
 `endif
+`ifdef VT_TX_SID_W
+  localparam int TX_SID_W = `VT_TX_SID_W;
+`else
   localparam int TX_SID_W = 8;
-  // and the analyzers' state through VT_RX_STREAMS.
+`endif
+  // The analyzers' state shrinks through VT_RX_STREAMS.
 `ifdef VT_RX_STREAMS
   localparam int RX_STREAMS = `VT_RX_STREAMS;
   localparam int RX_SID_W = $clog2(`VT_RX_STREAMS);

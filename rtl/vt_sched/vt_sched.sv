@@ -36,6 +36,16 @@ module vt_sched
     output logic        [          31:0] o_abs_skip_count
 );
 
+  // SIZES
+  // A reduced build sets VT_TX_STREAMS and VT_TX_SID_W together. The stream
+  // pick, the SET and STEP walk and the absolute-time pick work in groups of
+  // 16 streams and need two groups or more.
+`ifndef SYNTHESIS
+  if (((1 << TX_SID_W) != TX_STREAMS) || (TX_STREAMS < 32)) begin : g_size_check
+    $error("vt_sched: TX_STREAMS must be 2^TX_SID_W and at least 32");
+  end
+`endif
+
   // PER-STREAM STATE
   logic [TX_STREAMS-1:0] running_r;
   logic [TX_STREAMS-1:0] stale_r;
