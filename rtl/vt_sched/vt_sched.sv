@@ -279,6 +279,13 @@ module vt_sched
   // into the release.
   assign release_hold = cmd_hold || timed_hit || abs_placing || timed_hold;
 
+  // The pending data of an insert is written even when a kill drops the
+  // insert, so that the kill stays off the RAM's bank choice. The slot was
+  // free, and every entry of the killed stream goes with it.
+  logic pend_write;
+
+  assign pend_write = i_rst_n && ins_valid_r;
+
   vt_sched_release u_release (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -293,7 +300,7 @@ module vt_sched
       .i_head_valid   (head_valid),
       .i_head         (head),
       .i_ins_valid    (ins_valid_r),
-      .i_ins_apply    (ins_apply),
+      .i_ins_apply    (pend_write),
       .i_ins_entry    (ins_entry_r),
       .i_ins_pend     (ins_pend_r),
       .i_hold         (release_hold),
