@@ -241,6 +241,40 @@ and fixed.
        start command.
      - ``make synth_units`` (the scheduler alone: 665,575 cells, 97,540
        registers, 128 macros)
+   * - The scheduler alone missed the clock. Before the synthesis tool's
+       repair, a 44-cell path from the stream command queue through the
+       stale and startable lookups and the release decision into the address
+       of the pending-frame RAM missed by 695.1 ps. After the repair, a
+       50-cell path from the launch queue head through the release decision
+       and the pick into the generation-state RAM missed by 18.1 ps beyond
+       the allowance for placement and wires.
+     - Medium
+     - The pending-frame RAM is read for every live head rather than at the
+       release, and it takes every insert, also one that a kill drops. The
+       release is held on a commit, on a start or stop at the command queue
+       head and on a due time stop or repark before the stale, startable and
+       hold terms are applied, so it waits in the same cycles as before (an
+       assertion compares the two). The pick gives out its four sources and
+       the one it took, so the generation state looks up the live bank of
+       each source beside the release decision, and a pick that a kill
+       removes still reads.
+     - ``make synth_units`` (figures in the README), ``unit_sched``,
+       ``unit_sched_pick``
+   * - Per-stream values kept in flip-flops behind 256-way multiplexers,
+       where a cycle reads them for one or two streams only.
+     - Low
+     - The configuration cache, the generation state, the committed state,
+       the pending-frame data and the absolute-time next keys are in RAM.
+       What stays in flip-flops is what a cycle compares or writes for every
+       stream: the next and last released keys (the release's floor), the
+       free and queued slot counts (the pick and the release), the running,
+       stale, done, fresh, parked and placed bits (commands and commits of
+       every stream), the live-bank table of the generation state and the
+       refill slots. The stop keys of timed stop (256 x 48 bits) are read for
+       the head's stream only and are not moved yet, because the head's
+       stream would have to be known a cycle earlier and the next head comes
+       out of the release decision (see the README's known issues).
+     - ``make synth_units``
 
 Scheduler state kept in flip-flops
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -159,7 +159,7 @@ every test and leaves the logs in `build/logs/`.
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
 | Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +6.7 ps beyond the allowance, 1,130,389 cells, in the last run, which was before this release's scheduler and time-of-day changes; the decoder-to-analyzer path no longer misses before the tool's repair | `make synth` |
-| Every unit alone, with the same allowance | vt_sched misses by 18.1 ps (674,619 cells, 97,588 registers, down from 741,746 and 112,478), on a 50-cell path from a launch queue entry through the pick into the generation-state RAM; beyond the allowance vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_seq_an +40.9 ps; the other units were not synthesized again in this release (vt_tod and vt_tx_enc changed since): vt_fbld +76.1, vt_lat +46.9, vt_pstat +34.1, vt_regs +472.2, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
+| Every unit alone, with the same allowance | vt_sched misses by 22.4 ps (677,713 cells, 97,583 registers, 128 macros) on a 39-cell path from the table response input into the refresh's rate accumulator, which met with +3.5 ps in the run before the last change, a change that does not touch it; the worst path inside the scheduler has +84.0 ps. Before this release's cuts it missed by 18.1 ps (674,619 cells, 97,588 registers, 128 macros) on a 50-cell path from a launch queue entry through the pick into the generation-state RAM; beyond the allowance vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_seq_an +40.9 ps; the other units were not synthesized again in this release (vt_tod and vt_tx_enc changed since): vt_fbld +76.1, vt_lat +46.9, vt_pstat +34.1, vt_regs +472.2, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
 spare slack for area, so a figure near zero beyond the allowance is the
@@ -188,8 +188,11 @@ not pass yet.
 Slacks are in ps, cells are counted after layout, and every figure is from
 `make pnr`. vt_lat misses setup at WC on a path from its record input into
 the first register of the difference stage and hold by 0.68 ps at BC (one
-attempt). vt_fbld has not been laid out. vt_sched (753,588 cells) has no
-size parameters for a reduced build and is not laid out. The whole engine,
+attempt). vt_fbld has not been laid out. vt_sched has not been laid out
+either. Its reduced build sets `VT_TX_STREAMS=32` and `VT_TX_SID_W=5` (32
+streams, a launch queue of 64 entries, and RAMs of 32 and 64 rows), which
+passes lint and the elaboration check alone. Fewer than 32 streams do not build, because the SET and STEP
+walk and the absolute-time pick work in groups of 16 streams. The whole engine,
 synthesized at medium effort, ran `top_loopback.1` as a netlist from unknown
 values with every control output known from the end of the first reset
 (`make pnr PNR_STEPS=gate`).
@@ -204,7 +207,12 @@ values with every control output known from the end of the first reset
   (a second stream needing a refill at the same moment fell back to one
   release every four cycles) was found by reading. The new shared line-rate
   cases in `unit_sched_pick` and `top_line_rate_mix.*` also passed on the
-  single register, so no test reproduces that fault.
+  single register, so no test reproduces that fault. On a copy with the
+  single register, runs of two line-rate fixed-gap streams on different
+  column phases beside a rate and a stepped stream (also across the schedule
+  time wrap), two to four rate streams keyed faster than the release, and
+  commits under such traffic gave the same keys and leads as the four slots,
+  and in none of them did two streams hold refill slots at once.
 - A SET or STEP frees gated frames that have not started 2,560 cycles after
   the command, and they start by the port rule at their schedule-time key.
   Such a frame can start before its time-of-day key, but only when the
@@ -251,13 +259,19 @@ values with every control output known from the end of the first reset
   reset, so an insert in the first cycle after a reset or after a kill of
   every entry would leave a hole; the scheduler never inserts then, and an
   assertion holds it to that.
-- vt_sched alone misses the clock by 18.1 ps beyond the 256 ps allowance
-  (`make synth_units`), on a 50-cell path from a launch queue entry through
-  the pick into the generation-state RAM. Before the tool's repair a 44-cell
-  path from the command FIFO into the release's pending-frame RAM address
-  misses by 695.1 ps. The whole engine was last synthesized before the
-  scheduler and time-of-day changes were merged (`make synth`). These are
-  estimates before layout.
+- vt_sched alone misses the clock by 22.4 ps beyond the 256 ps allowance
+  (`make synth_units`), on a 39-cell path from the table response input into
+  the refresh's rate accumulator. The same path met with +3.5 ps in the run
+  before the last change, which does not touch it.
+  Before the tool's repair, paths still miss by more than the allowance: a
+  16-cell path from the generator's length generator through its adders into
+  the generation-state write data by 1,078.8 ps, and paths into the address
+  of the absolute-time configuration RAM by 708.4 ps and of the
+  configuration cache by 460.4 ps. The paths from the command queue into the
+  pending-frame RAM (695.1 ps before) and from the queue head through the
+  pick into the generation-state RAM are gone from the 200 worst. The whole
+  engine was last synthesized before the scheduler and time-of-day changes
+  were merged (`make synth`). These are estimates before layout.
 - The per-stream snapshot doubles the analyzers' RAM, and capture's queue of
   28 held records took vt_cap from 28,399 to 56,567 cells (`make
   synth_units`).
