@@ -36,6 +36,16 @@ module vt_sched
     output logic        [          31:0] o_abs_skip_count
 );
 
+  // SIZES
+  // A reduced build sets VT_TX_STREAMS and VT_TX_SID_W together. The stream
+  // pick, the SET and STEP walk and the absolute-time pick work in groups of
+  // 16 streams and need two groups or more.
+`ifndef SYNTHESIS
+  if (((1 << TX_SID_W) != TX_STREAMS) || (TX_STREAMS < 32)) begin : g_size_check
+    $error("vt_sched: TX_STREAMS must be 2^TX_SID_W and at least 32");
+  end
+`endif
+
   // PER-STREAM STATE
   logic [TX_STREAMS-1:0] running_r;
   logic [TX_STREAMS-1:0] stale_r;
@@ -91,6 +101,7 @@ module vt_sched
   logic                      start_apply;
   logic                      stop_apply;
   logic                      start_wait;
+  logic                      cmd_hold;
   logic     [TX_STREAMS-1:0] start_mask;
   logic     [TX_STREAMS-1:0] stop_mask;
   stime_t                    start_key;
@@ -124,6 +135,7 @@ module vt_sched
       .o_start_apply     (start_apply),
       .o_stop_apply      (stop_apply),
       .o_start_wait      (start_wait),
+      .o_cmd_hold        (cmd_hold),
       .o_start           (start_mask),
       .o_stop            (stop_mask),
       .o_start_key       (start_key),
@@ -193,7 +205,10 @@ module vt_sched
 
   // CONFIGURATION CACHE
   logic [    TX_SID_W-1:0] pick_stream;
+  logic                    pick_try;
   logic                    pick_valid;
+  logic [             3:0] pick_from;
+  logic [    TX_SID_W-1:0] from_stream [4];
   logic [$bits(cfg_t)-1:0] cfg_rdata;
 
   vt_ram_1r1w #(
@@ -205,7 +220,7 @@ module vt_sched
       .i_we   (rsp_accept),
       .i_waddr(rsp_row),
       .i_wdata(rsp_cfg),
-      .i_re   (pick_valid),
+      .i_re   (pick_try),
       .i_raddr(pick_stream),
       .o_rdata(cfg_rdata)
   );
@@ -256,8 +271,20 @@ module vt_sched
   com_row_t                com_row;
   logic                    release_hold;
   logic                    timed_hold;
+  logic                    timed_hit;
 
-  assign release_hold = kill_valid || start_wait || abs_placing || timed_hold;
+  // The command and time-stop terms are taken before the stale and startable
+  // lookups and before their own hold, which changes nothing because the
+  // release waits in either case. This keeps the command queue off the path
+  // into the release.
+  assign release_hold = cmd_hold || timed_hit || abs_placing || timed_hold;
+
+  // The pending data of an insert is written even when a kill drops the
+  // insert, so that the kill stays off the RAM's bank choice. The slot was
+  // free, and every entry of the killed stream goes with it.
+  logic pend_write;
+
+  assign pend_write = i_rst_n && ins_valid_r;
 
   vt_sched_release u_release (
       .i_clk          (i_clk),
@@ -273,7 +300,7 @@ module vt_sched
       .i_head_valid   (head_valid),
       .i_head         (head),
       .i_ins_valid    (ins_valid_r),
-      .i_ins_apply    (ins_apply),
+      .i_ins_apply    (pend_write),
       .i_ins_entry    (ins_entry_r),
       .i_ins_pend     (ins_pend_r),
       .i_hold         (release_hold),
@@ -351,6 +378,7 @@ module vt_sched
       .o_repark       (repark),
       .o_repark_stream(repark_stream),
       .o_release_hold (timed_hold),
+      .o_hold_hit     (timed_hit),
       .i_head_valid   (head_valid),
       .i_head_key     (head.key),
       .i_head_stream  (head.stream),
@@ -427,8 +455,11 @@ module vt_sched
       .i_kill_valid  (kill_valid),
       .i_kill_all    (kill_all),
       .i_kill_stream (kill_stream),
+      .o_pick_try    (pick_try),
       .o_pick_valid  (pick_valid),
       .o_pick_stream (pick_stream),
+      .o_pick_from   (pick_from),
+      .o_from_stream (from_stream),
       .o_g1_valid    (g1_valid),
       .o_g1_stream   (g1_stream)
   );
@@ -469,8 +500,11 @@ module vt_sched
   vt_sched_gen_state u_gen_state (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_pick_try    (pick_try),
       .i_pick_valid  (pick_valid),
       .i_pick_stream (pick_stream),
+      .i_pick_from   (pick_from),
+      .i_from_stream (from_stream),
       .i_read_stream (g1_stream),
       .o_read_row    (g1_row),
       .i_gen_write   (g2_apply),
@@ -573,6 +607,10 @@ module vt_sched
       head.key, order_key_r
   ))
   else $error("vt_sched: released key earlier than the previous one");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_hold == (kill_valid || start_wait || abs_placing || timed_hold))
+  else $error("vt_sched: early release hold differs from the command and stop terms");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && i_jump_wait |-> !head.absolute)
   else $error("vt_sched: absolute-time frame released while a SET or STEP waits");
