@@ -104,9 +104,8 @@
     return longint'((time_units - start + period - 1) / period);
   endfunction
 
-  // Skips the key indices of a generator keyed before a time of day, as a start (at its load
-  // plus 2,400 ns), a SET or STEP, or the reload after a commit (at the reload, plus 2,400 ns
-  // for a stream with no key yet) does; returns their count
+  // Skips the key indices of a generator keyed before a time of day and returns their count.
+  // A skip ends at the load's time of day plus 2,400 ns.
   static function longint unsigned abs_skip(tb_sched_gen g, bit [127:0] time_units);
     bit [127:0] period = g.cfg.abs_period();
     longint unsigned skipped;
@@ -119,6 +118,15 @@
     g.abs_has_last = 1;
     g.k += skipped;
     return skipped;
+  endfunction
+
+  // Load after a commit, SET or STEP at time of day t: a candidate earlier than t + 1,000 ns
+  // starts a skip to t + 2,400 ns, a later one is kept. A stream with no key yet compares its
+  // START with t + 2,400 ns, as at a start.
+  static function longint unsigned abs_reload(tb_sched_gen g, bit [127:0] t);
+    bit [127:0] margin = ns_units(g.abs_has_last ? ABS_RELOAD_SKIP_NS : ABS_START_SKIP_NS);
+    if (g.abs_next >= t + margin) return 0;
+    return abs_skip(g, t + ns_units(ABS_START_SKIP_NS));
   endfunction
 
   // PLANS

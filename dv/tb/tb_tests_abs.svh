@@ -333,7 +333,7 @@
                      "[sched] test setup: commit not between frames 3 and 4 of stream 0");
     while (g0.j < 4) void'(env.model.sched_next(g0));
     env.model.sched_recommit(g0, env.model.cfg[0]);
-    tb_report::check(tb_model::abs_skip(g0, env.tod.at(env.bus.last_write_resp_cycle + 16 + 256)) == 0,
+    tb_report::check(tb_model::abs_reload(g0, env.tod.at(env.bus.last_write_resp_cycle + 16 + 256)) == 0,
                      "[sched] test setup: stream 0 skips at the reload");
     void'(env.model.sched_plan(g0, 20, fresh));
     replace_stream(0, fresh);
@@ -342,8 +342,8 @@
     // the shorter period of stream 5 skips the keys passed before the reload, with no burst
     void'(env.model.sched_next(g5));
     env.model.sched_recommit(g5, env.model.cfg[5]);
-    k = tb_model::abs_skip(g5, env.tod.at(first));
-    more = tb_model::abs_skip(g5, env.tod.at(env.bus.last_write_resp_cycle + 16 + 256));
+    k = tb_model::abs_reload(g5, env.tod.at(first));
+    more = tb_model::abs_reload(g5, env.tod.at(env.bus.last_write_resp_cycle + 16 + 256));
     tb_report::check(k == 5 && more == 0, $sformatf(
                      "[sched] test setup: stream 5 skips %0d and %0d more", k, more));
     env.model.abs_skips[5] = tb_model::skip_count(k);
@@ -351,9 +351,9 @@
     replace_stream(5, fresh);
     fresh = {};
     env.model.sched_recommit(g4, env.model.cfg[4]);
-    k = tb_model::abs_skip(g4, env.tod.at(first) + ns_units(ABS_START_SKIP_NS));
-    more = tb_model::abs_skip(g4, env.tod.at(env.bus.last_write_resp_cycle + 16 +
-                                             ABS_START_LOAD_CYCLES) + ns_units(ABS_START_SKIP_NS));
+    k = tb_model::abs_reload(g4, env.tod.at(first));
+    more = tb_model::abs_reload(g4, env.tod.at(env.bus.last_write_resp_cycle + 16 +
+                                               ABS_START_LOAD_CYCLES));
     tb_report::check(k == 3 && more == 0, $sformatf(
                      "[sched] test setup: stream 4 skips %0d and %0d more", k, more));
     env.model.abs_skips[4] = tb_model::skip_count(k);

@@ -325,21 +325,64 @@
                      ));
   endtask
 
-  // Checks every recorded frame of every stream against its key, which is
-  //   before the event: START + (j + counts_before[s]) * period_before
-  //   after it:         first key + (j - J) * period_after, J the first frame after it
-  // with the first key after the event START + (J + counts) * period for a start or a SET or
-  // STEP, and the last key before it plus (1 + counts - before) * period_after for a commit.
-  // A frame is after the event when it launches at or after split_cycle or, for a commit, at or
-  // after split_time. The first key after the event must lie at or after
-  // T(event_first) + 2,400 ns and before T(event_last + B) + 2,400 ns + period_after.
+  // Key of frame j of stream s. Frames before first_new keep the keys of the old period. A
+  // reload keys the first new frame at the last old key plus the new period and the indices it
+  // skipped, and a stream with no key yet at START plus its skipped indices.
+  function bit [127:0] abs_all_key(int s, int j, int first_new, bit [31:0] count_before,
+                                   bit [127:0] period_before, bit [127:0] period_after);
+    tb_stream_cfg c = env.model.cfg[s];
+    longint unsigned added = longint'(abs_counts[s]) - longint'(count_before);
+    if (j < first_new) return c.start_time() + 128'(longint'(j) + longint'(count_before)) * period_before;
+    if (first_new == 0)
+      return c.start_time() + period_after * 128'(longint'(abs_counts[s]) + longint'(j));
+    return c.start_time() + period_before * 128'(longint'(first_new - 1) + longint'(count_before)) +
+        period_after * 128'(1 + added + longint'(j - first_new));
+  endfunction
+
+  // Frames of a stream released before a commit: those keyed within the lookahead at the
+  // commit's first possible cycle surely are, and those keyed past it at its last possible
+  // cycle surely are not. A frame in between may be either, which the launches decide.
+  function int abs_released_before(int s, bit [31:0] count_before, bit [127:0] period_before,
+                                   longint unsigned cycle);
+    tb_stream_cfg c = env.model.cfg[s];
+    bit [127:0] limit = env.tod.at(cycle + LOOKAHEAD_BYTES / WORD_BYTES);
+    longint signed indices;
+    if (limit < c.start_time()) return 0;
+    indices = longint'((limit - c.start_time()) / period_before) + 1 - longint'(count_before);
+    return (indices < 0) ? 0 : int'(indices);
+  endfunction
+
+  // Whether the first key after a load skipped too few indices or too many: a candidate is
+  // skipped only when earlier than T(c) plus the threshold, and a skip ends at the first key
+  // at or after T(c) + 2,400 ns, for some c from earliest to latest
+  function bit [1:0] abs_all_window(bit [127:0] first_key, longint unsigned added,
+                                    bit [127:0] period, bit [127:0] threshold,
+                                    bit [127:0] earliest, bit [127:0] latest);
+    bit [127:0] candidate = first_key - period * 128'(added);
+    if (added == 0) return {1'b0, candidate < earliest + threshold};
+    return {candidate >= latest + threshold ||
+                first_key - period >= latest + ns_units(ABS_START_SKIP_NS),
+            first_key < earliest + ns_units(ABS_START_SKIP_NS)};
+  endfunction
+
+  // Checks every recorded frame of every stream against its key. Before the event a frame is
+  // keyed at START + (j + counts_before) * period_before. After a start, SET or STEP the first
+  // frame J after the event is keyed at START + (J + counts) * period_after. After a commit
+  // it is keyed at the last released key plus (1 + counts - counts_before) * period_after. For
+  // a SET or STEP a frame is after the event when it launches at or after split_cycle, and for
+  // a commit when it was not released before the commit.
+  //
+  // The load that follows the event compares its candidate (START, or the last key plus the
+  // period) with T(c), c at most B cycles after the event. It skips only a candidate earlier
+  // than T(c) plus 2,400 ns at a start, or 1,000 ns at a reload, and then every index keyed
+  // before T(c) plus 2,400 ns.
   task abs_all_check(string what, bit [31:0] counts_before[NUM_TX_STREAMS],
                      bit [127:0] period_before, bit [127:0] period_after,
                      longint unsigned event_first, longint unsigned event_last,
-                     longint unsigned split_cycle, bit by_time, bit [127:0] split_time);
-    int last_j[NUM_TX_STREAMS];
+                     longint unsigned split_cycle, bit by_commit, bit start_load = 0);
+    int frames[NUM_TX_STREAMS][$];
     int first_j[NUM_TX_STREAMS];
-    bit [127:0] last_pre_key[NUM_TX_STREAMS];
+    int last_j[NUM_TX_STREAMS];
     longint unsigned largest = 0;
     longint unsigned bound;
     longint unsigned slowest = 0;
@@ -348,6 +391,8 @@
     int errors = 0;
     int too_few = 0;
     int too_late = 0;
+    int undecided = 0;
+    int shown = 0;
     real worst_late = 0.0;
     foreach (last_j[s]) begin
       last_j[s]  = -1;
@@ -358,112 +403,128 @@
       if (added > largest) largest = added;
     end
     bound = resolve_bound(largest);
+
+    // sequences without a gap
     foreach (abs_rec.sent[i]) begin
       tb_sched_rec::sent_t f = abs_rec.sent[i];
-      tb_stream_cfg c = env.model.cfg[f.stream];
-      bit [127:0] launch = env.tod.column_units(f.cycle, f.column);
-      bit [127:0] key;
-      int j = int'(f.seq - c.word[W_FIRST_SEQ]);
-      bit later = by_time ? launch >= split_time : f.cycle >= split_cycle;
+      int j;
       if (f.stream >= abs_streams) continue;
-      if ( (last_j[f.stream] >= 0 && j != last_j[f.stream] + 1) ||
-          (last_j[f.stream] < 0 && j < 0)) begin
+      j = int'(f.seq - env.model.cfg[f.stream].word[W_FIRST_SEQ]);
+      if ((last_j[f.stream] >= 0 && j != last_j[f.stream] + 1) || (last_j[f.stream] < 0 && j < 0)) begin
         if (errors++ < 10)
-          tb_report::error($sformatf(
-                           "[sched] %s: stream %0d sends seq 0x%08x after frame %0d",
-                           what,
-                           f.stream,
-                           f.seq,
-                           last_j[f.stream]
-                           ));
+          tb_report::error($sformatf("[sched] %s: stream %0d sends seq 0x%08x after frame %0d",
+                                     what, f.stream, f.seq, last_j[f.stream]));
         continue;
       end
       last_j[f.stream] = j;
-      if (!later) begin
-        if (first_j[f.stream] >= 0 && errors++ < 10)
-          tb_report::error(
-              $sformatf(
-              "[sched] %s: stream %0d frame %0d goes back to the old keys", what, f.stream, j));
-        key = c.start_time() + 128'(longint'(j) + longint'(counts_before[f.stream])) * period_before;
-        last_pre_key[f.stream] = key;
-      end else begin
-        if (first_j[f.stream] < 0) begin
-          first_j[f.stream] = j;
-          if (by_time) begin
-            if (j == 0) key = c.start_time() + period_after * 128'(abs_counts[f.stream]);
-            else
-              key = c.start_time() + period_before * 128'(longint'(j - 1) + longint'(counts_before[f.stream])) +
-                  period_after * 128'(1 + longint'(abs_counts[f.stream]) - longint'(counts_before[f.stream]));
-          end else
-            key = c.start_time() + period_after * 128'(longint'(j) + longint'(abs_counts[f.stream]));
-          abs_first_key[f.stream]   = key;
-          abs_first_cycle[f.stream] = f.cycle;
+      frames[f.stream].push_back(i);
+    end
+
+    // first frame after the event
+    for (int s = 0; s < abs_streams; s++) begin
+      if (!by_commit) begin
+        for (int n = 0; n < frames[s].size(); n++)
+        if (abs_rec.sent[frames[s][n]].cycle >= split_cycle) begin
+          first_j[s] = int'(abs_rec.sent[frames[s][n]].seq - env.model.cfg[s].word[W_FIRST_SEQ]);
+          break;
         end
-        key = abs_first_key[f.stream] + 128'(j - first_j[f.stream]) * period_after;
+      end else begin
+        int low = abs_released_before(s, counts_before[s], period_before, event_first - 32);
+        int high = abs_released_before(s, counts_before[s], period_before, event_last + 32);
+        int fewest = -1;
+        if (low != high) undecided++;
+        for (int first_new = low; first_new <= high; first_new++) begin
+          int faults = 0;
+          bit [127:0] threshold = ns_units((first_new == 0) ? ABS_START_SKIP_NS : ABS_RELOAD_SKIP_NS);
+          for (int n = 0; n < frames[s].size(); n++) begin
+            tb_sched_rec::sent_t f = abs_rec.sent[frames[s][n]];
+            int j = int'(f.seq - env.model.cfg[s].word[W_FIRST_SEQ]);
+            if (env.tod.column_units(f.cycle, f.column) <
+                abs_all_key(s, j, first_new, counts_before[s], period_before, period_after))
+              faults++;
+          end
+          if (abs_all_window(abs_all_key(s, first_new, first_new, counts_before[s], period_before,
+                                         period_after),
+                             longint'(abs_counts[s]) - longint'(counts_before[s]), period_after,
+                             threshold, env.tod.at(event_first),
+                             env.tod.at(event_last + bound)) != 0)
+            faults++;
+          if (fewest < 0 || faults < fewest) begin
+            fewest = faults;
+            first_j[s] = first_new;
+          end
+        end
+        if (last_j[s] < first_j[s]) first_j[s] = -1;
+      end
+    end
+
+    // every frame at or after its key
+    for (int s = 0; s < abs_streams; s++)
+    for (int n = 0; n < frames[s].size(); n++) begin
+      tb_sched_rec::sent_t f = abs_rec.sent[frames[s][n]];
+      bit [127:0] launch = env.tod.column_units(f.cycle, f.column);
+      int j = int'(f.seq - env.model.cfg[s].word[W_FIRST_SEQ]);
+      int first_new = (first_j[s] < 0) ? last_j[s] + 1 : first_j[s];
+      bit [127:0] key = abs_all_key(s, j, first_new, counts_before[s], period_before,
+                                    period_after);
+      if (j == first_j[s]) begin
+        abs_first_key[s]   = key;
+        abs_first_cycle[s] = f.cycle;
       end
       if (launch < key && (f.cycle < gate_lost_first || f.cycle > gate_lost_last)) begin
         if (errors++ < 10)
           tb_report::error($sformatf(
                            "[sched] %s: stream %0d seq 0x%08x starts %0d units before its key (cycle %0d)",
-                           what,
-                           f.stream,
-                           f.seq,
-                           key - launch,
-                           f.cycle
-                           ));
-      end else if (later && j == first_j[f.stream]) begin
+                           what, f.stream, f.seq, key - launch, f.cycle));
+      end else if (j == first_j[s]) begin
         real late = real'(launch - key) / 4294967296.0;
         if (late > worst_late) worst_late = late;
       end
+
+      // a new frame that starts before the key of its index on the old period, within the
+      // 2,400 ns after the commit, where a split by launch time would take it for an old one
+      if (by_commit && j >= first_j[s] && first_j[s] > 0 &&
+          launch < env.tod.at(event_first) + ns_units(ABS_START_SKIP_NS) && launch < abs_all_key(
+              s, j, j + 1, counts_before[s], period_before, period_after) && shown++ < 40)
+        $display(
+            "[sched] %s: stream %0d seq 0x%08x (cycle %0d) starts %0.2f ns after its key and %0.2f ns before the old period's key",
+            what, s, f.seq, f.cycle, real'(launch - key) / 4294967296.0,
+            real'(abs_all_key(s, j, j + 1, counts_before[s], period_before, period_after) - launch) /
+                4294967296.0);
     end
 
-    // the first frame after the event: passed keys skipped, and resolved within the bound
+    // the load's skip: a candidate skipped only when due, and then to the limit
     for (int s = 0; s < abs_streams; s++) begin
-      bit [127:0] low = env.tod.at(event_first) + ns_units(ABS_START_SKIP_NS);
-      bit [127:0] high = env.tod.at(
-          event_last + bound
-      ) + ns_units(
-          ABS_START_SKIP_NS
-      ) + period_after;
+      longint unsigned added = longint'(abs_counts[s]) - longint'(counts_before[s]);
+      bit first_load = start_load || (by_commit && first_j[s] == 0);
+      bit [127:0] threshold = ns_units(first_load ? ABS_START_SKIP_NS : ABS_RELOAD_SKIP_NS);
+      bit [127:0] earliest = env.tod.at(event_first);
+      bit [127:0] latest = env.tod.at(event_last + bound);
+      bit [127:0] candidate;
+      bit few;
+      bit many;
       if (first_j[s] < 0) begin
         if (errors++ < 10)
           tb_report::error($sformatf("[sched] %s: stream %0d never ran again", what, s));
         continue;
       end
-      if (abs_first_key[s] < low) too_few++;
-      if (abs_first_key[s] > high) too_late++;
-      // cycles after the event at which the limit would have given this first key
-      if (abs_first_key[s] > env.tod.at(
-              event_last
-          ) + ns_units(
-              ABS_START_SKIP_NS
-          ) + period_after) begin
-        longint unsigned needed = longint'((abs_first_key[s] - env.tod.at(
-            event_last
-        ) - ns_units(
-            ABS_START_SKIP_NS
-        ) - period_after) / 128'(env.tod.inc_at(
-            event_last
-        )));
+      candidate = abs_first_key[s] - period_after * 128'(added);
+      {many, few} = abs_all_window(abs_first_key[s], added, period_after, threshold, earliest,
+                                   latest);
+      if (few) too_few++;
+      if (many) too_late++;
+      if (abs_first_key[s] > env.tod.at(event_last) + ns_units(ABS_START_SKIP_NS) + period_after) begin
+        longint unsigned needed = longint'((abs_first_key[s] - env.tod.at(event_last) -
+                                            ns_units(ABS_START_SKIP_NS) - period_after) /
+                                           128'(env.tod.inc_at(event_last)));
         if (needed > resolved) resolved = needed;
       end
-      if ((abs_first_key[s] < low || abs_first_key[s] > high) && errors++ < 10)
+      if ((few || many) && errors++ < 10)
         tb_report::error($sformatf(
-                         "[sched] %s: stream %0d skip count %0d puts its first key %0d ns after the event, window %0d to %0d ns (bound %0d cycles)",
-                         what,
-                         s,
-                         abs_counts[s],
-                         longint'((abs_first_key[s] - env.tod.at(
-                             event_first
-                         )) >> 32),
-                         longint'((low - env.tod.at(
-                             event_first
-                         )) >> 32),
-                         longint'((high - env.tod.at(
-                             event_first
-                         )) >> 32),
-                         bound
-                         ));
+                         "[sched] %s: stream %0d skip count %0d (%0d added) puts its first key %0d ns after the event, candidate %0d ns (bound %0d cycles)",
+                         what, s, abs_counts[s], added,
+                         longint'((abs_first_key[s] - earliest) >> 32),
+                         longint'((candidate - earliest) >> 32), bound));
       if (abs_first_cycle[s] - event_first > slowest) begin
         slowest = abs_first_cycle[s] - event_first;
         slowest_stream = s;
@@ -471,6 +532,9 @@
     end
     $display("[sched] %s: %0d frames, largest count added %0d (%0d bits), bound %0d cycles", what,
              abs_rec.sent.size(), largest, count_bits(largest), bound);
+    if (by_commit)
+      $display("[sched] %s: %0d streams with a frame keyed at the release limit during the commit",
+               what, undecided);
     $display(
         "[sched] %s: last stream to run again is %0d, launched %0d cycles after the event; largest lateness of a first frame %0.2f ns",
         what, slowest_stream, slowest, worst_late);
@@ -644,7 +708,7 @@
     abs_all_counts();
     // the command acts a few cycles after its response, taken here as at most 16
     abs_all_check("start 10 s in the past", counts_before, period, period, response, response + 16,
-                  0, 0, 0);
+                  0, 0, 1);
     abs_all_finish(frames_before);
   endtask
 
@@ -681,7 +745,7 @@
     abs_all_wait(response + 1000, 200_000);
     abs_all_counts();
     abs_all_check("commit to the shorter period", counts_before, period_old, period, first,
-                  response + 16, 0, 1, env.tod.at(first) + ns_units(ABS_START_SKIP_NS));
+                  response + 16, 0, 1);
     abs_all_finish(frames_before);
   endtask
 

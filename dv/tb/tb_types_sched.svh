@@ -27,6 +27,8 @@ localparam int SCHED_EXT_WORDS = 16;
 
 // TIMING
 localparam longint unsigned ABS_START_SKIP_NS = 2400;
+localparam longint unsigned ABS_RELOAD_SKIP_NS = 1000;  // reload candidate that starts a skip
+localparam longint unsigned LOOKAHEAD_BYTES = 24576;
 localparam int ABS_START_LOAD_CYCLES = 300;  // start command to the load of START
 localparam int TOD_WAIT_CYCLES = 2616;
 localparam int ORDER_FREE_BYTES = 16;
