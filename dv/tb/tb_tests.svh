@@ -151,6 +151,7 @@ class tb_tests;
   task test_reg_smoke();
     bit [31:0] data;
     bit [ 1:0] resp;
+    bit [31:0] refused_inc_ns[3] = '{0, 1, 3};
 
     // first cycle after the whole-block reset
     fork
@@ -314,6 +315,14 @@ class tb_tests;
     // snapshot of the counters after reset
     for (int i = 0; i < 2 * PC_COUNT; i++)
       env.regs.check_read(REG_PORT_COUNTERS + 20'(4 * i), 0, '1, "counter");
+
+    // TOD_INC_NS takes only 2, so the increment stays within 2 to 3 ns
+    foreach (refused_inc_ns[i]) env.regs.write(REG_TOD_INC_NS, refused_inc_ns[i], RESP_SLVERR);
+    env.regs.check_read(REG_TOD_INC_NS, 2, 32'hFF, "TOD_INC_NS after refused values");
+    env.regs.check_read(REG_TOD_INC_FRAC, 32'h8F5C28F4, '1, "TOD_INC_FRAC after refused values");
+    env.regs.write(REG_TOD_INC_NS, 2);
+    env.regs.check_read(REG_TOD_INC_NS, 2, 32'hFF, "TOD_INC_NS written with 2");
+    check_tod_reads();
   endtask
 
   task check_schedule_time();

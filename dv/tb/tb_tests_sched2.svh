@@ -255,8 +255,6 @@
   longint unsigned abs_first_cycle[NUM_TX_STREAMS];  // and its launch cycle
   int abs_streams = NUM_TX_STREAMS;  // streams 0 to abs_streams - 1 are checked
   int abs_rec_earlier;  // frames recorded before the last clear
-  longint unsigned gate_lost_first = 1;  // launches from here to gate_lost_last may be early
-  longint unsigned gate_lost_last = 0;
 
   // Bits of a count, at least one
   static function int count_bits(longint unsigned count);
@@ -471,7 +469,7 @@
         abs_first_key[s]   = key;
         abs_first_cycle[s] = f.cycle;
       end
-      if (launch < key && (f.cycle < gate_lost_first || f.cycle > gate_lost_last)) begin
+      if (launch < key) begin
         if (errors++ < 10)
           tb_report::error($sformatf(
                            "[sched] %s: stream %0d seq 0x%08x starts %0d units before its key (cycle %0d)",
@@ -630,9 +628,6 @@
     applied = env.tod.epochs[$].cycle;
     abs_all_wait(applied + 900, 200_000);
     abs_all_counts();
-    // frames released before the STEP that lost their gate may start just after it
-    gate_lost_first = response + 2560;
-    gate_lost_last  = applied + 900;
     abs_all_check("STEP +1 s", counts_before, period, period, applied, applied, applied + 900, 0,
                   0);
     abs_all_finish(frames_before);
@@ -689,8 +684,6 @@
     applied = env.tod.epochs[$].cycle;
     abs_all_wait(applied + 900, 200_000);
     abs_all_counts();
-    gate_lost_first = response + 2560;
-    gate_lost_last  = applied + 900;
     abs_all_check("SET back 1 s and forward", counts_before, period, period, applied, applied,
                   applied + 900, 0, 0);
     abs_all_finish(frames_before);
@@ -1065,20 +1058,18 @@
   // SET AND STEP ON AN OVERBOOKED PORT
   // A fixed-gap stream keyed every 72 bytes overbooks the port beside eight absolute-time
   // streams. A STEP and a SET forward take effect no later than 2,600 cycles after their write
-  // responses, then a STEP at an increment of 0.5 ns, where released frames can wait for the
-  // time of day longer than the wait's limit of 2,560 cycles and then lose their gate.
+  // responses, at the nominal increment and then at 2 ns, the lowest that TOD_INC_NS takes.
+  // No frame starts before its key.
   task abs_overbooked_event(string what, tb_tod_model::command_e kind, longint signed a,
                             longint signed b, bit [127:0] period);
     bit [31:0] counts_before[NUM_TX_STREAMS];
     longint unsigned response;
-    longint unsigned written;
     longint unsigned applied;
     abs_all_counts();
     counts_before = abs_counts;
     abs_rec_earlier += abs_rec.sent.size();
     abs_rec.sent = {};
     abs_all_tod(kind, a, b, response);
-    written = env.bus.last_write_addr_cycle;
     wait_tod_placed(200_000);
     applied = env.tod.epochs[$].cycle;
     $display("[sched] %s applied in cycle %0d, %0d cycles after its write response", what, applied,
@@ -1088,17 +1079,15 @@
                      what,
                      applied - response
                      ));
-    // Frames released before the command may lose their gate once it has waited 2,560 cycles,
-    // and start by the port rule, also just after it. Frames generated again never start
-    // within 900 cycles of it, because their keys lie 2,400 ns after the new time.
-    gate_lost_first = written + 2560;
-    gate_lost_last  = applied + 900;
+    // A frame released before the command that has waited 2,560 cycles loses its gate, but at an
+    // increment of 2 ns or more its time-of-day key has passed by then, so no frame is early.
+    // Frames freed so start by the port rule, also just after the command. A frame generated
+    // again that starts within 900 cycles of it was not skipped, so its key is the same whichever
+    // side it is counted on.
     abs_all_wait(applied + 900, 200_000);
     env.wait_cycles(3000);
     abs_all_counts();
     abs_all_check(what, counts_before, period, period, applied, applied, applied + 900, 0, 0);
-    gate_lost_first = 1;
-    gate_lost_last  = 0;
   endtask
 
   task test_sched_tod_overbooked();
@@ -1147,20 +1136,18 @@
     abs_overbooked_event("SET +5 us", tb_tod_model::CMD_SET, longint'(target_ns / NS_PER_SEC),
                          longint'(target_ns % NS_PER_SEC), period);
 
-    // the time of day at a fifth of its rate, each register write acting alone
-    env.regs.write(REG_TOD_INC_NS, 0);
+    // the lowest increment that the register takes, 2 ns a cycle
+    env.regs.write(REG_TOD_INC_FRAC, 0);
     env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
-                 env.bus.last_write_resp_cycle + 16,
-                 longint'({32'd0, tb_tod_model::RESET_INC[31:0]}), 0);
-    env.wait_cycles(20);
-    pps_pulse();
-    env.regs.write(REG_TOD_INC_FRAC, 32'h8000_0000);
-    env.tod.pend(tb_tod_model::CMD_INC, env.bus.last_write_addr_cycle,
-                 env.bus.last_write_resp_cycle + 16, longint'({32'd0, 32'h8000_0000}), 0);
+                 env.bus.last_write_resp_cycle + 16, longint'({32'd2, 32'd0}), 0);
     env.wait_cycles(20);
     pps_pulse();
     env.wait_cycles(4000);
-    abs_overbooked_event("STEP +1 us at 0.5 ns a cycle", tb_tod_model::CMD_STEP, 0, 1_000, period);
+    abs_overbooked_event("STEP +1 us at 2 ns a cycle", tb_tod_model::CMD_STEP, 0, 1_000, period);
+    target = tod_now() + ns_units(8_000);
+    target_ns = 96'(target >> 32);
+    abs_overbooked_event("SET +8 us at 2 ns a cycle", tb_tod_model::CMD_SET,
+                         longint'(target_ns / NS_PER_SEC), longint'(target_ns % NS_PER_SEC), period);
     abs_all_finish(frames_before);
     abs_streams = NUM_TX_STREAMS;
   endtask
