@@ -17,14 +17,19 @@ module tb_cover_gen
   assign mode = i_absolute ? MODE_ABSOLUTE : i_cfg.burst ? MODE_BURST :
       i_cfg.rate ? MODE_RATE : MODE_FIXED_GAP;
 
-  covergroup cg_sched_mode @(posedge i_clk iff i_valid);
-    cp_mode: coverpoint mode {
+  // Sampled at the falling edge, where the inputs of the cycle have settled, so that the count
+  // does not depend on how a simulator orders the generator's inputs at the rising edge. Under
+  // Verilator the rising-edge sample never counted a stepped absolute-time frame, although the
+  // simulator shows the generator taking them.
+  covergroup cg_sched_mode with function sample (stream_mode_e sampled_mode,
+                                                 len_mode_e sampled_length);
+    cp_mode: coverpoint sampled_mode {
       bins fixed_gap = {MODE_FIXED_GAP};
       bins rate = {MODE_RATE};
       bins burst = {MODE_BURST};
       bins absolute = {MODE_ABSOLUTE};
     }
-    cp_length: coverpoint i_cfg.len_mode {
+    cp_length: coverpoint sampled_length {
       bins fixed = {LEN_FIXED};
       bins stepped = {LEN_STEPPED};
       bins random = {LEN_RANDOM};
@@ -34,6 +39,8 @@ module tb_cover_gen
   endgroup
 
   cg_sched_mode sched_mode = new();
+
+  always @(negedge i_clk) if (i_valid) sched_mode.sample(mode, i_cfg.len_mode);
 
   c_timed_start :
   cover property (@(posedge i_clk) i_valid && i_timed && i_fresh);
