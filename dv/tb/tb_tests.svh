@@ -106,6 +106,7 @@ class tb_tests;
       "sched_tod_wrap": test_sched_tod_wrap();
       "sched_tod_overbooked": test_sched_tod_overbooked();
       "sched_timed_near_step": test_sched_timed_near_step();
+      "sched_reload_other": test_sched_reload_other();
       default: begin
         tb_tests_an analyzer_tests = new(this);
         tb_tests_rx rx_tests = new(this);
@@ -121,6 +122,7 @@ class tb_tests;
   `include "tb_tests_sched.svh"
   `include "tb_tests_abs.svh"
   `include "tb_tests_sched2.svh"
+  `include "tb_tests_sched3.svh"
 
   // COMMON SETUP
   task setup_traffic(int sig_offset = 0, bit [31:0] first_seq = 0);

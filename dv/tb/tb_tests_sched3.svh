@@ -1,0 +1,279 @@
+  // RELOADS BESIDE ANOTHER STREAM
+  // Streams 1 to 255 run on absolute keys. The keys of one period are packed into its first
+  // 3.2 us, 16 to each 200 ns window and clear of the window's first column, where stream 0
+  // keys a frame every 200 ns (seeds 1 and 3). Seed 2 (+LINE_RATE) runs stream 0 at line rate
+  // for 15 us around each event instead, away from the packed keys. A STEP of +32 s makes every
+  // stream skip 625,000 indices (20 bits), and a commit then halves the period. Seed 3 steps
+  // by 2^30 s (about 2 x 10^13 indices, 45 bits), so that the searches take longer than the
+  // lookahead. Stream 0 must start at its own column throughout, whatever the reloads are doing.
+  //
+  // With 255 streams a period of 1 us would overbook the port 1.7 times, so the periods are
+  // 51.2 us and 25.6 us. The events sit 9 us into a period, where no key lies within the
+  // skip limits of the load (T(c) + 2,400 ns with c up to B cycles after the event) or at the
+  // release limit of the commit, so the model knows each stream's next key exactly.
+  localparam int RELOAD_STREAMS = 255;
+  localparam longint unsigned RELOAD_PERIOD_NS = 51_200;
+  localparam longint unsigned RELOAD_PHASE_NS = 9_000;  // event within its period
+  localparam longint unsigned RELOAD_WINDOW_NS = 12_000;  // stream 0 checked after an event
+  localparam longint unsigned RELOAD_SPACING = 2500;  // stream 0 on seed 1, 200 ns
+  localparam int RELOAD_BURST = 2240;  // stream 0 frames at line rate, about 15 us
+
+  tb_sched_gen reload_gen[NUM_TX_STREAMS];
+  tb_sched_rec reload_rec;
+  longint unsigned reload_key[bit [31:0]];  // key of each planned frame of stream 0
+  int reload_late;
+
+  // Offset of a stream's key from the start of its period
+  static function bit [127:0] reload_offset(int s);
+    int slot = s - 1;
+    return ns_units(200 * longint'(slot / 16) + 16 + 11 * longint'(slot % 16));
+  endfunction
+
+  // Absolute-time frames keyed before a time of day
+  function void reload_plan(bit [127:0] limit, ref tb_tx_desc plan[$]);
+    for (int s = 1; s <= RELOAD_STREAMS; s++) begin
+      reload_gen[s].plan_cycle = vif.cyc;
+      while (reload_gen[s].abs_next < limit) begin
+        tb_tx_desc d = env.model.sched_next(reload_gen[s]);
+        if (d == null) break;
+        plan.push_back(d);
+      end
+    end
+  endfunction
+
+  // Frames of stream 0 from a key, with their keys kept for the direct check
+  function void reload_stream0(longint unsigned key, int count, ref tb_tx_desc plan[$]);
+    tb_tx_desc part[$];
+    plan_frames(0, key, count, part);
+    foreach (part[i]) begin
+      reload_key[part[i].seq] = part[i].key;
+      plan.push_back(part[i]);
+    end
+  endfunction
+
+  task reload_wait_tod(bit [127:0] t);
+    while (tod_now() < t) env.wait_cycles(10);
+  endtask
+
+  // Every recorded frame of stream 0 at its model column; those in the window after an event
+  // are counted apart
+  function void reload_check_stream0(string what, longint unsigned event_cycle);
+    longint unsigned window_end = event_cycle + RELOAD_WINDOW_NS * 390625 / 1_000_000;
+    int in_window = 0;
+    int late = 0;
+    longint unsigned worst = 0;
+    foreach (reload_rec.sent[i]) begin
+      tb_sched_rec::sent_t f = reload_rec.sent[i];
+      longint unsigned column;
+      if (f.stream != 0) continue;
+      if (!reload_key.exists(f.seq)) begin
+        tb_report::error($sformatf("[reload] %s: stream 0 sends seq 0x%08x, not planned", what,
+                                   f.seq));
+        continue;
+      end
+      column = round_up8(reload_key[f.seq]);
+      if (f.cycle >= event_cycle && f.cycle < window_end) in_window++;
+      if (f.start != column) begin
+        longint unsigned off = (f.start - column) & STIME_MASK;
+        late++;
+        if (!stime_before(f.start, column) && off > worst) worst = off;
+        if (reload_late++ < 12)
+          tb_report::error($sformatf(
+                           "[reload] %s: stream 0 seq 0x%08x keyed %0d starts at %0d (%0s %0d bytes, cycle %0d, %0d cycles after the event)",
+                           what, f.seq, reload_key[f.seq], f.start,
+                           stime_before(f.start, column) ? "early by" : "late by",
+                           stime_before(f.start, column) ? (column - f.start) & STIME_MASK : off,
+                           f.cycle, longint'(f.cycle) - longint'(event_cycle)));
+      end
+    end
+    $display(
+        "[reload] %s: %0d frames of stream 0 recorded, %0d in the %0d ns after the event, %0d off their column, latest by %0d bytes",
+        what, reload_rec.sent.size(), in_window, RELOAD_WINDOW_NS, late, worst);
+  endfunction
+
+  // Skip counts of every absolute-time stream against the model
+  task reload_check_counts(string what);
+    int wrong = 0;
+    for (int s = 1; s <= RELOAD_STREAMS; s++) begin
+      bit [31:0] value;
+      env.regs.write(REG_ABS_SKIP_SELECT, s);
+      env.regs.read(REG_ABS_SKIP_COUNT, value);
+      if (value != env.model.abs_skips[s] && wrong++ < 5)
+        tb_report::error($sformatf("[reload] %s: ABS_SKIP_COUNT of stream %0d reads %0d, model %0d",
+                                   what, s, value, env.model.abs_skips[s]));
+    end
+    $display("[reload] %s: %0d skip counts differ from the model", what, wrong);
+  endtask
+
+  // Load of every stream at the first and the last cycle that the specification allows: both
+  // must give the same next key
+  function void reload_loads(string what, longint unsigned first, longint unsigned last);
+    for (int s = 1; s <= RELOAD_STREAMS; s++) begin
+      tb_sched_gen late_load = new();
+      longint unsigned skipped;
+      late_load.cfg = reload_gen[s].cfg;
+      late_load.abs_next = reload_gen[s].abs_next;
+      late_load.abs_last = reload_gen[s].abs_last;
+      late_load.abs_has_last = reload_gen[s].abs_has_last;
+      skipped = tb_model::abs_reload(reload_gen[s], env.tod.at(first));
+      void'(tb_model::abs_reload(late_load, env.tod.at(last)));
+      tb_report::check(late_load.abs_next == reload_gen[s].abs_next, $sformatf(
+                       "[reload] test setup: stream %0d loads differently at cycles %0d and %0d",
+                       s, first, last));
+      env.model.abs_skips[s] = tb_model::skip_count(longint'(env.model.abs_skips[s]) + skipped);
+    end
+    $display("[reload] %s: stream 1 skips to key index %0d, skip count %0d", what,
+             reload_gen[1].k, env.model.abs_skips[1]);
+  endfunction
+
+  // Stream 0 at line rate from 2 us before an event to 13 us after it (seed 2)
+  task reload_burst(bit [127:0] event_tod, ref tb_tx_desc plan[$]);
+    longint unsigned key;
+    reload_wait_tod(event_tod - ns_units(5_000));
+    key = round_up8(env.now_stime() + longint'((event_tod - ns_units(2_000) - tod_now()) >> 32) *
+                    25 / 2);
+    tb_report::check(env.now_stime() + START_LEAD_BYTES + 2048 < key,
+                     "[reload] test setup: stream 0 started too late for its key");
+    reload_key.delete();
+    reload_rec.sent = {};
+    reload_stream0(key, RELOAD_BURST, plan);
+    expect_more(plan);
+    plan = {};
+    env.start_stream(0, key);
+  endtask
+
+  task test_sched_reload_other();
+    tb_tx_desc plan[$];
+    tb_stream_cfg shorter[NUM_TX_STREAMS];
+    bit line_rate = $test$plusargs("LINE_RATE");
+    bit [127:0] period = ns_units(RELOAD_PERIOD_NS);
+    bit [127:0] half = ns_units(RELOAD_PERIOD_NS / 2);
+    bit [127:0] base;
+    bit [127:0] event_tod;
+    longint unsigned key;
+    longint unsigned base_stime;
+    longint unsigned response;
+    longint unsigned applied;
+    longint unsigned first;
+    longint unsigned step_sec;
+    longint unsigned bound_step;
+    longint unsigned bound_commit = resolve_bound(0);
+    if (!$value$plusargs("STEP_SEC=%d", step_sec)) step_sec = 32;
+    bound_step = resolve_bound(step_sec * NS_PER_SEC / RELOAD_PERIOD_NS);
+    env.loop_on = 0;
+    setup_traffic();
+    env.regs.write(REG_TOD_SET_SEC, 3_000);
+    env.regs.write(REG_TOD_SET_NS, 250_000_000);
+    tod_command(tb_tod_model::CMD_SET, TOD_CMD_SET, 3_000, 250_000_000);
+    settle_tod();
+
+    // streams
+    env.bus.random_timing = 0;
+    env.program_stream(0, fixed_gap_cfg(64, line_rate ? 12 : int'(RELOAD_SPACING) - 72,
+                                        line_rate ? RELOAD_BURST : 0, 32'h0C00_0000, 2));
+    for (int s = 1; s <= RELOAD_STREAMS; s++) begin
+      tb_stream_cfg c = new();
+      c.set_absolute(64, 0, period);
+      c.word[W_FIRST_SEQ] = 32'(s << 20);
+      c.set_builder(1, 1, 0, s % 4, (s % 4 == 1) ? 46 : 42, 0, 31'(s + 1));
+      env.program_stream(s, c);
+    end
+    commit_sched();
+
+    // the first period starts at the column of a frame of stream 0, 20 us after its first key
+    key = env.safe_start_key(12_000) & ~longint'(WORD_BYTES - 1);
+    base_stime = key + RELOAD_SPACING * 100;
+    base = env.model.stime_tod(base_stime);
+    for (int s = 1; s <= RELOAD_STREAMS; s++) begin
+      tb_stream_cfg c = env.model.cfg[s];
+      c.set_start_time(base + reload_offset(s));
+      for (int w = X_START_SEC; w <= X_START_FRAC; w++)
+        env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * w), c.sched_ext[w]);
+    end
+    commit_sched();
+    reload_rec = new(env.model, env.model.cfg[0]);
+    env.tx_mon.sinks.push_back(reload_rec);
+    env.regs.set_start_key(0);
+    for (int s = 1; s <= RELOAD_STREAMS; s++) begin
+      reload_gen[s] = env.model.sched_start(s, 0, vif.cyc);
+      env.regs.stream_cmd(s, STREAM_OP_START);
+    end
+    env.bus.random_timing = 1;
+    reload_plan(base + period, plan);
+    if (!line_rate) begin
+      tb_report::check(env.now_stime() + START_LEAD_BYTES + 2048 < key,
+                       "[reload] test setup: stream 0 started too late for its key");
+      reload_stream0(key, 1000, plan);
+      env.start_stream(0, key);
+    end
+    expect_more(plan);
+    plan = {};
+
+    // STEP of +32 s
+    event_tod = base + ns_units(RELOAD_PHASE_NS);
+    if (line_rate) reload_burst(event_tod, plan);
+    reload_wait_tod(event_tod);
+    env.regs.write(REG_TOD_STEP_SEC, 32'(step_sec));
+    env.regs.write(REG_TOD_STEP_NS, 0);
+    env.regs.write(REG_TOD_CMD, TOD_CMD_STEP);
+    response = env.bus.last_write_resp_cycle;
+    env.tod.pend(tb_tod_model::CMD_STEP, env.bus.last_write_addr_cycle,
+                 response + TOD_WAIT_CYCLES, longint'(step_sec), 0);
+    wait_tod_placed();
+    applied = env.tod.epochs[$].cycle;
+    $display("[reload] STEP +%0d s applied in cycle %0d, %0d cycles after its response", step_sec,
+             applied, longint'(applied) - longint'(response));
+    reload_loads("STEP", applied, applied + bound_step);
+    base = base + ns_units(step_sec * NS_PER_SEC) + period;
+    reload_plan(base + period, plan);
+    expect_more(plan);
+    plan = {};
+    env.wait_cycles(int'(RELOAD_WINDOW_NS * 390625 / 1_000_000) + 500);
+    reload_check_stream0("STEP", applied);
+    reload_rec.sent = {};
+    reload_check_counts("STEP");
+
+    // the shorter period in the shadow, then a commit 9 us into the next period
+    for (int s = 1; s <= RELOAD_STREAMS; s++) begin
+      shorter[s] = env.model.cfg[s].copy();
+      shorter[s].sched_ext[X_ABS_PERIOD_NS] = 32'(RELOAD_PERIOD_NS / 2);
+      env.regs.write(STREAM_EXT_BASE + 20'(s * STREAM_STRIDE + 4 * X_ABS_PERIOD_NS),
+                     shorter[s].sched_ext[X_ABS_PERIOD_NS]);
+    end
+    event_tod = base + ns_units(RELOAD_PHASE_NS);
+    if (line_rate) reload_burst(event_tod, plan);
+    reload_wait_tod(event_tod);
+    tb_report::check(reload_gen[RELOAD_STREAMS].abs_next > event_tod,
+                     "[reload] test setup: keys of the period still to plan at the commit");
+    env.regs.write(REG_CMD, CMD_STREAM_COMMIT);
+    first = env.bus.last_write_addr_cycle;
+    response = env.bus.last_write_resp_cycle;
+    for (int s = 1; s <= RELOAD_STREAMS; s++) begin
+      env.model.cfg[s] = shorter[s];
+      env.model.sched_recommit(reload_gen[s], shorter[s]);
+    end
+    reload_loads("commit", first, response + 16 + bound_commit);
+    reload_plan(base + ns_units(RELOAD_PERIOD_NS) + half, plan);
+    expect_more(plan);
+    plan = {};
+    env.regs.wait_commit_idle();
+    env.wait_cycles(int'(RELOAD_WINDOW_NS * 390625 / 1_000_000) + 500);
+    reload_check_stream0("commit", first);
+
+    // the packed keys of the next two periods at their columns, then every stream stopped
+    reload_wait_tod(reload_gen[RELOAD_STREAMS].abs_last + ns_units(2_000));
+    foreach (env.tx_sb.expected[i])
+    if (env.tx_sb.expected[i].stream != 0)
+      tb_report::error($sformatf("[reload] stream %0d seq 0x%08x never started",
+                                 env.tx_sb.expected[i].stream, env.tx_sb.expected[i].seq));
+    reload_check_counts("commit");
+    env.regs.stream_cmd(0, STREAM_OP_STOP, 1);
+    for (int s = 0; s <= RELOAD_STREAMS; s++) env.tx_sb.stop_stream(s);
+    env.wait_cycles(3000);
+    for (int s = 0; s <= RELOAD_STREAMS; s++) env.tx_sb.trim_stream(s);
+    env.regs.check_read(REG_STREAM_RUNNING, 0, '1, "STREAM_RUNNING after the stop of every stream");
+    print_sched_summary();
+    tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
+    env.check_port_counters();
+  endtask
+
