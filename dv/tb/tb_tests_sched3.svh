@@ -277,3 +277,108 @@
     env.check_port_counters();
   endtask
 
+  // START AND COMMIT OF ONE STREAM AROUND THE BANK COPY
+  // A start and a STREAM_COMMIT written back to back, with ENABLE flipped by the commit, while
+  // stream 0 is being released. The trials step the raced stream through the table, so that
+  // the copy of its row into the new shadow falls at a different time after the commit, queue
+  // 0 to 7 stops ahead of the start (the first of them to every stream in every other round),
+  // and move the pair over stream 0's releases cycle by cycle.
+  //   0: idle stream, ENABLE 1 to 0: it starts at START_KEY with the new configuration
+  //   1: idle stream, ENABLE 0 to 1: the start is ignored and the stream stays idle
+  //   2: running stream, ENABLE 1 to 0: it restarts at START_KEY with the new configuration
+  task test_sched_cmd_bank_race();
+    localparam int RUNNER = 0;
+    int raced[12] = '{1, 2, 3, 7, 20, 33, 64, 99, 129, 200, 250, 255};
+    int trials;
+    int wrong = 0;
+    if (!$value$plusargs("TRIALS=%d", trials)) trials = 48;
+    env.loop_on = 0;
+    setup_traffic();
+    for (int trial = 0; trial < trials; trial++) begin
+      tb_tx_desc plan[$];
+      int kind = trial % 3;
+      int stream = raced[(trial / 3) % 12];
+      int fillers = (trial / 3 + trial / 36) % 8;
+      bit all_first = fillers > 0 && (trial / 6) % 2 == 1;
+      bit old_enable = kind != 1;
+      bit starts = kind != 1;
+      tb_stream_cfg fresh;
+      longint unsigned runner_key;
+      longint unsigned race_key;
+      longint unsigned response;
+      bit [31:0] running;
+      int waited;
+
+      // the old bank, and stream 0 and the running kind started on it
+      env.program_stream(RUNNER, fixed_gap_cfg(64, 40, 400, 32'h0F00_0000, 1));
+      env.program_stream(stream, race_cfg(64, 1000, 32'h0100_0000 + 32'(trial << 12), old_enable));
+      commit_sched();
+      if (kind == 2) begin
+        longint unsigned key = env.safe_start_key();
+        plan_frames(stream, key, 300, plan);
+        env.start_stream(stream, key);
+      end
+      runner_key = env.safe_start_key();
+      plan_frames(RUNNER, runner_key, 400, plan);
+      expect_more(plan);
+      plan = {};
+      env.start_stream(RUNNER, runner_key);
+
+      // the new bank in the shadow
+      fresh = race_cfg(96 + 8 * (trial % 4), 800, 32'h0200_0000 + 32'(trial << 12), !old_enable);
+      fresh.word[W_REPEAT] = 12;
+      env.program_stream(stream, fresh);
+
+      // the pair, 60 to 66 cycles into stream 0's releases
+      while (env.now_stime() + LOOKAHEAD_BYTES < runner_key + 32 * (60 + trial % 7))
+        env.wait_cycles(1);
+      race_key = env.safe_start_key(700);
+      env.regs.set_start_key(race_key);
+      env.bus.random_timing = 0;
+      race_fillers(fillers, all_first);
+      race_cmd(stream, STREAM_OP_START);
+      race_commit(response);
+      env.bus.random_timing = 1;
+
+      // expected frames
+      if (all_first) env.tx_sb.stop_stream(RUNNER);
+      env.tx_sb.stop_stream(stream);
+      if (starts) begin
+        plan_frames(stream, race_key, 12, plan);
+        expect_more(plan);
+        plan = {};
+      end
+      env.wait_cycles(600);
+      env.regs.read(REG_STREAM_RUNNING + 20'(4 * (stream / 32)), running);
+      if (running[stream%32] != starts && wrong++ < 10)
+        tb_report::error($sformatf(
+                         "[sched] trial %0d kind %0d stream %0d fillers %0d%s: STREAM_RUNNING %0d after the race",
+                         trial, kind, stream, fillers, all_first ? " (all)" : "", running[stream%32]));
+      $display("[sched] trial %0d kind %0d stream %0d fillers %0d%s: commit response in cycle %0d",
+               trial, kind, stream, fillers, all_first ? " (all)" : "", response);
+
+      // the restarted stream's twelve frames, then both streams stopped
+      waited = 0;
+      while (waited < 20_000) begin
+        int left = 0;
+        foreach (env.tx_sb.expected[i]) if (!env.tx_sb.expected[i].droppable) left++;
+        if (left == 0) break;
+        env.wait_cycles(50);
+        waited += 50;
+      end
+      foreach (env.tx_sb.expected[i])
+      if (!env.tx_sb.expected[i].droppable && wrong++ < 10)
+        tb_report::error($sformatf("[sched] trial %0d: stream %0d seq 0x%08x never started", trial,
+                                   env.tx_sb.expected[i].stream, env.tx_sb.expected[i].seq));
+      env.regs.stream_cmd(stream, STREAM_OP_STOP);
+      env.regs.stream_cmd(RUNNER, STREAM_OP_STOP);
+      env.wait_cycles(1000);
+      env.tx_sb.trim_stream(stream);
+      env.tx_sb.trim_stream(RUNNER);
+    end
+    print_sched_summary();
+    env.regs.check_read(REG_STREAM_RUNNING, 0, '1, "STREAM_RUNNING after the trials");
+    tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
+    env.check_port_counters();
+  endtask
+
