@@ -108,6 +108,7 @@ class tb_tests;
       "sched_timed_near_step": test_sched_timed_near_step();
       "sched_reload_other": test_sched_reload_other();
       "sched_cmd_bank_race": test_sched_cmd_bank_race();
+      "line_rate_pick": test_line_rate_pick();
       default: begin
         tb_tests_an analyzer_tests = new(this);
         tb_tests_rx rx_tests = new(this);

@@ -382,3 +382,89 @@
     env.check_port_counters();
   endtask
 
+  // LINE RATE WITH COLLIDING RELEASES
+  // Fixed-gap streams of 64-byte frames, each keyed every 84 N bytes for N streams, fill the
+  // port at the 12-byte gap. Their first keys lie off the 84-byte frame grid by a random number
+  // of bytes, so keys of different streams fall close together and the port rule carries
+  // frames behind their keys. Two streams start in mid-traffic, and a commit that changes only
+  // an idle stream regenerates every running stream while frames are released. Every start is
+  // the model's, and while all streams run the idle bytes average 12 per gap within the DIC.
+  task test_line_rate_pick();
+    int n_streams;
+    int per_stream;
+    int total = 0;
+    int stream_ids[8] = '{3, 77, 12, 250, 140, 1, 201, 66};
+    longint unsigned period;
+    longint unsigned base;
+    longint unsigned keys[8];
+    longint unsigned full_from;
+    longint unsigned full_to;
+    longint unsigned idle_from;
+    longint unsigned idle_to;
+    int frames_from;
+    int frames_to;
+    tb_stream_cfg idle_cfg;
+    if (!$value$plusargs("STREAMS=%d", n_streams)) n_streams = 6;
+    if (!$value$plusargs("FRAMES=%d", per_stream)) per_stream = 2500;
+    period = 84 * longint'(n_streams);
+    env.loop_on = 0;
+    setup_traffic();
+    env.set_port_ipg(12);
+    for (int i = 0; i < n_streams; i++)
+      env.program_stream(stream_ids[i], fixed_gap_cfg(
+                         64, int'(period) - 72, per_stream, 32'(i << 24), i % 4));
+    commit_sched();
+
+    // first keys off the frame grid, the last two streams 400 periods later
+    base = env.safe_start_key(1500) & ~longint'(WORD_BYTES - 1);
+    for (int i = 0; i < n_streams; i++) begin
+      keys[i] = base + 84 * longint'(i) + longint'($urandom_range(1, 83));
+      if (i >= n_streams - 2) keys[i] += 400 * period;
+      $display("[line_rate] stream %0d: first key %0d, %0d bytes off the frame grid",
+               stream_ids[i], keys[i], (keys[i] - base) % 84);
+    end
+    for (int i = 0; i < n_streams; i++) begin
+      tb_tx_desc plan[$];
+      plan_frames(stream_ids[i], keys[i], per_stream, plan);
+      expect_more(plan);
+      total += per_stream;
+    end
+    for (int i = n_streams - 3; i >= 0; i--) env.start_stream(stream_ids[i], keys[i]);
+
+    // the late starts, then a commit in the middle of the traffic
+    while (env.now_stime() + START_LEAD_BYTES + 8192 < keys[n_streams - 1]) env.wait_cycles(10);
+    for (int i = n_streams - 1; i >= n_streams - 2; i--) begin
+      tb_report::check(env.now_stime() + START_LEAD_BYTES < keys[i],
+                       "[line_rate] test setup: late start written after its key");
+      env.start_stream(stream_ids[i], keys[i]);
+    end
+    // at exactly line rate the port can take hundreds of periods to fall behind every key
+    full_from = keys[n_streams - 1] + 800 * period;
+    full_to = keys[0] + longint'(per_stream - 20) * period;
+    while (env.now_stime() < full_from) env.wait_cycles(1);
+    idle_from = env.tx_sb.idle_bytes;
+    frames_from = env.tx_sb.matched;
+    env.wait_cycles(int'(40 * period / WORD_BYTES) + $urandom_range(0, 20));
+    idle_cfg = fixed_gap_cfg(128, 1000, 10, 32'h00AB_0000, 3);
+    idle_cfg.word[W_GEN_CTRL][8] = 0;
+    env.program_stream(160, idle_cfg);
+    commit_sched();
+    while (env.now_stime() < full_to) env.wait_cycles(1);
+    idle_to = env.tx_sb.idle_bytes;
+    frames_to = env.tx_sb.matched;
+
+    env.drain(total * 84 / 16 + 20000);
+    env.print_tx_summary();
+    tb_report::check(env.tx_sb.matched == total, $sformatf(
+                     "%0d frames sent, model %0d", env.tx_sb.matched, total));
+    tb_report::check(env.tx_sb.dic_max <= 7, "deficit idle count above 7");
+    $display("[line_rate] %0d streams at line rate: %0d idle bytes over %0d gaps", n_streams,
+             idle_to - idle_from, frames_to - frames_from);
+    tb_report::check(
+        idle_to - idle_from >= 12 * longint'(frames_to - frames_from) - 7 &&
+                     idle_to - idle_from <= 12 * longint'(frames_to - frames_from) + 7,
+        "long-run gap at line rate differs from PORT_IPG by more than the DIC bound");
+    env.wait_cycles(100);
+    tb_report::check(env.tx_mon.frames == total, "frames after the last expected one");
+    env.check_port_counters();
+  endtask
