@@ -84,7 +84,8 @@ Top-level tests
    * - ``reg_smoke``
      - ID, VERSION, reset values, access types, every SLVERR case, the read
        latches, the result window after reset, path resets with an access in
-       the first cycle after each ends
+       the first cycle after each ends, and writes of 0, 1 and 3 to
+       ``TOD_INC_NS``, which get SLVERR and leave it at 2
    * - ``line_rate``
      - One fixed-gap stream, 100,000 frames of 64 bytes at a 12-byte gap
        (seed 1): every start, byte and stamp against the model, the count of
@@ -365,11 +366,46 @@ Top-level tests
        active at the commit (a deliberate test bug, not kept), this test and
        ``sched_cmd_order`` both still passed, so neither is shown to reach
        that race
+   * - ``sched_cmd_bank_race``
+     - 48 trials of a start and a STREAM_COMMIT of one stream written back
+       to back, with ENABLE flipped by the commit, while stream 0 is being
+       released: an idle stream enabled only in the old bank starts at
+       START_KEY with the new length, gap and FIRST_SEQ, one enabled only in
+       the new bank stays idle, and a running stream enabled only in the old
+       bank restarts with the new configuration. The raced stream steps
+       through the table (1 to 255), so that the copy of its row into the new
+       shadow falls at different times after the commit, 0 to 7 stops are
+       queued ahead of the start (the first to every stream in every other
+       round), and the pair moves over stream 0's releases cycle by cycle.
+       A STOP is not raced, because its outcome does not depend on the bank
    * - ``line_rate_mix``
      - Two, four and eight fixed-gap streams of 64-byte frames share the port
        at the 12-byte gap, each keyed on its own column phase of the 84-byte
        frame grid: every start against the model, the idle bytes within 7 of
        12 per gap, the frame count and the port counters
+   * - ``line_rate_pick``
+     - Six (seed 1) or eight (seed 2) fixed-gap streams of 64-byte frames,
+       each keyed every 84 N bytes, fill the port at the 12-byte gap. First
+       keys lie off the 84-byte frame grid by 1 to 83 bytes, two streams start
+       400 periods late, and a commit that changes only an idle stream
+       regenerates every running stream in mid-traffic. Every start against
+       the model, the frame count, and 12 idle bytes per gap within 7 while
+       every stream runs. A period of 76 N bytes would overbook the port by a
+       tenth, since each frame takes 84 bytes of wire
+   * - ``sched_reload_other``
+     - Streams 1 to 255 on absolute keys with periods of 51.2 us, packed 16 to
+       each 200 ns window of the first 3.2 us of a period, beside stream 0,
+       which keys a 64-byte frame every 200 ns at the start of each window
+       (seed 1) or runs at line rate for 15 us around each event (seed 2). A
+       STEP of +32 s (625,000 indices skipped, 20 bits), or of 2^30 s on seed
+       3 (about 2 x 10^13 indices, 45 bits, so that the searches can outlast
+       the lookahead), is followed by a commit that halves the period. Each
+       event lies 9 us into a period, where no key lies within the load's
+       skip limits up to B cycles later or at the commit's release limit. Every frame of stream 0 must start at the column of its model
+       key, compared directly since the scoreboard's port rule would hide a
+       late key on a busy port, and every absolute-time start and skip count
+       is the model's. Periods of 1 us with 255 streams would overbook the
+       port 1.7 times
    * - ``sched_abs_step_all``, ``sched_abs_set_all``,
        ``sched_abs_start_past``, ``sched_abs_commit_all``
      - 256 absolute-time streams at 1 us (seed 1) and 100 ns (seed 2), keyed
@@ -378,10 +414,17 @@ Top-level tests
        start of all 256 with START 10 s in the past, and a commit from 2 us to
        the shorter period. Frames are recorded rather than scored, since the
        launch order of an overbooked port is not predicted. Every stream's
-       sequence runs on without a gap, no frame starts before its key, and
-       the first key after the event, given by the skip count read back, lies
-       at or after T(e) + 2,400 ns and before T(e + B) + 2,400 ns plus the
-       period (R3-2). The launch of the last stream to run again is printed
+       sequence runs on without a gap and no frame starts before its key. The
+       first key after the event is given by the skip count read back. With
+       no index skipped its candidate (START, or the last key plus the period)
+       must lie at or after T(e) plus 2,400 ns at a start and 1,000 ns at a
+       reload. A skip must have been due at some cycle up to T(e + B) and end
+       at the first key at or after that cycle's time plus 2,400 ns (R3-2).
+       After the commit a frame is new when it was not released before the
+       commit: frames keyed within the lookahead at the commit's first
+       possible cycle were, frames keyed past it at the last possible cycle
+       were not, and for a frame in between the launches and the skip count
+       decide. The launch of the last stream to run again is printed
    * - ``sched_abs_skip_sat``
      - Starts 10^10, 2^32 + 5 and 2^32 - 3 periods in the past: the first two
        skip counts read 2^32 - 1, the third is exact, every frame starts at
@@ -395,11 +438,13 @@ Top-level tests
        (R3-8)
    * - ``sched_tod_overbooked``
      - A STEP and a SET forward with a fixed-gap stream keyed every 72 bytes
-       overbooking the port beside eight absolute-time streams, then a STEP
-       with the increment at 0.5 ns: each takes effect no later than 2,600
-       cycles after its write response, and no frame starts before its key
-       except one released before the command that has waited 2,560 cycles
-       (R3-6)
+       overbooking the port beside eight absolute-time streams, at the
+       nominal increment and then at 2 ns, the lowest increment that
+       ``TOD_INC_NS`` takes: each takes effect no later than 2,600 cycles
+       after its write response, and no frame starts before its time-of-day
+       key, frames freed by the 2,560-cycle wait limit included (R3-6). At 2 ns
+       the commands waited about 1,350 cycles, so the limit was not reached
+       and no frame was freed by it
    * - ``sched_timed_near_step``
      - A STEP of +1 us, -10 us or -1 us, or a SET past START or 300 ns before
        it, written 2.2 or 3.6 us before a timed START, when frame 0 is placed
@@ -836,7 +881,8 @@ counted from the Verilator data, because ``get_coverage()`` returns 0 there.
      - Counted when
      - Bound to
    * - ``cg_sched_mode.x_mode_length`` (16 bins)
-     - the generator takes a frame of each mode with each length kind
+     - the generator takes a frame of each mode with each length kind,
+       sampled at the falling edge
      - ``vt_sched_gen``
    * - ``c_timed_start``, ``c_timed_stop``
      - frame 0 of a timed start is generated, a stop time is reached
@@ -948,8 +994,14 @@ Two unit testbenches fail under Verilator and are listed in
   expects in random round 5 of Verilator's random sequence. The simulator's
   seed 1 does not reach that case, and it is not yet diagnosed.
 
-The cover point of an absolute-time stream with stepped lengths is not hit,
-although ``mix_traffic`` programs such streams. The cause is not found.
+The cover point of an absolute-time stream with stepped lengths was not hit,
+although ``mix_traffic`` programs such streams. Their lengths do step: in the
+simulator the generator takes 30 such frames in ``mix_traffic.1``, and every
+length on the wire equals the model's. Verilator counts the cross on a small
+harness, so the cover group now samples at the falling edge instead of at the
+rising edge, where the order of the generator's inputs is the simulator's
+choice. ``make coverage`` has not been run since, and the waiver stays until
+it shows the point hit.
 
 ``cap_match`` on seed 1 draws too few patterns across a receive word for its
 own check under Verilator, so the coverage list runs it on seed 2.
