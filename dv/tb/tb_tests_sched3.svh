@@ -4,8 +4,8 @@
   // keys a frame every 200 ns (seeds 1 and 3). Seed 2 (+LINE_RATE) runs stream 0 at line rate
   // for 15 us around each event instead, away from the packed keys. A STEP of +32 s makes every
   // stream skip 625,000 indices (20 bits), and a commit then halves the period. Seed 3 steps
-  // by 2^30 s (about 2 x 10^13 indices, 45 bits), so that the searches take longer than the
-  // lookahead. Stream 0 must start at its own column throughout, whatever the reloads are doing.
+  // by 2^30 s (about 2 x 10^13 indices, 45 bits), so that the searches may take longer than
+  // the lookahead. Stream 0 must start at its own column throughout, whatever the reloads do.
   //
   // With 255 streams a period of 1 us would overbook the port 1.7 times, so the periods are
   // 51.2 us and 25.6 us. The events sit 9 us into a period, where no key lies within the
