@@ -106,6 +106,9 @@ class tb_tests;
       "sched_tod_wrap": test_sched_tod_wrap();
       "sched_tod_overbooked": test_sched_tod_overbooked();
       "sched_timed_near_step": test_sched_timed_near_step();
+      "sched_reload_other": test_sched_reload_other();
+      "sched_cmd_bank_race": test_sched_cmd_bank_race();
+      "line_rate_pick": test_line_rate_pick();
       default: begin
         tb_tests_an analyzer_tests = new(this);
         tb_tests_rx rx_tests = new(this);
@@ -121,6 +124,7 @@ class tb_tests;
   `include "tb_tests_sched.svh"
   `include "tb_tests_abs.svh"
   `include "tb_tests_sched2.svh"
+  `include "tb_tests_sched3.svh"
 
   // COMMON SETUP
   task setup_traffic(int sig_offset = 0, bit [31:0] first_seq = 0);
@@ -151,6 +155,7 @@ class tb_tests;
   task test_reg_smoke();
     bit [31:0] data;
     bit [ 1:0] resp;
+    bit [31:0] refused_inc_ns[3] = '{0, 1, 3};
 
     // first cycle after the whole-block reset
     fork
@@ -314,6 +319,14 @@ class tb_tests;
     // snapshot of the counters after reset
     for (int i = 0; i < 2 * PC_COUNT; i++)
       env.regs.check_read(REG_PORT_COUNTERS + 20'(4 * i), 0, '1, "counter");
+
+    // TOD_INC_NS takes only 2, so the increment stays within 2 to 3 ns
+    foreach (refused_inc_ns[i]) env.regs.write(REG_TOD_INC_NS, refused_inc_ns[i], RESP_SLVERR);
+    env.regs.check_read(REG_TOD_INC_NS, 2, 32'hFF, "TOD_INC_NS after refused values");
+    env.regs.check_read(REG_TOD_INC_FRAC, 32'h8F5C28F4, '1, "TOD_INC_FRAC after refused values");
+    env.regs.write(REG_TOD_INC_NS, 2);
+    env.regs.check_read(REG_TOD_INC_NS, 2, 32'hFF, "TOD_INC_NS written with 2");
+    check_tod_reads();
   endtask
 
   task check_schedule_time();
