@@ -634,6 +634,11 @@ one stream with its model.
        write in one cycle return the old word, and the two ports never meet
        on one bank
      - bounded, 10 cycles
+   * - ``ram_1r1w.macros_early``
+     - The same with ``EARLY_ADDR`` set, as the analyzers use it
+     - The same properties, with the read enable and both addresses given a
+       cycle ahead of the access
+     - bounded, 10 cycles
    * - ``cap_ring.banks``
      - ``vt_cap_ring`` at full size
      - Frame bytes are always written and share their bank with nothing; a

@@ -1,5 +1,6 @@
 [tasks]
 macros
+macros_early
 
 [options]
 mode bmc
@@ -9,7 +10,8 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang -D VT_ASAP7_MACROS --top ram_1r1w_check ram_macros.sv vt_ram_macro.sv vt_ram_1p.sv vt_ram_1r1w.sv ram_1r1w_check.sv
+macros: read_slang -D VT_ASAP7_MACROS --top ram_1r1w_check ram_macros.sv vt_ram_macro.sv vt_ram_1p.sv vt_ram_1r1w.sv ram_1r1w_check.sv
+macros_early: read_slang -D VT_ASAP7_MACROS -G EARLY_ADDR=1 --top ram_1r1w_check ram_macros.sv vt_ram_macro.sv vt_ram_1p.sv vt_ram_1r1w.sv ram_1r1w_check.sv
 prep -top ram_1r1w_check
 
 [files]

@@ -23,7 +23,6 @@ module vt_an_snap
     input logic [AN_STREAM_W-1:0] i_read_stream,
     input logic i_read_next,  // host read of stage 0 in the next cycle
     input logic [AN_STREAM_W-1:0] i_ram_stream_next,  // its stream, for the RAM alone
-    input logic i_next_track,  // op one stage before write-back
     output logic o_hold,
     output logic o_read_copied,
     output logic o_read_state_valid,
@@ -100,19 +99,19 @@ module vt_an_snap
     end
   end
 
-  vt_an_ram #(
-      .WIDTH(WIDTH),
-      .DEPTH(RX_STREAMS)
+  vt_ram_1r1w #(
+      .WIDTH     (WIDTH),
+      .DEPTH     (RX_STREAMS),
+      .EARLY_ADDR(1'b1)
   ) u_ram (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_read_next (i_rst_n && i_read_next),
-      .i_raddr_next(i_ram_stream_next),
-      .i_write_next(i_next_track),
-      .i_waddr_next(i_next_stream),
-      .i_we        (i_rst_n && snap_we),
-      .i_wdata     (snap_wdata),
-      .o_rdata     (o_read_data)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_rst_n && snap_we),
+      .i_waddr(i_next_stream),
+      .i_wdata(snap_wdata),
+      .i_re   (i_rst_n && i_read_next),
+      .i_raddr(i_ram_stream_next),
+      .o_rdata(o_read_data)
   );
 
   // COPIED FLAG OF THE WRITE-BACK OP

@@ -17,7 +17,7 @@ module vt_an_state
     input  logic    [AN_STREAM_W-1:0] i_read_stream_next,
     output logic    [      WIDTH-1:0] o_read_data,
     // verilator lint_off UNUSEDSIGNAL
-    // Its epochs are checked a cycle later, at write-back.
+    // Only its stream is used, as the write address a cycle ahead.
     input  an_tag_t                   i_next_tag,          // op one stage before write-back
     // verilator lint_on UNUSEDSIGNAL
     input  an_tag_t                   i_write_tag,
@@ -80,19 +80,19 @@ module vt_an_state
     count_epoch_nxt = count_epoch_r + AN_EPOCH_W'(i_count_clear);
   end
 
-  vt_an_ram #(
-      .WIDTH(WIDTH),
-      .DEPTH(RX_STREAMS)
+  vt_ram_1r1w #(
+      .WIDTH     (WIDTH),
+      .DEPTH     (RX_STREAMS),
+      .EARLY_ADDR(1'b1)
   ) u_ram (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_read_next (ram_re_next),
-      .i_raddr_next(i_read_stream_next),
-      .i_write_next(i_next_tag.track),
-      .i_waddr_next(i_next_tag.stream),
-      .i_we        (ram_we),
-      .i_wdata     (i_write_data),
-      .o_rdata     (o_read_data)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (ram_we),
+      .i_waddr(i_next_tag.stream),
+      .i_wdata(i_write_data),
+      .i_re   (ram_re_next),
+      .i_raddr(i_read_stream_next),
+      .o_rdata(o_read_data)
   );
 
   // REGISTERS

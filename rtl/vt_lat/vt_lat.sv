@@ -656,7 +656,6 @@ module vt_lat
       .i_read_stream     (entry_r.index),
       .i_read_next       (entry_nxt.read),
       .i_ram_stream_next (entry_nxt.index),
-      .i_next_track      (stage_tag[WB-1].track),
       .o_hold            (snap_hold),
       .o_read_copied     (read_copied),
       .o_read_state_valid(read_state_valid),

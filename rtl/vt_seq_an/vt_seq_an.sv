@@ -624,7 +624,6 @@ module vt_seq_an
       .i_read_stream     (entry_r.index),
       .i_read_next       (read_in),
       .i_ram_stream_next (ram_stream),
-      .i_next_track      (stage_tag[WB-1].track),
       .o_hold            (snap_hold),
       .o_read_copied     (read_copied),
       .o_read_state_valid(read_state_valid),

@@ -4,7 +4,6 @@ rtl/common/vt_ram_1r1w.sv
 rtl/vt_an_common/vt_an_pkg.sv
 rtl/vt_an_common/vt_an_window.sv
 rtl/vt_an_common/vt_an_forward.sv
-rtl/vt_an_common/vt_an_ram.sv
 rtl/vt_an_common/vt_an_state.sv
 rtl/vt_an_common/vt_an_snap.sv
 rtl/vt_seq_an/vt_seq_an.sv
