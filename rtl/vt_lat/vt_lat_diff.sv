@@ -23,13 +23,25 @@ module vt_lat_diff
 );
 
   // CONSTANTS
-  localparam int STAGES = 2;  // registers from the record to the outputs
   localparam int SEC_MAX = 4;  // seconds difference of a valid latency
 
   localparam logic [SIG_SID_W-1:0] STREAM_LIMIT = SIG_SID_W'(RX_STREAMS);
   localparam logic [SEC_W-1:0] SEC_LIMIT = SEC_MAX;
 
   // TYPES
+  typedef struct packed {
+    logic                   track;
+    logic                   read;
+    logic                   hist;
+    logic [AN_STREAM_W-1:0] index;
+    logic [AN_WORD_W-1:0]   word;
+    logic [SEC_W-1:0]       rx_sec;
+    logic [NS_W-1:0]        rx_ns;
+    logic [SEC_W-1:0]       tx_sec;
+    logic [NS_W-1:0]        tx_ns;
+    logic [RX_FRAC_W-1:0]   frac;
+  } stamp_op_t;
+
   typedef struct packed {
     logic                   track;
     logic                   read;
@@ -55,36 +67,53 @@ module vt_lat_diff
     return value;
   endfunction
 
-  pre_op_t pre_r  [  1:STAGES];
-  pre_op_t pre_nxt[0:STAGES-1];
+  stamp_op_t stamp_r;
+  stamp_op_t stamp_nxt;
+  pre_op_t   pre_r;
+  pre_op_t   pre_nxt;
 
-  // DIFFERENCES
+  // STAMPS
+  // The record is registered as it arrives, because its stamps reach the
+  // port late in the cycle and the differences left the first register
+  // short of the clock.
   always_comb begin
-    pre_op_t pre;
-
-    pre = '0;
-    pre.track = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
-    pre.read = i_read;
-    pre.hist = i_read_hist;
-    pre.index = i_read ? i_read_stream : i_rec.stream[AN_STREAM_W-1:0];
-    pre.word = i_read_word;
-    pre.sec_diff = i_rec.rx_ts.sec - i_rec.tx_ts.sec;
-    pre.ns_diff = {1'b0, i_rec.rx_ts.ns} - {1'b0, i_rec.tx_ts.ns};
-    pre.ns_ok = i_rec.tx_ts.ns < NS_PER_SEC;
-    pre.frac = i_rec.rx_ts.frac;
-    pre_nxt[0] = pre;
+    stamp_nxt = '0;
+    stamp_nxt.track = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
+    stamp_nxt.read = i_read;
+    stamp_nxt.hist = i_read_hist;
+    stamp_nxt.index = i_read ? i_read_stream : i_rec.stream[AN_STREAM_W-1:0];
+    stamp_nxt.word = i_read_word;
+    stamp_nxt.rx_sec = i_rec.rx_ts.sec;
+    stamp_nxt.rx_ns = i_rec.rx_ts.ns;
+    stamp_nxt.tx_sec = i_rec.tx_ts.sec;
+    stamp_nxt.tx_ns = i_rec.tx_ts.ns;
+    stamp_nxt.frac = i_rec.rx_ts.frac;
   end
 
-  // NANOSECOND BORROW
+  // DIFFERENCES WITH THE NANOSECOND BORROW
+  // Both outcomes of the borrow are formed side by side, and the sign of the
+  // plain nanosecond difference picks one.
   always_comb begin
-    pre_op_t pre;
+    logic [NS_W:0] ns_plain;
+    logic [NS_W:0] ns_wrapped;
+    logic [SEC_W-1:0] sec_plain;
+    logic [SEC_W-1:0] sec_borrowed;
 
-    pre = pre_r[1];
-    if (pre.ns_diff[NS_W]) begin
-      pre.ns_diff  = pre.ns_diff + {1'b0, NS_PER_SEC};
-      pre.sec_diff = pre.sec_diff - 1'b1;
-    end
-    pre_nxt[1] = pre;
+    ns_plain = {1'b0, stamp_r.rx_ns} - {1'b0, stamp_r.tx_ns};
+    ns_wrapped = {1'b0, stamp_r.rx_ns} + {1'b0, NS_PER_SEC} - {1'b0, stamp_r.tx_ns};
+    sec_plain = stamp_r.rx_sec - stamp_r.tx_sec;
+    sec_borrowed = stamp_r.rx_sec + ~stamp_r.tx_sec;
+
+    pre_nxt = '0;
+    pre_nxt.track = stamp_r.track;
+    pre_nxt.read = stamp_r.read;
+    pre_nxt.hist = stamp_r.hist;
+    pre_nxt.index = stamp_r.index;
+    pre_nxt.word = stamp_r.word;
+    pre_nxt.sec_diff = ns_plain[NS_W] ? sec_borrowed : sec_plain;
+    pre_nxt.ns_diff = ns_plain[NS_W] ? ns_wrapped : ns_plain;
+    pre_nxt.ns_ok = stamp_r.tx_ns < NS_PER_SEC;
+    pre_nxt.frac = stamp_r.frac;
   end
 
   // SECONDS TO NANOSECONDS AND RANGE
@@ -94,30 +123,38 @@ module vt_lat_diff
     logic [NS_W:0] lat_ns;
     logic sec_ok;
 
-    sec_ok = (pre_r[STAGES].sec_diff <= SEC_LIMIT);
-    lat_ns = {1'b0, sec_to_ns(pre_r[STAGES].sec_diff[2:0])} +
-        {1'b0, pre_r[STAGES].ns_diff[NS_W-1:0]};
+    sec_ok = (pre_r.sec_diff <= SEC_LIMIT);
+    lat_ns = {1'b0, sec_to_ns(pre_r.sec_diff[2:0])} + {1'b0, pre_r.ns_diff[NS_W-1:0]};
 
-    o_track = pre_r[STAGES].track;
-    o_read = pre_r[STAGES].read;
-    o_hist = pre_r[STAGES].hist;
-    o_index = pre_r[STAGES].index;
-    o_word = pre_r[STAGES].word;
-    o_lat_ok = pre_r[STAGES].ns_ok && sec_ok && !lat_ns[NS_W];
-    o_lat = {lat_ns[NS_W-1:0], pre_r[STAGES].frac};
+    o_track = pre_r.track;
+    o_read = pre_r.read;
+    o_hist = pre_r.hist;
+    o_index = pre_r.index;
+    o_word = pre_r.word;
+    o_lat_ok = pre_r.ns_ok && sec_ok && !lat_ns[NS_W];
+    o_lat = {lat_ns[NS_W-1:0], pre_r.frac};
   end
 
   // REGISTERS
   always_ff @(posedge i_clk) begin
-    for (int j = 1; j <= STAGES; j++) begin
-      pre_r[j] <= pre_nxt[j-1];
-    end
+    stamp_r <= stamp_nxt;
+    pre_r   <= pre_nxt;
     if (!i_rst_n) begin
-      for (int j = 1; j <= STAGES; j++) begin
-        pre_r[j].track <= 1'b0;
-        pre_r[j].read  <= 1'b0;
-      end
+      stamp_r.track <= 1'b0;
+      stamp_r.read  <= 1'b0;
+      pre_r.track   <= 1'b0;
+      pre_r.read    <= 1'b0;
     end
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(stamp_r.track && stamp_r.read))
+  else $error("vt_lat_diff: record and read in one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pre_r.track && pre_r.ns_ok |-> !pre_r.ns_diff[NS_W])
+  else $error("vt_lat_diff: nanoseconds difference left negative");
+`endif
 
 endmodule
