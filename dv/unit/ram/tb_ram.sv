@@ -1,8 +1,9 @@
 // Random reads and writes on the RAM wrappers, checked against an array model.
 module tb_ram_lane #(
-    parameter int WIDTH = 32,
-    parameter int DEPTH = 64,
-    parameter int OPS   = 20000
+    parameter int WIDTH      = 32,
+    parameter int DEPTH      = 64,
+    parameter int OPS        = 20000,
+    parameter bit EARLY_ADDR = 1'b0
 ) (
     input  logic clk,
     output logic done,
@@ -24,15 +25,45 @@ module tb_ram_lane #(
   logic [ WIDTH-1:0] p_wdata;
   logic [ WIDTH-1:0] p_rdata;
 
+  // ACCESS CYCLE
+  // With early addresses the RAM gets the read enable and both addresses as
+  // drawn, and the write enable and data a cycle later, when the access
+  // happens. The model and the checks follow the access.
+  logic              access_we;
+  logic [ADDR_W-1:0] access_waddr;
+  logic [ WIDTH-1:0] access_wdata;
+  logic              access_re;
+  logic [ADDR_W-1:0] access_raddr;
+  logic              we_r = 1'b0;
+  logic [ADDR_W-1:0] waddr_r;
+  logic [ WIDTH-1:0] wdata_r;
+  logic              re_r = 1'b0;
+  logic [ADDR_W-1:0] raddr_r;
+
+  always @(posedge clk) begin
+    we_r    <= we;
+    waddr_r <= waddr;
+    wdata_r <= wdata;
+    re_r    <= re;
+    raddr_r <= raddr;
+  end
+
+  assign access_we    = EARLY_ADDR ? we_r : we;
+  assign access_waddr = EARLY_ADDR ? waddr_r : waddr;
+  assign access_wdata = EARLY_ADDR ? wdata_r : wdata;
+  assign access_re    = EARLY_ADDR ? re_r : re;
+  assign access_raddr = EARLY_ADDR ? raddr_r : raddr;
+
   vt_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .WIDTH     (WIDTH),
+      .DEPTH     (DEPTH),
+      .EARLY_ADDR(EARLY_ADDR)
   ) u_1r1w (
       .i_clk  (clk),
       .i_rst_n(rst_n),
-      .i_we   (we),
+      .i_we   (access_we),
       .i_waddr(waddr),
-      .i_wdata(wdata),
+      .i_wdata(access_wdata),
       .i_re   (re),
       .i_raddr(raddr),
       .o_rdata(rdata)
@@ -80,12 +111,12 @@ module tb_ram_lane #(
       errors++;
       $error("%m: 1p read %h, expected %h", p_rdata, p_read_want);
     end
-    read_due <= re;
-    read_want <= model[raddr];
+    read_due <= access_re;
+    read_want <= model[access_raddr];
     p_read_due <= p_en && !p_we;
     p_read_want <= p_model[p_addr];
-    if (re && we && raddr == waddr) collisions++;
-    if (we) model[waddr] <= wdata;
+    if (access_re && access_we && access_raddr == access_waddr) collisions++;
+    if (access_we) model[access_waddr] <= access_wdata;
     if (p_en && p_we) p_model[p_addr] <= p_wdata;
   end
 
@@ -94,10 +125,21 @@ module tb_ram_lane #(
   // The macro form puts the read and the write on two one-port banks. A read
   // and a write on one bank in one cycle lose the read, which the data check
   // only sees when the lost word is read back, so flag the conflict itself.
-  if (WIDTH * DEPTH > 4096) begin : g_banks
+  if ((WIDTH * DEPTH > 4096) && EARLY_ADDR) begin : g_banks_early
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       always @(posedge clk) begin
-        if (u_1r1w.g_lvt.g_bank[bank].read_here && u_1r1w.g_lvt.g_bank[bank].write_here) begin
+        if (u_1r1w.g_lvt.g_pins_early.g_bank[bank].read_here &&
+            u_1r1w.g_lvt.g_pins_early.g_bank[bank].write_here) begin
+          errors++;
+          $error("%m: read and write on bank %0d in one cycle", bank);
+        end
+      end
+    end
+  end else if (WIDTH * DEPTH > 4096) begin : g_banks
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      always @(posedge clk) begin
+        if (u_1r1w.g_lvt.g_pins_now.g_bank[bank].read_here &&
+            u_1r1w.g_lvt.g_pins_now.g_bank[bank].write_here) begin
           errors++;
           $error("%m: read and write on bank %0d in one cycle", bank);
         end
@@ -134,6 +176,9 @@ module tb_ram_lane #(
     raddr = ADDR_W'(1);
     @(negedge clk);
     re = 1'b0;
+    if (EARLY_ADDR) begin
+      @(negedge clk);
+    end
     if (rdata !== model[1]) begin
       errors++;
       $error("%m: word written beside a read of an unwritten address reads %h, expected %h", rdata,
@@ -169,7 +214,7 @@ module tb_ram_lane #(
     we   = 1'b0;
     re   = 1'b0;
     p_en = 1'b0;
-    repeat (2) @(negedge clk);
+    repeat (3) @(negedge clk);
     if (collisions < OPS / 20) begin
       errors++;
       $error("%m: only %0d read-write collisions", collisions);
@@ -184,8 +229,8 @@ endmodule
 module tb_ram;
 
   logic clk;
-  logic done  [3];
-  int   errors[3];
+  logic done  [5];
+  int   errors[5];
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -217,9 +262,30 @@ module tb_ram;
       .errors(errors[2])
   );
 
+  // The analyzers' state RAM shape, with the addresses a cycle early
+  tb_ram_lane #(
+      .WIDTH     (72),
+      .DEPTH     (1024),
+      .EARLY_ADDR(1'b1)
+  ) u_lane_early (
+      .clk   (clk),
+      .done  (done[3]),
+      .errors(errors[3])
+  );
+
+  tb_ram_lane #(
+      .WIDTH     (32),
+      .DEPTH     (64),
+      .EARLY_ADDR(1'b1)
+  ) u_lane_early_small (
+      .clk   (clk),
+      .done  (done[4]),
+      .errors(errors[4])
+  );
+
   initial begin
-    wait (done[0] && done[1] && done[2]);
-    if (errors[0] + errors[1] + errors[2] != 0) $fatal(1, "tb_ram FAILED");
+    wait (done[0] && done[1] && done[2] && done[3] && done[4]);
+    if (errors[0] + errors[1] + errors[2] + errors[3] + errors[4] != 0) $fatal(1, "tb_ram FAILED");
 `ifdef VT_ASAP7_MACROS
     $display("tb_ram PASSED (macro form)");
 `else
