@@ -48,8 +48,13 @@ module vt_lat_diff
     logic                   hist;
     logic [AN_STREAM_W-1:0] index;
     logic [AN_WORD_W-1:0]   word;
-    logic [SEC_W-1:0]       sec_diff;
-    logic [NS_W:0]          ns_diff;
+    logic                   borrow;           // receive nanoseconds below transmit
+    logic [NS_W:0]          ns_plain;
+    logic [NS_W:0]          ns_wrapped;       // the same plus 10^9
+    logic                   sec_plain_ok;
+    logic [2:0]             sec_plain;
+    logic                   sec_borrowed_ok;
+    logic [2:0]             sec_borrowed;     // the same less one
     logic                   ns_ok;
     logic [RX_FRAC_W-1:0]   frac;
   } pre_op_t;
@@ -90,17 +95,13 @@ module vt_lat_diff
     stamp_nxt.frac = i_rec.rx_ts.frac;
   end
 
-  // DIFFERENCES WITH THE NANOSECOND BORROW
-  // Both outcomes of the borrow are formed side by side, and the sign of the
-  // plain nanosecond difference picks one.
+  // DIFFERENCES
+  // Both outcomes of the nanosecond borrow are formed side by side and
+  // picked in the next stage, which keeps the select off the carry chains.
   always_comb begin
-    logic [NS_W:0] ns_plain;
-    logic [NS_W:0] ns_wrapped;
     logic [SEC_W-1:0] sec_plain;
     logic [SEC_W-1:0] sec_borrowed;
 
-    ns_plain = {1'b0, stamp_r.rx_ns} - {1'b0, stamp_r.tx_ns};
-    ns_wrapped = {1'b0, stamp_r.rx_ns} + {1'b0, NS_PER_SEC} - {1'b0, stamp_r.tx_ns};
     sec_plain = stamp_r.rx_sec - stamp_r.tx_sec;
     sec_borrowed = stamp_r.rx_sec + ~stamp_r.tx_sec;
 
@@ -110,8 +111,13 @@ module vt_lat_diff
     pre_nxt.hist = stamp_r.hist;
     pre_nxt.index = stamp_r.index;
     pre_nxt.word = stamp_r.word;
-    pre_nxt.sec_diff = ns_plain[NS_W] ? sec_borrowed : sec_plain;
-    pre_nxt.ns_diff = ns_plain[NS_W] ? ns_wrapped : ns_plain;
+    pre_nxt.ns_plain = {1'b0, stamp_r.rx_ns} - {1'b0, stamp_r.tx_ns};
+    pre_nxt.ns_wrapped = {1'b0, stamp_r.rx_ns} + {1'b0, NS_PER_SEC} - {1'b0, stamp_r.tx_ns};
+    pre_nxt.borrow = pre_nxt.ns_plain[NS_W];
+    pre_nxt.sec_plain_ok = (sec_plain <= SEC_LIMIT);
+    pre_nxt.sec_plain = sec_plain[2:0];
+    pre_nxt.sec_borrowed_ok = (sec_borrowed <= SEC_LIMIT);
+    pre_nxt.sec_borrowed = sec_borrowed[2:0];
     pre_nxt.ns_ok = stamp_r.tx_ns < NS_PER_SEC;
     pre_nxt.frac = stamp_r.frac;
   end
@@ -121,10 +127,14 @@ module vt_lat_diff
   // has a seconds difference of 0 to SEC_MAX and the table covers it.
   always_comb begin
     logic [NS_W:0] lat_ns;
+    logic [NS_W-1:0] ns_diff;
+    logic [2:0] sec_diff;
     logic sec_ok;
 
-    sec_ok = (pre_r.sec_diff <= SEC_LIMIT);
-    lat_ns = {1'b0, sec_to_ns(pre_r.sec_diff[2:0])} + {1'b0, pre_r.ns_diff[NS_W-1:0]};
+    ns_diff = pre_r.borrow ? pre_r.ns_wrapped[NS_W-1:0] : pre_r.ns_plain[NS_W-1:0];
+    sec_diff = pre_r.borrow ? pre_r.sec_borrowed : pre_r.sec_plain;
+    sec_ok = pre_r.borrow ? pre_r.sec_borrowed_ok : pre_r.sec_plain_ok;
+    lat_ns = {1'b0, sec_to_ns(sec_diff)} + {1'b0, ns_diff};
 
     o_track = pre_r.track;
     o_read = pre_r.read;
@@ -153,7 +163,7 @@ module vt_lat_diff
   else $error("vt_lat_diff: record and read in one cycle");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pre_r.track && pre_r.ns_ok |-> !pre_r.ns_diff[NS_W])
+      pre_r.track && pre_r.ns_ok && pre_r.borrow |-> !pre_r.ns_wrapped[NS_W])
   else $error("vt_lat_diff: nanoseconds difference left negative");
 `endif
 
