@@ -203,6 +203,15 @@ and fixed.
      - High
      - The live-value table is reset.
      - ``unit_ram_macros``, ``top_latency.2``
+   * - With the addresses a cycle early, a write in the first cycle after a
+       reset went to bank 0 while its address had been set up on bank 1,
+       because the write-bank register was reset and the bank address
+       registers were not. The analyzers never write in that cycle, because
+       reset clears every op in flight.
+     - Low
+     - The write-bank register is not reset, so it always names the bank
+       that holds the write address.
+     - ``ram_1r1w.macros_early`` (``make formal``)
    * - The scheduler's command queue showed ready while in reset.
      - Low
      - Ready is held low in reset.
