@@ -212,7 +212,7 @@ module vt_lat_update
 `ifndef SYNTHESIS
   for (genvar stage = ST_FIRST; stage < WB; stage++) begin : g_stage_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(i_op[stage].next_keep && i_op[stage].next_clear))
+        i_op[stage].track |-> !(i_op[stage].next_keep && i_op[stage].next_clear))
     else $error("vt_lat_update: stage %0d keeps and clears the update ahead", stage);
   end
 

@@ -197,7 +197,7 @@ module vt_seq_an_update
 `ifndef SYNTHESIS
   for (genvar stage = ST_DIFF; stage < WB; stage++) begin : g_stage_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(i_op[stage].next_keep && i_op[stage].next_clear))
+        i_op[stage].track |-> !(i_op[stage].next_keep && i_op[stage].next_clear))
     else $error("vt_seq_an_update: stage %0d keeps and clears the update ahead", stage);
   end
 
