@@ -3,7 +3,7 @@ records2
 
 [options]
 mode bmc
-depth 20
+depth 22
 
 [engines]
 smtbmc bitwuzla
