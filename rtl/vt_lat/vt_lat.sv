@@ -314,6 +314,13 @@ module vt_lat
       ram_we && ({work_r[WB].count_high, work_r[WB].count_low} != '0) |->
       (work_r[WB].lat_min <= work_r[WB].lat_max))
   else $error("vt_lat: latency minimum above maximum");
+
+  // One record a cycle, none lost: each tracked record reaches write-back
+  // PRE_N + WB cycles after it arrives
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_rec_valid && i_rec.sig_ok && (i_rec.stream < SIG_SID_W'(RX_STREAMS))) |->
+      ##(PRE_N + WB) op_r[WB].track)
+  else $error("vt_lat: record lost before write-back");
 `endif
 
 endmodule
