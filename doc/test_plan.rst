@@ -582,8 +582,9 @@ or the unit's own parameters, never a changed copy of the RTL.
 Every proved property is also a concurrent assertion in the unit's assertion
 section, so the unit and top-level tests check it in the simulator at full
 size. The FIFO and RAM order properties use local variables there. The
-analyzer's comparison of two copies has no form inside one module, so in the
-simulator ``vt_seq_an`` asserts only that every record gives its verdict four
+analyzers' comparison of two copies has no form inside one module, so in the
+simulator ``vt_seq_an`` asserts only that every record gives its verdict five
+cycles later and ``vt_lat`` that every tracked record reaches write-back ten
 cycles later, and the ``analyzer`` testbench compares back-to-back records of
 one stream with its model.
 
@@ -651,7 +652,17 @@ one stream with its model.
        verdicts, in order, and the same state row as the same records 8
        cycles apart, which leaves nothing to forward; every record gives one
        verdict
-     - bounded, 20 cycles
+     - bounded, 22 cycles
+   * - ``lat_rmw.records2``
+     - ``vt_lat`` with 2 receive streams, two copies, free stamps and
+       histogram edges, receive seconds equal to the transmit seconds or one
+       more
+     - Two records of one stream in consecutive cycles leave the same state
+       row (counts, minimum, maximum, sums, delay variation and bins) as the
+       same records 8 cycles apart; every tracked record reaches write-back
+       ten cycles after it arrives, and the count plus the range errors
+       equals the records with a valid signature
+     - bounded, 24 cycles
 
 All ten tasks pass (``make formal``). The run took 320 s of wall-clock time
 on 8 cores that other jobs were also using, with the longest tasks
@@ -676,9 +687,21 @@ The same queue proof with 8 entries (``-D VT_TX_STREAMS=4``) also closes
 by k-induction, but took about 11 minutes on a shared machine, so it is left
 out of ``make formal`` and was run by hand.
 
+The final comparison of ``an_seq.records2`` is made in step 20 of the
+bounded run. Until this release the task ran to a depth of 20, which covers
+steps 0 to 19, so only its verdict checks were proved. It now runs to a depth
+of 22.
+
+The RAM, sequence analyzer and latency unit proofs were run again for this
+release, each task alone with ``sby`` on a machine loaded by other jobs, and
+all four pass: ``ram_1r1w.macros`` and ``ram_1r1w.macros_early`` in about 2
+minutes each, ``an_seq.records2`` in 13 minutes and ``lat_rmw.records2`` in
+16 minutes, of which 9 went to reading the design. The other tasks were not
+run again.
+
 Not proved formally: the capture record stage's pointers with the pre- and
-post-trigger depths (``vt_cap_rec``), the latency analyzer's read-modify-write
-(``vt_lat``), and more than two back-to-back records of one stream, which
+post-trigger depths (``vt_cap_rec``), host reads, clears and snapshots in the
+analyzers, and more than two back-to-back records of one stream, which
 forward from deeper stages. These rely on the ``cap`` and ``analyzer`` unit
 testbenches.
 
