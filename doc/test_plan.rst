@@ -664,8 +664,10 @@ one stream with its model.
        equals the records with a valid signature
      - bounded, 24 cycles
 
-All ten tasks pass (``make formal``). The run took 320 s of wall-clock time
-on 8 cores that other jobs were also using, with the longest tasks
+The last full run of ``make formal``, before this release added
+``ram_1r1w.macros_early`` and ``lat_rmw.records2``, passed all ten tasks it
+had. It took 320 s of wall-clock time on 8 cores that other jobs were also
+using, with the longest tasks
 ``an_seq.records2`` (313 s), ``sched_queue.streams2`` (304 s) and
 ``ram_1r1w.macros`` (183 s).
 
