@@ -662,7 +662,7 @@ one stream with its model.
        same records 8 cycles apart; every tracked record reaches write-back
        ten cycles after it arrives, and the count plus the range errors
        equals the records with a valid signature
-     - bounded, 24 cycles
+     - bounded, 26 cycles
 
 The last full run of ``make formal``, before this release added
 ``ram_1r1w.macros_early`` and ``lat_rmw.records2``, passed all ten tasks it
@@ -689,17 +689,19 @@ The same queue proof with 8 entries (``-D VT_TX_STREAMS=4``) also closes
 by k-induction, but took about 11 minutes on a shared machine, so it is left
 out of ``make formal`` and was run by hand.
 
-The final comparison of ``an_seq.records2`` is made in step 20 of the
-bounded run. Until this release the task ran to a depth of 20, which covers
-steps 0 to 19, so only its verdict checks were proved. It now runs to a depth
-of 22.
+An assertion inside a clocked block is checked a step after the values it
+reads, so a check on the values of step n needs a depth of n + 2. The final
+comparison of ``an_seq.records2`` reads step 20. Until this release the task
+ran to a depth of 20, so only its verdict checks were proved. It now runs to a
+depth of 22, and ``lat_rmw.records2``, whose comparison reads step 23, to 26.
 
 The RAM, sequence analyzer and latency unit proofs were run again for this
 release, each task alone with ``sby`` on a machine loaded by other jobs, and
 all four pass: ``ram_1r1w.macros`` and ``ram_1r1w.macros_early`` in about 2
-minutes each, ``an_seq.records2`` in 13 minutes and ``lat_rmw.records2`` in
-16 minutes, of which 9 went to reading the design. The other tasks were not
-run again.
+minutes each, ``an_seq.records2`` in 13 minutes and ``lat_rmw.records2`` in 3
+minutes. The other tasks were not run again. A copy of the RTL whose
+forwarding match never hits fails ``lat_rmw.records2`` on the comparison of
+the two state rows.
 
 Not proved formally: the capture record stage's pointers with the pre- and
 post-trigger depths (``vt_cap_rec``), host reads, clears and snapshots in the

@@ -3,7 +3,7 @@ records2
 
 [options]
 mode bmc
-depth 24
+depth 26
 
 [engines]
 smtbmc bitwuzla

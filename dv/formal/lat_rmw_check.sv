@@ -150,11 +150,17 @@ module lat_rmw_check
         assert (u_burst.op_r[WB].track);
       end
 
-      // both copies end alike, with every record counted once
+      // both copies end alike, with every record counted once; a row that
+      // no record has written holds no defined value
       if (int'(cycle_r) == LAST) begin
         assert (u_burst.u_state.o_state_valid == u_spaced.u_state.o_state_valid);
-        assert (burst_row == spaced_row);
-        assert ((32'(burst_row.count_low) + 32'(burst_row.range_err)) == 32'($countones(sig_ok_r)));
+        assert (u_burst.u_state.o_state_valid[0] == (sig_ok_r != '0));
+        if (u_burst.u_state.o_state_valid[0]) begin
+          assert (burst_row == spaced_row);
+          assert ((32'(burst_row.count_low) + 32'(burst_row.range_err)) == 32'($countones(
+              sig_ok_r
+          )));
+        end
       end
     end
   end
