@@ -628,8 +628,9 @@ or the unit's own parameters, never a changed copy of the RTL.
 Every proved property is also a concurrent assertion in the unit's assertion
 section, so the unit and top-level tests check it in the simulator at full
 size. The FIFO and RAM order properties use local variables there. The
-analyzer's comparison of two copies has no form inside one module, so in the
-simulator ``vt_seq_an`` asserts only that every record gives its verdict four
+analyzers' comparison of two copies has no form inside one module, so in the
+simulator ``vt_seq_an`` asserts only that every record gives its verdict five
+cycles later and ``vt_lat`` that every tracked record reaches write-back ten
 cycles later, and the ``analyzer`` testbench compares back-to-back records of
 one stream with its model.
 
@@ -680,6 +681,11 @@ one stream with its model.
        write in one cycle return the old word, and the two ports never meet
        on one bank
      - bounded, 10 cycles
+   * - ``ram_1r1w.macros_early``
+     - The same with ``EARLY_ADDR`` set, as the analyzers use it
+     - The same properties, with the read enable and both addresses given a
+       cycle ahead of the access
+     - bounded, 10 cycles
    * - ``cap_ring.banks``
      - ``vt_cap_ring`` at full size
      - Frame bytes are always written and share their bank with nothing; a
@@ -706,15 +712,25 @@ one stream with its model.
        verdicts, in order, and the same state row as the same records 8
        cycles apart, which leaves nothing to forward; every record gives one
        verdict
-     - bounded, 20 cycles
+     - bounded, 22 cycles
+   * - ``lat_rmw.records2``
+     - ``vt_lat`` with 2 receive streams, two copies, free stamps and
+       histogram edges, receive seconds equal to the transmit seconds or one
+       more
+     - Two records of one stream in consecutive cycles leave the same state
+       row (counts, minimum, maximum, sums, delay variation and bins) as the
+       same records 8 cycles apart; every tracked record reaches write-back
+       ten cycles after it arrives, and the count plus the range errors
+       equals the records with a valid signature
+     - bounded, 26 cycles
 
-The ten tasks other than ``cap_rec.depths`` passed in the last full run of
-``make formal``, which took 320 s of wall-clock time on 8 cores that other
-jobs were also using, with the longest tasks ``an_seq.records2`` (313 s),
+The last full run of ``make formal``, before ``cap_rec.depths``,
+``ram_1r1w.macros_early`` and ``lat_rmw.records2`` were added, passed all ten
+tasks it had. It took 320 s of wall-clock time on 8 cores that other jobs
+were also using, with the longest tasks ``an_seq.records2`` (313 s),
 ``sched_queue.streams2`` (304 s) and ``ram_1r1w.macros`` (183 s).
-``cap_rec.depths`` was added later and run alone with ``sby``. It passed in
-600 s on the same shared machine, most of it in the last four cycles, so it
-is the longest task and the one nearest the time limit.
+``cap_rec.depths`` was run alone with ``sby``. It passed in 600 s on the same
+shared machine, most of it in the last four cycles.
 
 The capture proof was checked against two planted faults, each in a copy of
 the RTL: the first record looked up one place late (caught at cycle 13) and
@@ -742,12 +758,25 @@ The same queue proof with 8 entries (``-D VT_TX_STREAMS=4``) also closes
 by k-induction, but took about 11 minutes on a shared machine, so it is left
 out of ``make formal`` and was run by hand.
 
-Not proved formally: the latency analyzer's read-modify-write (``vt_lat``),
-and more than two back-to-back records of one stream, which forward from
-deeper stages. These rely on the ``analyzer`` unit testbench. The capture
-proof covers the record stage alone, with one record a word. Several
-records ending in one word, and the frame bytes that the front end writes
-for records still in flight after the stop (the last 4 KiB of the ring), are
+An assertion inside a clocked block is checked a step after the values it
+reads, so a check on the values of step n needs a depth of n + 2. The final
+comparison of ``an_seq.records2`` reads step 20. Until this release the task
+ran to a depth of 20, so only its verdict checks were proved. It now runs to a
+depth of 22, and ``lat_rmw.records2``, whose comparison reads step 23, to 26.
+
+The RAM, sequence analyzer and latency unit proofs were run again for this
+release, each task alone with ``sby`` on a machine loaded by other jobs, and
+all four pass: ``ram_1r1w.macros`` and ``ram_1r1w.macros_early`` in about 2
+minutes each, ``an_seq.records2`` in 13 minutes and ``lat_rmw.records2`` in 3
+minutes. A copy of the RTL whose forwarding match never hits fails
+``lat_rmw.records2`` on the comparison of the two state rows.
+
+Not proved formally: host reads, clears and snapshots in the analyzers, and
+more than two back-to-back records of one stream, which forward from deeper
+stages. These rely on the ``analyzer`` unit testbench. The capture proof
+covers the record stage alone, with one record a word. Several records
+ending in one word, and the frame bytes that the front end writes for
+records still in flight after the stop (the last 4 KiB of the ring), are
 left to the ``cap`` tests.
 
 In the simulator, ``vt_cap_rec`` checks the first position against a shadow
