@@ -3,7 +3,8 @@
 TOP := vt_engine
 RTL_F := rtl/vt_engine.f
 BUILD ?= build
-JOBS ?= $(shell nproc)
+NPROC := $(shell nproc)
+JOBS ?= $(NPROC)
 
 include tools/tools.mk
 include tools/synth.mk
@@ -23,17 +24,28 @@ MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)
 RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS)) \
   $(addprefix $(BUILD)/results/pcap_,$(PCAP_TEST)) $(BUILD)/results/templates
 
-.PHONY: all lint test elab clean tests_run synth synth_units pnr mutants formal coverage coverage_run
+CHECKS := lint elab test coverage formal mutants
+TIMES := $(BUILD)/times.txt
 
-all: lint elab test coverage formal mutants
+.PHONY: all clean tests_run synth synth_units pnr coverage_run $(CHECKS) $(CHECKS:%=%_check)
+
+# Every check runs even when an earlier one fails, and the table of their
+# wall and CPU seconds closes the run.
+all:
+	@rm -f $(TIMES)
+	@status=0; for check in $(CHECKS); do $(MAKE) --no-print-directory $$check || status=1; done; \
+	  dv/bin/time_table $(TIMES) $(NPROC) $(JOBS); exit $$status
+
+$(CHECKS):
+	@dv/bin/timed $(TIMES) $@ $(MAKE) --no-print-directory $@_check
 
 # LINT
-lint:
+lint_check:
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F)
 	slang --top $(TOP) -f $(RTL_F)
 
 # ELABORATION CHECK
-elab:
+elab_check:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB_CHECK) > $(BUILD)/elab/elab.log 2>&1; rc=$$?; cat $(BUILD)/elab/elab.log; \
 	  if [ $$rc -ne 0 ] || grep -q '^ERROR' $(BUILD)/elab/elab.log; then echo "elab: FAILED"; exit 1; fi; \
@@ -43,7 +55,7 @@ elab:
 	  echo "elab with macros: passed"
 
 # TESTS
-test:
+test_check:
 	@rm -rf $(BUILD)/results
 	@$(MAKE) --no-print-directory -k -j$(JOBS) tests_run || true
 	@dv/bin/summarize $(BUILD)/results "$(KNOWN_FAIL)" $(RESULTS)
@@ -83,7 +95,7 @@ $(BUILD)/results/templates:
 
 # FORMAL
 # SymbiYosys proofs at small sizes from dv/formal, run in parallel.
-formal:
+formal_check:
 	dv/formal/run_formal $(BUILD)/formal $(JOBS)
 
 # COVERAGE
@@ -102,7 +114,7 @@ VERILATOR_COV := verilator --binary --timing --assert --coverage-line --coverage
   -CFLAGS -O1 -LDFLAGS -lz -j $(JOBS)
 
 # A run is repeated when its testbench is rebuilt or when it did not pass.
-coverage:
+coverage_check:
 	@for result in $(wildcard $(COV)/results/*); do grep -qx pass $$result || rm -f $$result; done
 	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage_run || true
 	@dv/bin/summarize $(COV)/results "$(COV_KNOWN_FAIL)" $(COV_RESULTS); runs=$$?; \
@@ -146,7 +158,7 @@ MUTANT_TABLE := dv/mutants/table.tsv
 MUTANT_PROOF_ROWS := 16 18 27
 MUTANT_CUT_ROWS := 24
 
-mutants:
+mutants_check:
 	@test -f $(MUTANT_TABLE) || { echo "mutants: no table $(MUTANT_TABLE)"; exit 1; }
 	dv/mutants/proofs/regs_read_order $(BUILD)/proofs/regs_read_order
 	dv/mutants/proofs/rx_dec_delin.sh
