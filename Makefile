@@ -21,13 +21,16 @@ PCAP_TEST := all_streams.1 fbld_streams.1 fbld_streams.2 sched_mixed.1 sched_mix
 # The RAM wrappers mapped to the PDK's macros, with behavioural macro models.
 MACRO_MODELS := dv/unit/ram_macros/asap7_ram_models.sv
 MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)
-RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS)) \
-  $(addprefix $(BUILD)/results/pcap_,$(PCAP_TEST)) $(BUILD)/results/templates
+# Runs start longest first by the CPU seconds of the last run, so that make -j
+# ends on short runs.
+RUN_SECONDS := dv/tests/run_seconds.list
+RUNS := $(addprefix unit_,$(UNIT_DIRS)) $(addprefix top_,$(TOP_TESTS)) $(addprefix pcap_,$(PCAP_TEST)) templates
+RESULTS := $(addprefix $(BUILD)/results/,$(shell dv/bin/longest_first $(RUN_SECONDS) $(RUNS)))
 
 CHECKS := lint elab test coverage formal mutants
 TIMES := $(BUILD)/times.txt
 
-.PHONY: all clean tests_run synth synth_units pnr coverage_run $(CHECKS) $(CHECKS:%=%_check)
+.PHONY: all clean tests_run synth synth_units pnr coverage_run run_seconds $(CHECKS) $(CHECKS:%=%_check)
 
 # Every check runs even when an earlier one fails, and the table of their
 # wall and CPU seconds closes the run.
@@ -182,6 +185,10 @@ synth_units:
 # routed netlist checked against its RTL, and one row of figures a unit.
 pnr:
 	$(PNR_RUN)
+
+# Refresh the start order from the last make test.
+run_seconds:
+	dv/bin/run_seconds $(BUILD)/results > $(RUN_SECONDS)
 
 clean:
 	rm -rf $(BUILD)
