@@ -1,6 +1,10 @@
 # Commands of the simulator, the synthesis tool and the equivalence checker.
 
-SIM := poppy sim
+# Threads of each simulator run. Make runs JOBS of them side by side, so each
+# simulates on one thread and builds its compiled code on one more, or on two
+# where cores are spare. The default thread count takes more CPU for the same run.
+SIM_BUILD_THREADS = $(shell [ $(NPROC) -ge $$((2 * $(JOBS))) ] && echo 2 || echo 1)
+SIM := poppy sim --threads 1 --build-threads $(SIM_BUILD_THREADS)
 SIM_TOP := --top
 SIM_SEED := --seed
 SIM_CACHE = --cache $(BUILD)/sim_cache
