@@ -111,7 +111,8 @@ COV_EXCLUDE := dv/coverage/exclusions.txt
 COV_KNOWN_FAIL := $(shell test -f dv/coverage/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/coverage/known_failures.list)
 COV_TOP_TESTS := $(shell test -f $(COV_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "." $$2}' $(COV_LIST))
 COV_RTL := $(shell find rtl -type f)
-COV_RESULTS := $(addprefix $(COV)/results/unit_,$(UNIT_DIRS)) $(addprefix $(COV)/results/top_,$(COV_TOP_TESTS))
+COV_RESULTS := $(addprefix $(COV)/results/,$(shell dv/bin/longest_first $(RUN_SECONDS) \
+  $(addprefix unit_,$(UNIT_DIRS)) $(addprefix top_,$(COV_TOP_TESTS))))
 VERILATOR_COV := verilator --binary --timing --assert --coverage-line --coverage-user \
   -O1 --x-assign fast --x-initial fast -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
   -CFLAGS -O1 -LDFLAGS -lz -j $(JOBS)
