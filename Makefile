@@ -16,6 +16,10 @@ TOP_TESTS := $(shell test -f $(TOP_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print 
 KNOWN_FAIL := $(shell test -f dv/tests/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/tests/known_failures.list)
 TOP_C := $(wildcard dv/tb/*.c)
 
+# Unit testbenches whose faults can depend on the seed also run on seeds 2 and 3.
+UNIT_SEEDS := abs_search sched sched_pick tod tx_enc
+UNIT_RUNS := $(addprefix unit_,$(UNIT_DIRS)) $(foreach unit,$(UNIT_SEEDS),unit_$(unit).2 unit_$(unit).3)
+
 PCAP_TEST := all_streams.1 fbld_streams.1 fbld_streams.2 sched_mixed.1 sched_mixed.2 \
   mix_traffic.1 mix_traffic.2 mix_traffic.3 mix_traffic.4 mix_traffic.5 mix_traffic.6
 # The RAM wrappers mapped to the PDK's macros, with behavioural macro models.
@@ -24,7 +28,7 @@ MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)
 # Runs start longest first by the CPU seconds of the last run, so that make -j
 # ends on short runs.
 RUN_SECONDS := dv/tests/run_seconds.list
-RUNS := $(addprefix unit_,$(UNIT_DIRS)) $(addprefix top_,$(TOP_TESTS)) $(addprefix pcap_,$(PCAP_TEST)) templates
+RUNS := $(UNIT_RUNS) $(addprefix top_,$(TOP_TESTS)) $(addprefix pcap_,$(PCAP_TEST)) templates
 RESULTS := $(addprefix $(BUILD)/results/,$(shell dv/bin/longest_first $(RUN_SECONDS) $(RUNS)))
 
 CHECKS := lint elab test coverage formal mutants
@@ -65,12 +69,14 @@ test_check:
 
 tests_run: $(RESULTS)
 
+# A unit run without a seed in its name runs seed 1.
 $(BUILD)/results/unit_%:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs $(BUILD)/run/unit_$*
 	@echo "run unit_$*"
-	@dv/bin/run_test $@ $(BUILD)/logs/unit_$*.log \
-	  $(SIM) -f dv/unit/$*/$*.f $(wildcard dv/unit/$*/*.c) $(SIM_DPI_LIBS) \
-	  $(SIM_TOP) tb_$* $(SIM_SEED) 1 +OUTDIR=$(BUILD)/run/unit_$*
+	@name=$(basename $*); seed=$(or $(patsubst .%,%,$(suffix $*)),1); \
+	  dv/bin/run_test $@ $(BUILD)/logs/unit_$*.log \
+	    $(SIM) -f dv/unit/$$name/$$name.f $$(ls dv/unit/$$name/*.c 2> /dev/null) $(SIM_DPI_LIBS) \
+	    $(SIM_TOP) tb_$$name $(SIM_SEED) $$seed +OUTDIR=$(BUILD)/run/unit_$*
 
 $(BUILD)/results/top_%:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs $(BUILD)/run/top_$*
