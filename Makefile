@@ -121,7 +121,13 @@ COV_RESULTS := $(addprefix $(COV)/results/,$(shell dv/bin/longest_first $(RUN_SE
   $(addprefix unit_,$(UNIT_DIRS)) $(addprefix top_,$(COV_TOP_TESTS))))
 VERILATOR_COV := verilator --binary --timing --assert --coverage-line --coverage-user \
   -O1 --x-assign fast --x-initial fast -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
-  -CFLAGS -O1 -LDFLAGS -lz -j $(JOBS)
+  -CFLAGS -O1 -LDFLAGS -lz
+
+# The top-level build takes every job, because all its runs wait for it. Unit
+# builds run side by side on one job each, so the C++ compiles stay within the
+# cores and their memory.
+COV_TOP_BUILD_JOBS := $(JOBS)
+COV_UNIT_BUILD_JOBS := 1
 
 # A run is repeated when its testbench is rebuilt or when it did not pass.
 coverage_check:
@@ -136,14 +142,14 @@ coverage_run: $(COV_RESULTS)
 $(COV)/top/Vtb_top: $(COV_RTL) $(wildcard dv/tb/*)
 	@mkdir -p $(COV)/top
 	@echo "build coverage top"
-	@$(VERILATOR_COV) --top-module tb_top -Mdir $(COV)/top -f dv/tb/tb_top.f $(TOP_C) \
-	  > $(COV)/top/build.log 2>&1 || { tail -40 $(COV)/top/build.log; exit 1; }
+	@$(VERILATOR_COV) -j $(COV_TOP_BUILD_JOBS) --top-module tb_top -Mdir $(COV)/top \
+	  -f dv/tb/tb_top.f $(TOP_C) > $(COV)/top/build.log 2>&1 || { tail -40 $(COV)/top/build.log; exit 1; }
 
 $(COV)/unit_%/Vtb: $(COV_RTL) $(wildcard dv/unit/*/*)
 	@mkdir -p $(COV)/unit_$*
 	@echo "build coverage unit_$*"
-	@$(VERILATOR_COV) --top-module tb_$* -Mdir $(COV)/unit_$* -o Vtb -f dv/unit/$*/$*.f \
-	  $(wildcard dv/unit/$*/*.c) > $(COV)/unit_$*/build.log 2>&1 || { tail -40 $(COV)/unit_$*/build.log; exit 1; }
+	@$(VERILATOR_COV) -j $(COV_UNIT_BUILD_JOBS) --top-module tb_$* -Mdir $(COV)/unit_$* -o Vtb \
+	  -f dv/unit/$*/$*.f $(wildcard dv/unit/$*/*.c) > $(COV)/unit_$*/build.log 2>&1 || { tail -40 $(COV)/unit_$*/build.log; exit 1; }
 
 $(COV)/results/unit_%: $(COV)/unit_%/Vtb
 	@mkdir -p $(COV)/results $(COV)/logs $(COV)/dat $(COV)/run/unit_$*
