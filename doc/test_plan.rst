@@ -566,6 +566,14 @@ Unit testbenches
        against zlib, the FIFO, the RAM wrappers in behavioural and
        macro-mapped form
 
+The ``tod``, ``sched``, ``sched_pick``, ``tx_enc`` and ``abs_search``
+testbenches run on seeds 1, 2 and 3 in ``make test`` (``unit_tod.2``,
+``unit_tod.3`` and so on, where a unit named without a seed runs seed 1),
+because their random phases reach different cases on each seed and a fault
+that one seed misses must still fail CI. Seed 2 of ``tod`` fails as its
+Verilator run does, one fraction step off the model, and is listed in
+``dv/tests/known_failures.list``.
+
 Formal proofs
 -------------
 
