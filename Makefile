@@ -33,14 +33,30 @@ RESULTS := $(addprefix $(BUILD)/results/,$(shell dv/bin/longest_first $(RUN_SECO
 
 CHECKS := lint elab test coverage formal mutants
 TIMES := $(BUILD)/times.txt
+SIDE_JOBS := $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
 
-.PHONY: all clean tests_run synth synth_units pnr coverage_run run_seconds $(CHECKS) $(CHECKS:%=%_check)
+.PHONY: all clean tests_run synth synth_units pnr coverage_run coverage_build run_seconds \
+  $(CHECKS) $(CHECKS:%=%_check)
 
 # Every check runs even when an earlier one fails, and the table of their
-# wall and CPU seconds closes the run.
+# wall and CPU seconds closes the run. The coverage builds run beside the
+# tests, and the proofs and mutation runs beside the coverage runs, each side
+# job on half the jobs, so that no check's long tail leaves cores idle.
 all:
 	@rm -f $(TIMES)
-	@status=0; for check in $(CHECKS); do $(MAKE) --no-print-directory $$check || status=1; done; \
+	@mkdir -p $(BUILD)
+	@status=0; \
+	  $(MAKE) --no-print-directory lint || status=1; \
+	  $(MAKE) --no-print-directory elab || status=1; \
+	  dv/bin/timed $(TIMES) coverage_build $(MAKE) --no-print-directory JOBS=$(SIDE_JOBS) \
+	    coverage_build > $(BUILD)/coverage_build.log 2>&1 & build=$$!; \
+	  $(MAKE) --no-print-directory test || status=1; \
+	  wait $$build; cat $(BUILD)/coverage_build.log; \
+	  $(MAKE) --no-print-directory JOBS=$(SIDE_JOBS) formal > $(BUILD)/formal.log 2>&1 & formal=$$!; \
+	  $(MAKE) --no-print-directory JOBS=$(SIDE_JOBS) mutants > $(BUILD)/mutants.log 2>&1 & mutants=$$!; \
+	  $(MAKE) --no-print-directory coverage || status=1; \
+	  wait $$formal || status=1; cat $(BUILD)/formal.log; \
+	  wait $$mutants || status=1; cat $(BUILD)/mutants.log; \
 	  dv/bin/time_table $(TIMES) $(NPROC) $(JOBS); exit $$status
 
 $(CHECKS):
@@ -138,6 +154,11 @@ coverage_check:
 	  [ $$runs -eq 0 ] || { echo "coverage: FAILED"; exit 1; }
 
 coverage_run: $(COV_RESULTS)
+
+# Every coverage testbench, built ahead of the runs by make all.
+coverage_build:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(COV)/top/Vtb_top \
+	  $(addprefix $(COV)/unit_,$(addsuffix /Vtb,$(UNIT_DIRS)))
 
 $(COV)/top/Vtb_top: $(COV_RTL) $(wildcard dv/tb/*)
 	@mkdir -p $(COV)/top
