@@ -21,3 +21,9 @@ ELAB_CHECK_MACROS = $(ELAB_CHECK) -D VT_ASAP7_MACROS --ours $(MACRO_MODELS)
 
 SIM_VERSION = poppy --version
 ELAB_VERSION = gatesyn --version
+
+# A run-time error report of the simulator: its first line, then the line of
+# its time and scope. Compile errors and the testbench's own text have neither.
+SIM_ERROR_FIRST := ^(ERROR|FATAL):[[:space:]]
+SIM_ERROR_NEXT := ^[[:space:]]+Time:[[:space:]]+[0-9]+
+export SIM_ERROR_FIRST SIM_ERROR_NEXT
