@@ -693,8 +693,10 @@ across the units by ``dv/bin/draw_mutants``, half in control logic, each with
 the test that should catch it. They are deliberate test bugs. ``make mutants``
 applies each to its own copy of the project and runs its test. A fault counts
 as caught only when the test fails at run time, never on a build error or a
-wall-clock time-out. Of the 30 rows drawn, one (a generate loop bound in
-``vt_pstat``) did not build and left the table.
+wall-clock time-out. The test of a row is stopped at the simulator's first
+run-time error report, because that error already fails the test, so a
+caught row costs only the cycles up to its first error. Of the 30 rows drawn,
+one (a generate loop bound in ``vt_pstat``) did not build and left the table.
 
 The first run caught 18 of the 29 rows. The 11 survivors were then settled:
 
@@ -962,3 +964,30 @@ although ``mix_traffic`` programs such streams. The cause is not found.
 ``cap_match`` on seed 1 draws too few patterns across a receive word for its
 own check under Verilator, so the coverage list runs it on seed 2.
 
+
+Run time
+--------
+
+Every check of ``make all`` prints its wall-clock and CPU seconds when it
+ends, and ``make all`` closes with a table of them. CPU seconds are user and
+system time of every process the check waited for, so they do not depend on
+what else runs on the machine. ``make test`` and ``make coverage`` also name
+their five longest runs and the CPU seconds of all runs, and each run leaves
+its own figures beside its result (``build/results/<run>.time``).
+
+Make runs ``JOBS`` jobs at a time, one per core by default. Each simulator
+run simulates on one thread and compiles its code in the background on one
+more, or on two where the cores are at least twice the jobs, because the
+simulator's default thread count spent about a fifth more CPU on the same
+run. Runs start longest first in the order of ``dv/tests/run_seconds.list``,
+which holds the CPU seconds of each run of the last ``make test`` and is
+rewritten by ``make run_seconds``. A run that has no figure there is placed
+as if it took the average of the others. The coverage runs and the mutation
+rows take the same order.
+
+In ``make all`` the coverage testbenches are built beside the tests, and the
+formal proofs and the mutation rows run beside the coverage runs, each side
+job on half of ``JOBS``. The wall-clock times of checks that overlap
+therefore add up to more than the whole run. The Verilator build of the
+top-level testbench gets all of its jobs, because every top-level coverage
+run waits for it, and each unit testbench build gets one.
