@@ -135,9 +135,12 @@ COV_TOP_TESTS := $(shell test -f $(COV_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {pr
 COV_RTL := $(shell find rtl -type f)
 COV_RESULTS := $(addprefix $(COV)/results/,$(shell dv/bin/longest_first $(RUN_SECONDS) \
   $(addprefix unit_,$(UNIT_DIRS)) $(addprefix top_,$(COV_TOP_TESTS))))
+# The C++ of the per-cycle code is compiled at -O1. The code that runs once at
+# start (constructors, coverage set-up, the first settle) is left unoptimized,
+# because in the top-level build it is large and its -O1 compile took minutes.
 VERILATOR_COV := verilator --binary --timing --assert --coverage-line --coverage-user \
   -O1 --x-assign fast --x-initial fast -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
-  -CFLAGS -O1 -LDFLAGS -lz
+  -MAKEFLAGS OPT_FAST=-O1 -LDFLAGS -lz
 
 # The top-level build takes every job, because all its runs wait for it. Unit
 # builds run side by side on one job each, so the C++ compiles stay within the
