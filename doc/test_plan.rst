@@ -991,3 +991,42 @@ job on half of ``JOBS``. The wall-clock times of checks that overlap
 therefore add up to more than the whole run. The Verilator build of the
 top-level testbench gets all of its jobs, because every top-level coverage
 run waits for it, and each unit testbench build gets one.
+
+Figures
+~~~~~~~
+
+The last full ``.ci/run`` before this ordering, on 8 cores with the
+simulator's default threads, took 53 to 64 minutes: ``make test`` about 36
+(about 15,500 s of CPU), ``make coverage`` 18, ``make formal`` 2 and ``make
+mutants`` 8. The figures below were measured since, on the same 8-core
+machine while other jobs were running, so only their CPU seconds are
+reliable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - CPU seconds
+     - Measured by
+   * - Tests, 63 of 146 runs with one build thread
+     - 4,727, the longest ``latency.2`` (426), ``unit_sched`` (335),
+       ``an_loopback_all.1`` (266) and ``an_latency_hist.1`` (223)
+     - ``make test`` with ``JOBS=8``
+   * - ``unit_sched`` on seeds 2 and 3
+     - 362 and 431, both passing
+     - ``make build/results/unit_sched.2`` and ``.3``
+   * - Formal proofs, all ten tasks
+     - 290
+     - ``make formal`` with ``JOBS=2``
+   * - Mutation rows of ``unit_sched`` stopped at their first error
+     - 58, 87 and 213 for rows 5, 12 and 9, where a full run of the test
+       takes about 335, and 2 for row 6
+     - ``make mutants`` with ``JOBS=2``
+
+From these, ``make all`` needs about 12,000 s of CPU for the tests, 300 for
+the proofs and under 1,000 for the mutation rows. That alone is about 28
+minutes on 8 cores and 110 on 2. The coverage builds and runs come on top,
+and their CPU was not measured here (their last run took 18 minutes on 8
+cores). Neither the half hour of the requirements nor the CI limit of 120
+minutes on a 2-core machine is therefore met yet. For both, the tests would
+have to take about half their CPU.
