@@ -1018,14 +1018,16 @@ reliable.
    * - Formal proofs, all ten tasks
      - 290
      - ``make formal`` with ``JOBS=2``
-   * - Mutation rows of ``unit_sched`` stopped at their first error
-     - 58, 87 and 213 for rows 5, 12 and 9, where a full run of the test
-       takes about 335, and 2 for row 6
+   * - Mutation runs with their proofs, each test stopped at its first
+       error (22 rows caught, 7 proved equivalent, row 33 waived)
+     - 994, of which the ``unit_sched`` rows took 58, 87 and 213 (rows 5,
+       12 and 9, where a full run of the test takes about 335), 2 (row 6)
+       and 279 (row 33, which runs to its end)
      - ``make mutants`` with ``JOBS=2``
 
 From these, ``make all`` needs about 12,000 s of CPU for the tests, 300 for
-the proofs and under 1,000 for the mutation rows. That alone is about 28
-minutes on 8 cores and 110 on 2. The coverage builds and runs come on top,
+the proofs and 1,000 for the mutation runs. That alone is about 28 minutes
+on 8 cores and 110 on 2. The coverage builds and runs come on top,
 and their CPU was not measured here (their last run took 18 minutes on 8
 cores). Neither the half hour of the requirements nor the CI limit of 120
 minutes on a 2-core machine is therefore met yet. For both, the tests would
