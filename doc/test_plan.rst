@@ -1008,6 +1008,9 @@ reliable.
    * - Check
      - CPU seconds
      - Measured by
+   * - Lint and the elaboration check
+     - 20 and 7
+     - ``make lint``, ``make elab``
    * - Tests, 63 of 146 runs with one build thread
      - 4,727, the longest ``latency.2`` (426), ``unit_sched`` (335),
        ``an_loopback_all.1`` (266) and ``an_latency_hist.1`` (223)
