@@ -1011,13 +1011,22 @@ reliable.
    * - Lint and the elaboration check
      - 20 and 7
      - ``make lint``, ``make elab``
-   * - Tests, 63 of 146 runs with one build thread
-     - 4,727, the longest ``latency.2`` (426), ``unit_sched`` (335),
-       ``an_loopback_all.1`` (266) and ``an_latency_hist.1`` (223)
+   * - Tests, 71 of 146 runs with one build thread
+     - 5,712, the longest ``latency.2`` (426), ``unit_sched`` (335),
+       ``an_loopback_all.1`` (266) and ``sched_timed_start.1`` (244)
      - ``make test`` with ``JOBS=8``
    * - ``unit_sched`` on seeds 2 and 3
      - 362 and 431, both passing
      - ``make build/results/unit_sched.2`` and ``.3``
+   * - Coverage build of the top-level testbench, with its start-up code
+       still at -O1, and of the ``regs`` unit testbench
+     - 1,185 and 131
+     - ``make build/coverage/top/Vtb_top`` with ``JOBS=2``, ``make
+       build/coverage/unit_regs/Vtb``
+   * - Coverage runs of ``loopback.1`` and ``reg_smoke.1``
+     - 19 and 0.8, where the simulator takes 56 and 12
+     - ``make build/coverage/results/top_loopback.1`` and
+       ``top_reg_smoke.1``
    * - Formal proofs, all ten tasks
      - 290
      - ``make formal`` with ``JOBS=2``
@@ -1028,10 +1037,11 @@ reliable.
        and 279 (row 33, which runs to its end)
      - ``make mutants`` with ``JOBS=2``
 
-From these, ``make all`` needs about 12,000 s of CPU for the tests, 300 for
-the proofs and 1,000 for the mutation runs. That alone is about 28 minutes
-on 8 cores and 110 on 2. The coverage builds and runs come on top,
-and their CPU was not measured here (their last run took 18 minutes on 8
-cores). Neither the half hour of the requirements nor the CI limit of 120
-minutes on a 2-core machine is therefore met yet. For both, the tests would
-have to take about half their CPU.
+From these, ``make all`` needs about 12,000 s of CPU for the tests, about
+3,000 for coverage (builds and runs), 300 for the proofs and 1,000 for the
+mutation runs, about 16,000 in all. With every core busy that is 33 minutes
+on 8 cores and 133 on 2, so neither the half hour of the requirements nor the
+CI limit of 120 minutes on a 2-core machine is met yet. The tests take three
+quarters of it. Verilator runs the same top-level test in about a third of
+the simulator's CPU, and a top-level run that simulates almost nothing
+(``reg_smoke.1``) still costs 12 s in the simulator.
