@@ -1011,8 +1011,8 @@ reliable.
    * - Lint and the elaboration check
      - 20 and 7
      - ``make lint``, ``make elab``
-   * - Tests, 71 of 146 runs with one build thread
-     - 5,712, the longest ``latency.2`` (426), ``unit_sched`` (335),
+   * - Tests, 99 of 146 runs with one build thread
+     - 8,340, the longest ``latency.2`` (426), ``unit_sched`` (335),
        ``an_loopback_all.1`` (266) and ``sched_timed_start.1`` (244)
      - ``make test`` with ``JOBS=8``
    * - ``unit_sched`` on seeds 2 and 3
