@@ -3,7 +3,8 @@
 TOP := vt_engine
 RTL_F := rtl/vt_engine.f
 BUILD ?= build
-JOBS ?= $(shell nproc)
+NPROC := $(shell nproc)
+JOBS ?= $(NPROC)
 
 include tools/tools.mk
 include tools/synth.mk
@@ -15,28 +16,65 @@ TOP_TESTS := $(shell test -f $(TOP_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print 
 KNOWN_FAIL := $(shell test -f dv/tests/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/tests/known_failures.list)
 TOP_C := $(wildcard dv/tb/*.c)
 
+# Unit testbenches whose faults can depend on the seed also run on seeds 2 and 3.
+UNIT_SEEDS := abs_search sched sched_pick tod tx_enc
+UNIT_RUNS := $(addprefix unit_,$(UNIT_DIRS)) $(foreach unit,$(UNIT_SEEDS),unit_$(unit).2 unit_$(unit).3)
+
 PCAP_TEST := all_streams.1 fbld_streams.1 fbld_streams.2 sched_mixed.1 sched_mixed.2 \
   mix_traffic.1 mix_traffic.2 mix_traffic.3 mix_traffic.4 mix_traffic.5 mix_traffic.6
 # The RAM wrappers mapped to the PDK's macros, with behavioural macro models.
 MACRO_MODELS := dv/unit/ram_macros/asap7_ram_models.sv
 MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)
-RESULTS := $(addprefix $(BUILD)/results/unit_,$(UNIT_DIRS)) $(addprefix $(BUILD)/results/top_,$(TOP_TESTS)) \
-  $(addprefix $(BUILD)/results/pcap_,$(PCAP_TEST)) $(BUILD)/results/templates
+# Runs start longest first by the CPU seconds of the last run, so that make -j
+# ends on short runs.
+RUN_SECONDS := dv/tests/run_seconds.list
+RUNS := $(UNIT_RUNS) $(addprefix top_,$(TOP_TESTS)) $(addprefix pcap_,$(PCAP_TEST)) templates
+RESULTS := $(addprefix $(BUILD)/results/,$(shell dv/bin/longest_first $(RUN_SECONDS) $(RUNS)))
 
-.PHONY: all lint test elab clean tests_run synth synth_units pnr mutants formal coverage coverage_run
+CHECKS := lint elab test coverage formal mutants
+TIMES := $(BUILD)/times.txt
+SIDE_JOBS := $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
 
-all: lint elab test coverage formal mutants
+.PHONY: all clean tests_run synth synth_units pnr coverage_run coverage_build run_seconds \
+  $(CHECKS) $(CHECKS:%=%_check)
+
+# Every check runs even when an earlier one fails, and the table of their
+# wall and CPU seconds closes the run. The coverage builds run beside the
+# tests, and the proofs and mutation runs beside the coverage runs, each side
+# job on half the jobs, so that no check's long tail leaves cores idle.
+all:
+	@rm -f $(TIMES)
+	@mkdir -p $(BUILD)
+	@status=0; \
+	  $(MAKE) --no-print-directory lint || status=1; \
+	  $(MAKE) --no-print-directory elab || status=1; \
+	  dv/bin/timed $(TIMES) coverage_build $(MAKE) --no-print-directory JOBS=$(SIDE_JOBS) \
+	    coverage_build > $(BUILD)/coverage_build.log 2>&1 & build=$$!; \
+	  $(MAKE) --no-print-directory test || status=1; \
+	  wait $$build; cat $(BUILD)/coverage_build.log; \
+	  $(MAKE) --no-print-directory JOBS=$(SIDE_JOBS) formal > $(BUILD)/formal.log 2>&1 & formal=$$!; \
+	  $(MAKE) --no-print-directory JOBS=$(SIDE_JOBS) mutants > $(BUILD)/mutants.log 2>&1 & mutants=$$!; \
+	  $(MAKE) --no-print-directory coverage || status=1; \
+	  wait $$formal || status=1; cat $(BUILD)/formal.log; \
+	  wait $$mutants || status=1; cat $(BUILD)/mutants.log; \
+	  dv/bin/time_table $(TIMES) $(NPROC) $(JOBS); exit $$status
+
+$(CHECKS):
+	@dv/bin/timed $(TIMES) $@ $(MAKE) --no-print-directory $@_check
 
 # LINT
-lint:
+lint_check:
 	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F)
 	slang --top $(TOP) -f $(RTL_F)
 
 # ELABORATION CHECK
 # The build with macros still warns on the unknown-value checks of the macro
 # models. They are simulation models read as trusted, and their checks are
-# meant to see the unknown read data that they drive themselves.
-elab:
+# meant to see the unknown read data that they drive themselves. With the
+# macro models the check also warns that an x may reach two-state logic in the
+# analyzers' update stages: the x is a model's read data in a cycle without a
+# read, which reaches only bubble ops that are never written back or answered.
+elab_check:
 	@mkdir -p $(BUILD)/elab
 	$(ELAB_CHECK) > $(BUILD)/elab/elab.log 2>&1; rc=$$?; cat $(BUILD)/elab/elab.log; \
 	  if [ $$rc -ne 0 ] || grep -q '^ERROR' $(BUILD)/elab/elab.log; then echo "elab: FAILED"; exit 1; fi; \
@@ -46,19 +84,21 @@ elab:
 	  echo "elab with macros: passed"
 
 # TESTS
-test:
+test_check:
 	@rm -rf $(BUILD)/results
 	@$(MAKE) --no-print-directory -k -j$(JOBS) tests_run || true
 	@dv/bin/summarize $(BUILD)/results "$(KNOWN_FAIL)" $(RESULTS)
 
 tests_run: $(RESULTS)
 
+# A unit run without a seed in its name runs seed 1.
 $(BUILD)/results/unit_%:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs $(BUILD)/run/unit_$*
 	@echo "run unit_$*"
-	@dv/bin/run_test $@ $(BUILD)/logs/unit_$*.log \
-	  $(SIM) -f dv/unit/$*/$*.f $(wildcard dv/unit/$*/*.c) $(SIM_DPI_LIBS) \
-	  $(SIM_TOP) tb_$* $(SIM_SEED) 1 +OUTDIR=$(BUILD)/run/unit_$*
+	@name=$(basename $*); seed=$(or $(patsubst .%,%,$(suffix $*)),1); \
+	  dv/bin/run_test $@ $(BUILD)/logs/unit_$*.log \
+	    $(SIM) -f dv/unit/$$name/$$name.f $$(ls dv/unit/$$name/*.c 2> /dev/null) $(SIM_DPI_LIBS) \
+	    $(SIM_TOP) tb_$$name $(SIM_SEED) $$seed +OUTDIR=$(BUILD)/run/unit_$*
 
 $(BUILD)/results/top_%:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs $(BUILD)/run/top_$*
@@ -86,7 +126,7 @@ $(BUILD)/results/templates:
 
 # FORMAL
 # SymbiYosys proofs at small sizes from dv/formal, run in parallel.
-formal:
+formal_check:
 	dv/formal/run_formal $(BUILD)/formal $(JOBS)
 
 # COVERAGE
@@ -99,13 +139,23 @@ COV_EXCLUDE := dv/coverage/exclusions.txt
 COV_KNOWN_FAIL := $(shell test -f dv/coverage/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/coverage/known_failures.list)
 COV_TOP_TESTS := $(shell test -f $(COV_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "." $$2}' $(COV_LIST))
 COV_RTL := $(shell find rtl -type f)
-COV_RESULTS := $(addprefix $(COV)/results/unit_,$(UNIT_DIRS)) $(addprefix $(COV)/results/top_,$(COV_TOP_TESTS))
+COV_RESULTS := $(addprefix $(COV)/results/,$(shell dv/bin/longest_first $(RUN_SECONDS) \
+  $(addprefix unit_,$(UNIT_DIRS)) $(addprefix top_,$(COV_TOP_TESTS))))
+# The C++ of the per-cycle code is compiled at -O1. The code that runs once at
+# start (constructors, coverage set-up, the first settle) is left unoptimized,
+# because in the top-level build it is large and its -O1 compile took minutes.
 VERILATOR_COV := verilator --binary --timing --assert --coverage-line --coverage-user \
   -O1 --x-assign fast --x-initial fast -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
-  -CFLAGS -O1 -LDFLAGS -lz -j $(JOBS)
+  -MAKEFLAGS OPT_FAST=-O1 -LDFLAGS -lz
+
+# The top-level build takes every job, because all its runs wait for it. Unit
+# builds run side by side on one job each, so the C++ compiles stay within the
+# cores and their memory.
+COV_TOP_BUILD_JOBS := $(JOBS)
+COV_UNIT_BUILD_JOBS := 1
 
 # A run is repeated when its testbench is rebuilt or when it did not pass.
-coverage:
+coverage_check:
 	@for result in $(wildcard $(COV)/results/*); do grep -qx pass $$result || rm -f $$result; done
 	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage_run || true
 	@dv/bin/summarize $(COV)/results "$(COV_KNOWN_FAIL)" $(COV_RESULTS); runs=$$?; \
@@ -114,17 +164,22 @@ coverage:
 
 coverage_run: $(COV_RESULTS)
 
+# Every coverage testbench, built ahead of the runs by make all.
+coverage_build:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(COV)/top/Vtb_top \
+	  $(addprefix $(COV)/unit_,$(addsuffix /Vtb,$(UNIT_DIRS)))
+
 $(COV)/top/Vtb_top: $(COV_RTL) $(wildcard dv/tb/*)
 	@mkdir -p $(COV)/top
 	@echo "build coverage top"
-	@$(VERILATOR_COV) --top-module tb_top -Mdir $(COV)/top -f dv/tb/tb_top.f $(TOP_C) \
-	  > $(COV)/top/build.log 2>&1 || { tail -40 $(COV)/top/build.log; exit 1; }
+	@$(VERILATOR_COV) -j $(COV_TOP_BUILD_JOBS) --top-module tb_top -Mdir $(COV)/top \
+	  -f dv/tb/tb_top.f $(TOP_C) > $(COV)/top/build.log 2>&1 || { tail -40 $(COV)/top/build.log; exit 1; }
 
 $(COV)/unit_%/Vtb: $(COV_RTL) $(wildcard dv/unit/*/*)
 	@mkdir -p $(COV)/unit_$*
 	@echo "build coverage unit_$*"
-	@$(VERILATOR_COV) --top-module tb_$* -Mdir $(COV)/unit_$* -o Vtb -f dv/unit/$*/$*.f \
-	  $(wildcard dv/unit/$*/*.c) > $(COV)/unit_$*/build.log 2>&1 || { tail -40 $(COV)/unit_$*/build.log; exit 1; }
+	@$(VERILATOR_COV) -j $(COV_UNIT_BUILD_JOBS) --top-module tb_$* -Mdir $(COV)/unit_$* -o Vtb \
+	  -f dv/unit/$*/$*.f $(wildcard dv/unit/$*/*.c) > $(COV)/unit_$*/build.log 2>&1 || { tail -40 $(COV)/unit_$*/build.log; exit 1; }
 
 $(COV)/results/unit_%: $(COV)/unit_%/Vtb
 	@mkdir -p $(COV)/results $(COV)/logs $(COV)/dat $(COV)/run/unit_$*
@@ -149,7 +204,7 @@ MUTANT_TABLE := dv/mutants/table.tsv
 MUTANT_PROOF_ROWS := 16 18 27
 MUTANT_CUT_ROWS := 24
 
-mutants:
+mutants_check:
 	@test -f $(MUTANT_TABLE) || { echo "mutants: no table $(MUTANT_TABLE)"; exit 1; }
 	dv/mutants/proofs/regs_read_order $(BUILD)/proofs/regs_read_order
 	dv/mutants/proofs/rx_dec_delin.sh
@@ -173,6 +228,10 @@ synth_units:
 # routed netlist checked against its RTL, and one row of figures a unit.
 pnr:
 	$(PNR_RUN)
+
+# Refresh the start order from the last make test.
+run_seconds:
+	dv/bin/run_seconds $(BUILD)/results > $(RUN_SECONDS)
 
 clean:
 	rm -rf $(BUILD)

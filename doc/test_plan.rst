@@ -611,6 +611,15 @@ Unit testbenches
        against zlib, the FIFO, the RAM wrappers in behavioural and
        macro-mapped form
 
+The ``tod``, ``sched``, ``sched_pick``, ``tx_enc`` and ``abs_search``
+testbenches run on seeds 1, 2 and 3 in ``make test`` (``unit_tod.2``,
+``unit_tod.3`` and so on, where a unit named without a seed runs seed 1),
+because their random phases reach different cases on each seed and a fault
+that one seed misses must still fail CI. Seed 2 of ``tod`` found a fault of
+its model: two increment writes less than 16 cycles apart kept only the
+second, while the unit applies both in write order. The model now queues
+them.
+
 Formal proofs
 -------------
 
@@ -794,8 +803,10 @@ across the units by ``dv/bin/draw_mutants``, half in control logic, each with
 the test that should catch it. They are deliberate test bugs. ``make mutants``
 applies each to its own copy of the project and runs its test. A fault counts
 as caught only when the test fails at run time, never on a build error or a
-wall-clock time-out. Of the 30 rows drawn, one (a generate loop bound in
-``vt_pstat``) did not build and left the table.
+wall-clock time-out. The test of a row is stopped at the simulator's first
+run-time error report, because that error already fails the test, so a
+caught row costs only the cycles up to its first error. Of the 30 rows drawn,
+one (a generate loop bound in ``vt_pstat``) did not build and left the table.
 
 The first run caught 18 of the 29 rows. The 11 survivors were then settled:
 
@@ -1070,3 +1081,84 @@ it shows the point hit.
 ``cap_match`` on seed 1 draws too few patterns across a receive word for its
 own check under Verilator, so the coverage list runs it on seed 2.
 
+
+Run time
+--------
+
+Every check of ``make all`` prints its wall-clock and CPU seconds when it
+ends, and ``make all`` closes with a table of them. CPU seconds are user and
+system time of every process the check waited for, so they do not depend on
+what else runs on the machine. ``make test`` and ``make coverage`` also name
+their five longest runs and the CPU seconds of all runs, and each run leaves
+its own figures beside its result (``build/results/<run>.time``).
+
+Make runs ``JOBS`` jobs at a time, one per core by default. Each simulator
+run simulates on one thread and compiles its code in the background on one
+more, or on two where the cores are at least twice the jobs, because the
+simulator's default thread count spent about a fifth more CPU on the same
+run. Runs start longest first in the order of ``dv/tests/run_seconds.list``,
+which holds the CPU seconds of each run of the last ``make test`` and is
+rewritten by ``make run_seconds``. A run that has no figure there is placed
+as if it took the average of the others. The coverage runs and the mutation
+rows take the same order.
+
+In ``make all`` the coverage testbenches are built beside the tests, and the
+formal proofs and the mutation rows run beside the coverage runs, each side
+job on half of ``JOBS``. The wall-clock times of checks that overlap
+therefore add up to more than the whole run. The Verilator build of the
+top-level testbench gets all of its jobs, because every top-level coverage
+run waits for it, and each unit testbench build gets one.
+
+Figures
+~~~~~~~
+
+The last full ``.ci/run`` before this ordering, on 8 cores with the
+simulator's default threads, took 53 to 64 minutes: ``make test`` about 36
+(about 15,500 s of CPU), ``make coverage`` 18, ``make formal`` 2 and ``make
+mutants`` 8. The figures below were measured since, on the same 8-core
+machine while other jobs were running, so only their CPU seconds are
+reliable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - CPU seconds
+     - Measured by
+   * - Lint and the elaboration check
+     - 20 and 7
+     - ``make lint``, ``make elab``
+   * - Tests, 99 of 146 runs with one build thread
+     - 8,340, the longest ``latency.2`` (426), ``unit_sched`` (335),
+       ``an_loopback_all.1`` (266) and ``sched_timed_start.1`` (244)
+     - ``make test`` with ``JOBS=8``
+   * - ``unit_sched`` on seeds 2 and 3
+     - 362 and 431, both passing
+     - ``make build/results/unit_sched.2`` and ``.3``
+   * - Coverage build of the top-level testbench, with its start-up code
+       still at -O1, and of the ``regs`` unit testbench
+     - 1,185 and 131
+     - ``make build/coverage/top/Vtb_top`` with ``JOBS=2``, ``make
+       build/coverage/unit_regs/Vtb``
+   * - Coverage runs of ``loopback.1`` and ``reg_smoke.1``
+     - 19 and 0.8, where the simulator takes 56 and 12
+     - ``make build/coverage/results/top_loopback.1`` and
+       ``top_reg_smoke.1``
+   * - Formal proofs, all ten tasks
+     - 290
+     - ``make formal`` with ``JOBS=2``
+   * - Mutation runs with their proofs, each test stopped at its first
+       error (22 rows caught, 7 proved equivalent, row 33 waived)
+     - 994, of which the ``unit_sched`` rows took 58, 87 and 213 (rows 5,
+       12 and 9, where a full run of the test takes about 335), 2 (row 6)
+       and 279 (row 33, which runs to its end)
+     - ``make mutants`` with ``JOBS=2``
+
+From these, ``make all`` needs about 12,000 s of CPU for the tests, about
+3,000 for coverage (builds and runs), 300 for the proofs and 1,000 for the
+mutation runs, about 16,000 in all. With every core busy that is 33 minutes
+on 8 cores and 133 on 2, so neither the half hour of the requirements nor the
+CI limit of 120 minutes on a 2-core machine is met yet. The tests take three
+quarters of it. Verilator runs the same top-level test in about a third of
+the simulator's CPU, and a top-level run that simulates almost nothing
+(``reg_smoke.1``) still costs 12 s in the simulator.

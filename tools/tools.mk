@@ -1,6 +1,10 @@
 # Commands of the simulator, the synthesis tool and the equivalence checker.
 
-SIM := poppy sim
+# Threads of each simulator run. Make runs JOBS of them side by side, so each
+# simulates on one thread and builds its compiled code on one more, or on two
+# where cores are spare. The default thread count takes more CPU for the same run.
+SIM_BUILD_THREADS = $(shell [ $(NPROC) -ge $$((2 * $(JOBS))) ] && echo 2 || echo 1)
+SIM := poppy sim --threads 1 --build-threads $(SIM_BUILD_THREADS)
 SIM_TOP := --top
 SIM_SEED := --seed
 SIM_CACHE = --cache $(BUILD)/sim_cache
@@ -17,3 +21,9 @@ ELAB_CHECK_MACROS = $(ELAB_CHECK) -D VT_ASAP7_MACROS --ours $(MACRO_MODELS)
 
 SIM_VERSION = poppy --version
 ELAB_VERSION = gatesyn --version
+
+# A run-time error report of the simulator: its first line, then the line of
+# its time and scope. Compile errors and the testbench's own text have neither.
+SIM_ERROR_FIRST := ^(ERROR|FATAL):[[:space:]]
+SIM_ERROR_NEXT := ^[[:space:]]+Time:[[:space:]]+[0-9]+
+export SIM_ERROR_FIRST SIM_ERROR_NEXT
