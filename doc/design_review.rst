@@ -627,8 +627,10 @@ issues.
        is limited to 2,560 cycles, after which the frames still waiting lose
        their gate and start at their schedule-time key, so a SET or STEP
        takes effect within 2,600 cycles of its write response at any port
-       load and increment. A freed frame can start before its time-of-day
-       key only at an increment below about 1.6 ns.
+       load and increment. TOD_INC_NS accepts only 2, so a freed frame
+       never starts before its time-of-day key unless a negative slew below
+       -1.6 * 10^9 fraction units (-0.37 ns) takes the increment under
+       1.61 ns.
      - ``unit_tx_enc`` (freed gated frames), ``top_sched_tod_overbooked``,
        ``top_sched_timed_tod.1``
    * - R3-7

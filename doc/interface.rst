@@ -456,13 +456,20 @@ The wait in step 2 is limited to 2,560 cycles. If gated frames released
 before the command have still not started by then, they lose their time-of-day
 gate and start by the port rule at their schedule-time key, and the command
 goes ahead. A SET or STEP therefore takes effect no later than 2,600 cycles
-after its write response, on any port load and at any increment. A frame freed
-this way can start before its time-of-day key, but only when the increment is
-below about 1.6 ns, since a released gated frame is keyed at most about
-4,100 ns after the command. The limit
+after its write response, on any port load and at any increment. The limit
 is reached only when the port is overbooked or the time of day runs far from
 its nominal rate, because a released gated frame is at most the lookahead
 ahead of the schedule time.
+
+A frame freed this way still never starts before its time-of-day key. A
+released gated frame is keyed at most about 4,100 ns after the command, and
+``TOD_INC_NS`` accepts only 2, so the time of day advances by at least 2 ns a
+cycle and the 2,560 cycles cover at least 5,120 ns. A negative slew lowers
+the increment, and the rule holds while the slewed increment stays at or
+above 1.61 ns (4,100 ns over 2,560 cycles). This covers every
+``TOD_SLEW_FRAC`` down to -1.6 * 10^9 fraction units (-0.37 ns), but not the
+register's full range, which reaches -2^31 (-0.5 ns). Under a slew below
+-1.6 * 10^9 a freed frame can start before its time-of-day key.
 
 A backward step therefore never sends a frame twice and holds no
 schedule-time frame, because nothing released waits on the old time. After
