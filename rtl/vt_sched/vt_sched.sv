@@ -61,6 +61,9 @@ module vt_sched
   logic [TX_STREAMS-1:0] abs_gen_ok;
   logic [TX_STREAMS-1:0] abs_block_none;
   logic [TX_STREAMS-1:0] abs_block_com;
+  logic [TX_STREAMS-1:0] abs_lift;
+  logic [TX_STREAMS-1:0] release_blocking;
+  logic [TX_STREAMS-1:0] abs_follow;
   logic last_valid;
   stime_t last_key;
   logic [TX_STREAMS-1:0] abs_done;
@@ -270,6 +273,10 @@ module vt_sched
       .i_queued       (queued_r),
       .i_gen_key      (gen_key_r),
       .i_com_key      (com_key_r),
+      .i_absolute     (abs_kind),
+      .i_lift         (abs_lift),
+      .i_follow       (abs_follow),
+      .o_blocking     (release_blocking),
       .i_head_valid   (head_valid),
       .i_head         (head),
       .i_ins_valid    (ins_valid_r),
@@ -402,6 +409,10 @@ module vt_sched
       .o_gen_ok(abs_gen_ok),
       .o_block_none(abs_block_none),
       .o_block_com(abs_block_com),
+      .i_head_key(head.key),
+      .o_lift(abs_lift),
+      .i_blocking(release_blocking),
+      .o_follow(abs_follow),
       .o_done(abs_done),
       .o_placing(abs_placing),
       .o_place(abs_place),

@@ -44,6 +44,10 @@ module vt_sched_abs
     output logic [TX_STREAMS-1:0] o_gen_ok,
     output logic [TX_STREAMS-1:0] o_block_none,  // no bound on the next key
     output logic [TX_STREAMS-1:0] o_block_com,  // next key bounded by the last released one
+    input stime_t i_head_key,
+    output logic [TX_STREAMS-1:0] o_lift,  // the head goes before the stream's load bound
+    input logic [TX_STREAMS-1:0] i_blocking,  // streams that held the head at the release
+    output logic [TX_STREAMS-1:0] o_follow,  // next key a period after the last released one
     output logic [TX_STREAMS-1:0] o_done,
     output logic o_placing,  // a key is placed: hold the release
     output logic o_place,
@@ -64,6 +68,13 @@ module vt_sched_abs
   localparam int UNITS = 16;
   localparam int FREE_W = $clog2(UNITS + 1);
   localparam stime_t COLUMN = STIME_W'(COL_BYTES);
+  localparam int EPOCHS = 16;
+  localparam int EPOCH_W = $clog2(EPOCHS);
+  localparam int EPOCH_CYCLES_W = 5;
+  // Columns of 1,000 ns and 2,400 ns at 100 ppm over 2.56 ns (12,498.7 and
+  // 29,996.9 bytes), less the column before the key and a margin.
+  localparam stime_t NEAR_LEAD = STIME_W'(12288);
+  localparam stime_t FAR_LEAD = STIME_W'(29696);
 
   // PER-STREAM STATE
   kind_e kind_r[TX_STREAMS];
@@ -178,6 +189,8 @@ module vt_sched_abs
   assign o_read_tkey = tod_t'(key_gen_rdata);
 
   // OPERATION PICK
+  // Loads go ahead of ordinary key work, and so does the work of a stream
+  // that held the head of the launch queue, which waits for its next key.
   // Work that may start a search waits for a free search unit, counting the
   // operations already on their way to one. The count is registered to keep
   // the search units off the pick's path, so it can miss the operation
@@ -204,7 +217,7 @@ module vt_sched_abs
            (state_r[s] == KEY_CONVERT) || (state_r[s] == KEY_RETRY) ||
            (state_r[s] == KEY_SKIP)) &&
           (search_credit_r || (!limited_r[s] && (state_r[s] != KEY_SKIP)));
-      urgent[s] = want[s] && load_r[s];
+      urgent[s] = want[s] && (load_r[s] || i_blocking[s]);
     end
   end
 
@@ -313,6 +326,10 @@ module vt_sched_abs
     place_column_r <= conv_key - COLUMN;
   end
 
+  logic place_clamped;
+
+  assign place_clamped = i_last_valid && key_earlier(place_column_r, i_last_key);
+
   // A frame whose column is before a frame already released goes right
   // behind it. The release holds in the cycle of the placement, so that the
   // last released key cannot move past the key being placed.
@@ -320,8 +337,7 @@ module vt_sched_abs
 
   always_comb begin
     o_place_stream = place_stream_r;
-    o_place_key = (i_last_valid && key_earlier(place_column_r, i_last_key)) ? i_last_key :
-        place_column_r;
+    o_place_key = place_clamped ? i_last_key : place_column_r;
     o_place = place_valid_r && place_near_r && !void_r[place_stream_r] &&
         ((state_r[place_stream_r] == KEY_CONVERT) || (state_r[place_stream_r] == KEY_RETRY));
   end
@@ -550,6 +566,186 @@ module vt_sched_abs
     end
   end
 
+
+  // LOAD BOUND
+  // A loaded stream compares its first key with the time of day in a cycle c
+  // after the issue of its limited operation. Its next key is then at or
+  // after T(c) + 2,400 ns after a start or once a search begins, and at or
+  // after T(c) + 1,000 ns otherwise. Until the issue the bound rises with the
+  // schedule time. From the issue to the placement it stays at the schedule
+  // time of an epoch that began at or before the issue. An epoch slot is
+  // renewed only when no stream holds it, so a stream that is slow to resolve
+  // keeps an older and lower bound.
+  logic   [       EPOCH_W-1:0] epoch_r;
+  logic   [EPOCH_CYCLES_W-1:0] epoch_count_r;
+  stime_t                      epoch_near_r     [EPOCHS];
+  stime_t                      epoch_far_r      [EPOCHS];
+  logic   [        EPOCHS-1:0] epoch_used_r;
+  logic   [        EPOCHS-1:0] epoch_used;
+  logic   [       EPOCH_W-1:0] epoch_next;
+  stime_t                      live_near_r;
+  stime_t                      live_far_r;
+  logic   [    TX_STREAMS-1:0] tag_valid_r;
+  logic   [    TX_STREAMS-1:0] tag_valid_nxt;
+  logic   [    TX_STREAMS-1:0] tag_far_r;
+  logic   [    TX_STREAMS-1:0] tag_far_nxt;
+  logic   [       EPOCH_W-1:0] tag_r            [TX_STREAMS];
+  logic   [    TX_STREAMS-1:0] live_near;
+  logic   [    TX_STREAMS-1:0] live_far;
+  logic   [        EPOCHS-1:0] head_before_near;
+  logic   [        EPOCHS-1:0] head_before_far;
+  logic                        head_before_live_near;
+  logic                        head_before_live_far;
+  logic                        issue_limited;
+  logic                        issue_far;
+
+  assign epoch_next = epoch_r + 1'b1;
+
+  always_comb begin
+    epoch_used = '0;
+    for (int s = 0; s < TX_STREAMS; s++) begin
+      if (tag_valid_r[s]) begin
+        epoch_used[tag_r[s]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r       <= '0;
+      epoch_count_r <= '0;
+      epoch_used_r  <= '0;
+      for (int e = 0; e < EPOCHS; e++) begin
+        epoch_near_r[e] <= i_stime;
+        epoch_far_r[e]  <= i_stime;
+      end
+    end else begin
+      epoch_count_r <= epoch_count_r + 1'b1;
+      epoch_used_r  <= epoch_used;
+      if ((epoch_count_r == '1) && !epoch_used_r[epoch_next]) begin
+        epoch_r                  <= epoch_next;
+        epoch_near_r[epoch_next] <= i_stime + NEAR_LEAD;
+        epoch_far_r[epoch_next]  <= i_stime + FAR_LEAD;
+      end
+    end
+    live_near_r <= i_stime + NEAR_LEAD;
+    live_far_r  <= i_stime + FAR_LEAD;
+  end
+
+  // Tags
+  assign issue_limited = issue && limited_r[issue_stream];
+  assign issue_far = (state_r[issue_stream] == KEY_INIT) || (state_r[issue_stream] == KEY_SKIP);
+
+  always_comb begin
+    tag_valid_nxt = tag_valid_r;
+    tag_far_nxt   = tag_far_r;
+    if (issue_limited) begin
+      tag_valid_nxt[issue_stream] = 1'b1;
+      tag_far_nxt[issue_stream]   = issue_far;
+    end
+    if (search_start) begin
+      tag_far_nxt[s4_stream] = 1'b1;
+    end
+    if (place_valid_r) begin
+      tag_valid_nxt[place_stream_r] = 1'b0;
+    end
+    if (s4_valid && s5_stop) begin
+      tag_valid_nxt[s4_stream] = 1'b0;
+    end
+    for (int s = 0; s < TX_STREAMS; s++) begin
+      if (i_start[s] || i_commit || i_flush || i_jump) begin
+        tag_valid_nxt[s] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_valid_r <= '0;
+      tag_far_r   <= '0;
+    end else begin
+      tag_valid_r <= tag_valid_nxt;
+      tag_far_r   <= tag_far_nxt;
+    end
+    if (issue_limited) begin
+      tag_r[issue_stream] <= epoch_r;
+    end
+  end
+
+  // Head against the bounds
+  always_comb begin
+    head_before_live_near = key_earlier(i_head_key, live_near_r);
+    head_before_live_far  = key_earlier(i_head_key, live_far_r);
+    for (int e = 0; e < EPOCHS; e++) begin
+      head_before_near[e] = key_earlier(i_head_key, epoch_near_r[e]);
+      head_before_far[e]  = key_earlier(i_head_key, epoch_far_r[e]);
+    end
+    for (int s = 0; s < TX_STREAMS; s++) begin
+      live_near[s] = (kind_r[s] == KIND_ABSOLUTE) && ((state_r[s] == KEY_WAIT) ||
+          (limited_r[s] && !busy_r[s] && (state_r[s] == KEY_ADVANCE)));
+      live_far[s] = (kind_r[s] == KIND_ABSOLUTE) && limited_r[s] && !busy_r[s] &&
+          ((state_r[s] == KEY_INIT) || (state_r[s] == KEY_SKIP));
+      o_lift[s] = (live_near[s] && head_before_live_near) ||
+          (live_far[s] && head_before_live_far) ||
+          (tag_valid_r[s] && (tag_far_r[s] ? head_before_far[tag_r[s]] :
+                                              head_before_near[tag_r[s]]));
+    end
+  end
+
+  // FOLLOW BOUND
+  // A frame placed at its own column (not behind the frames already
+  // released) is followed a period later. With a period of 512 ns or more
+  // the next key then lies at least 6,398 bytes after the released one, so
+  // the release needs to hold only the frames keyed beyond that.
+  logic [TX_STREAMS-1:0] long_r;  // ABS_PERIOD of 512 ns or more
+  logic [TX_STREAMS-1:0] own_column_r;  // the key was placed at its column
+  logic [TX_STREAMS-1:0] follow_r;
+  logic [TX_STREAMS-1:0] follow_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      long_r       <= '0;
+      own_column_r <= '0;
+    end else begin
+      if (i_cfg_write) begin
+        long_r[i_cfg_stream] <= (i_cfg.period.sec != '0) || (i_cfg.period.ns >= NS_W'(512));
+      end
+      if (o_place) begin
+        own_column_r[place_stream_r] <= !place_clamped;
+      end
+    end
+  end
+
+  always_comb begin
+    follow_nxt = follow_r;
+    if (i_gen && (kind_r[i_gen_stream] == KIND_ABSOLUTE)) begin
+      follow_nxt[i_gen_stream] = own_column_r[i_gen_stream] && long_r[i_gen_stream];
+    end
+    if (place_valid_r) begin
+      follow_nxt[place_stream_r] = 1'b0;
+    end
+    if (apply) begin
+      follow_nxt[apply_stream] = 1'b0;
+    end
+    if (i_regen) begin
+      follow_nxt[i_regen_stream] = 1'b0;
+    end
+    for (int s = 0; s < TX_STREAMS; s++) begin
+      if (i_start[s] || i_commit || i_flush || i_jump) begin
+        follow_nxt[s] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      follow_r <= '0;
+    end else begin
+      follow_r <= follow_nxt;
+    end
+  end
+
+  assign o_follow = follow_r;
 
   // OUTPUTS
   always_comb begin

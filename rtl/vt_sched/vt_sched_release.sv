@@ -13,6 +13,10 @@ module vt_sched_release
     input logic [1:0] i_queued[TX_STREAMS],
     input stime_t i_gen_key[TX_STREAMS],
     input stime_t i_com_key[TX_STREAMS],
+    input logic [TX_STREAMS-1:0] i_absolute,
+    input logic [TX_STREAMS-1:0] i_lift,  // the head goes before the stream's load bound
+    input logic [TX_STREAMS-1:0] i_follow,  // next key at least FOLLOW_BYTES after the last released
+    output logic [TX_STREAMS-1:0] o_blocking,  // streams that held the head in the last cycle
     input logic i_head_valid,
     input entry_t i_head,
     input logic i_ins_valid,
@@ -42,13 +46,19 @@ module vt_sched_release
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam stime_t WINDOW_NEXT = STIME_W'(LOOKAHEAD_BYTES + WORD_BYTES);
+  localparam stime_t FOLLOW_BYTES = STIME_W'(6144);
 
   // A running stream with no frame in the queue and more to generate may
   // still put a frame ahead of the head. Its next key before the clamp bounds
   // that frame from below, so the head is released only if it goes before
   // that bound. Until a commit has regenerated the stream, the bound is its
-  // last released key. A frame in the insert stage has already advanced the
-  // stream state and is compared by itself.
+  // last released key. An absolute-time stream is placed no earlier than
+  // the last key released by then, and behind it on a tie, so its bound does
+  // not hold a head of the same key. One that is being loaded also has the
+  // bound of its skip rule, which rises with the time of day, and one whose
+  // last frame was placed at its own column is followed at least a period
+  // later. A frame in the insert stage has already advanced the stream state
+  // and is compared by itself.
   stime_t                       window_r;
   logic     [   TX_STREAMS-1:0] starving;
   logic     [   TX_STREAMS-1:0] blocking;
@@ -74,13 +84,19 @@ module vt_sched_release
     window_r <= i_stime + WINDOW_NEXT;
   end
 
+  stime_t head_follow;  // the head less the follow distance
+
+  assign head_follow = i_head.key - FOLLOW_BYTES;
+
   always_comb begin
     for (int s = 0; s < TX_STREAMS; s++) begin
       starving[s] = i_running[s] && !i_gen_done[s] && (i_queued[s] == '0) &&
           !(i_ins_valid && (i_ins_entry.stream == TX_SID_W'(s)));
       floor_key = i_stale[s] ? i_com_key[s] : i_gen_key[s];
-      blocking[s] = starving[s] &&
-          !entry_before(i_head.key, i_head.stream, floor_key, TX_SID_W'(s));
+      blocking[s] = starving[s] && !i_lift[s] && !key_earlier(i_head.key, floor_key) &&
+          !(i_follow[s] && key_earlier(head_follow, i_com_key[s])) &&
+          !((i_head.key == floor_key) && ((i_head.stream < TX_SID_W'(s)) ||
+                                           (i_absolute[s] && i_stale[s])));
     end
     ahead_of_gen = !i_ins_valid || (i_ins_entry.stream == i_head.stream) ||
         entry_before(i_head.key, i_head.stream, i_ins_entry.key, i_ins_entry.stream);
@@ -89,6 +105,18 @@ module vt_sched_release
     o_pop = i_rst_n && i_head_valid && in_window && out_space && (blocking == '0) &&
         ahead_of_gen && !i_hold && !(i_hold_absolute && i_head.absolute);
   end
+
+  logic [TX_STREAMS-1:0] blocking_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocking_r <= '0;
+    end else begin
+      blocking_r <= i_head_valid ? blocking : '0;
+    end
+  end
+
+  assign o_blocking = blocking_r;
 
   // RELEASE STAGE
   logic   last_valid_r;
