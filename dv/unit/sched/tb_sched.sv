@@ -1640,6 +1640,10 @@ module tb_sched #(
   longint unsigned abs_near_high[STREAMS];
   longint unsigned abs_sent     [STREAMS];
   longint unsigned abs_skips    [STREAMS];
+  bit              abs_commit_wait [STREAMS];  // a commit changes the period from the next bank on
+  longint unsigned abs_commit_period[STREAMS];
+  bit              abs_commit_bank;
+  longint unsigned abs_commit_units;
   longint unsigned abs_frames;
   longint unsigned abs_late;
   longint unsigned abs_error_max;  // largest distance of a key from its column less 8, bytes
@@ -1663,6 +1667,18 @@ module tb_sched #(
     s   = d.stream;
     key = units_of(d.tod_key);
     if (!d.tod_gate) sb.fail($sformatf("absolute: stream %0d frame not gated", s));
+    // The first frame of the new bank follows the last key at the new period,
+    // with the skip rule of a reload.
+    if (abs_commit_wait[s] && (d.bank == abs_commit_bank)) begin
+      abs_commit_wait[s] = 0;
+      abs_next[s]      = abs_next[s] - abs_period[s] + abs_commit_period[s];
+      abs_period[s]    = abs_commit_period[s];
+      abs_known[s]     = 0;
+      abs_low[s]       = abs_commit_units + START_SKIP_UNITS;
+      abs_high[s]      = abs_commit_units + START_SKIP_UNITS + (START_SKIP_CYCLES + 2) * increment;
+      abs_near_low[s]  = abs_commit_units + RELOAD_SKIP_UNITS;
+      abs_near_high[s] = abs_commit_units + RELOAD_SKIP_UNITS + (START_SKIP_CYCLES + 2) * increment;
+    end
     if (!abs_known[s]) begin
       index = (key - abs_next[s]) / abs_period[s];
       if ((key < abs_next[s]) || ((key - abs_next[s]) % abs_period[s] != 0)) begin
@@ -1983,6 +1999,68 @@ module tb_sched #(
     for (int s = 0; s < STREAMS; s++) abs_on[s] = 0;
   endtask
 
+  // Stream 0 sends 64-byte frames every 200 ns, or at line rate, beside 255
+  // absolute-time streams. A STEP of +1 s and then a commit that halves the
+  // absolute-time period reload all 255 streams, and every frame of stream 0
+  // must still be released with the builder's lead while they are resolved.
+  // At 4 us and then 2 us the port is not overbooked beside frames every
+  // 200 ns. The test runs from its own unit, since it is slow.
+  task automatic reload_window(string what);
+    sb.check_margin = 1;
+    sb.min_margin   = 64'hFFFF_FFFF;
+    wait_cycles(4700);
+    sb.check_margin = 0;
+    $display("%s: least lead of stream 0 at release %0d bytes", what, sb.min_margin);
+    if (sb.min_margin < BUILD_LEAD)
+      sb.fail($sformatf("%s: stream 0 released %0d bytes ahead of its key", what, sb.min_margin));
+  endtask
+
+  task automatic test_reload_other(longint unsigned period_ns, int unsigned gap);
+    longint unsigned base;
+    clear_cfg();
+    stop_all();
+    abs_late = 0;
+    // The time of day only moves forward here, so that gated frames of an
+    // earlier test still start.
+    if (tod_units < ns_units(1_000_000_000)) tod_units = ns_units(1_000_000_000);
+    wait_cycles(10);
+    shadow_cfg[0].enable = 1;
+    shadow_cfg[0].len_a = 64;
+    shadow_cfg[0].gap = gap;
+    base = tod_units + ns_units(10_000);
+    for (int s = 1; s < STREAMS; s++) begin
+      abs_setup(s, 64, base + ns_units((period_ns * s) / STREAMS) + 64'(s) * 64'h0123_4567,
+                ns_units(period_ns));
+    end
+    do_commit();
+    wait_refresh();
+    send_cmd(SCMD_START, 0, 0, 0);
+    for (int s = 1; s < STREAMS; s++) abs_start_cmd(s);
+    wait_cycles(8000);
+
+    tod_step(ns_units(1_000_000_000), "reload after a step");
+    reload_window("reload after a step");
+    wait_cycles(2000);
+
+    for (int s = 1; s < STREAMS; s++) begin
+      shadow_cfg[s].abs_period = tod_of(ns_units(period_ns / 2));
+      abs_commit_wait[s] = 1;
+      abs_commit_period[s] = ns_units(period_ns / 2);
+    end
+    abs_commit_bank = !gen_bank;
+    abs_commit_units = tod_units;
+    commit_request = 1;
+    tick();
+    reload_window("reload after a commit");
+    for (int s = 1; s < STREAMS; s++) begin
+      if (abs_commit_wait[s]) sb.fail($sformatf("reload after a commit: stream %0d sent nothing", s));
+    end
+    while (sb.pending_bank.size() != 0) tick();
+    $display("reload of 255 streams: %0d absolute-time frames, %0d placed late", abs_frames, abs_late);
+    stop_all();
+    for (int s = 0; s < STREAMS; s++) abs_on[s] = 0;
+  endtask
+
   // A start written just before a commit acts as if before it: it looks at
   // ENABLE in the bank that was active, and the commit then applies to the
   // running stream.
@@ -2054,6 +2132,7 @@ module tb_sched #(
     any_key_valid = 0;
     for (int s = 0; s < STREAMS; s++) begin
       abs_on[s] = 0;
+      abs_commit_wait[s] = 0;
       shadow_cfg[s] = idle_cfg();
       table_rows[0][s] = cfg_row(shadow_cfg[s]);
       table_rows[1][s] = cfg_row(shadow_cfg[s]);
@@ -2080,6 +2159,10 @@ module tb_sched #(
         test_absolute();
         test_abs256();
         test_order();
+      end
+      "reload_other": begin
+        test_reload_other(4000, 2428);
+        test_reload_other(4000, 12);
       end
       "order": test_order();
       "timed": test_timed();
