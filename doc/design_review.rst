@@ -723,3 +723,21 @@ issues.
      - The stream is generated again from START (or its last key) with the
        indices before T(m) skipped.
      - ``top_sched_abs_start_step.1``
+   * - R3-18
+     - While an absolute-time stream was loaded after a start or a commit,
+       every frame keyed after its last released key waited, whatever its
+       stream, for up to the resolve bound of 4,096 cycles. With 255
+       absolute-time streams reloaded by a commit that halves their period,
+       a fixed-gap stream beside them at 200 ns or at line rate was released
+       too late to start at its key on a free port.
+     - High
+     - A loaded stream bounds its next key by its skip rule, T(c) plus
+       1,000 ns (2,400 ns at a start or with a skip), taken to schedule time
+       below the 100 ppm envelope and sampled no later than the issue of its
+       compare. A stream that follows a frame placed at its own column by a
+       period of 512 ns or more bounds its next key 6,144 bytes after it. A
+       frame placed behind the released frames does not hold a head of the
+       same key, and the key work of a stream that holds the head goes ahead
+       of loads.
+     - ``unit_sched`` (255 streams reloaded beside a stream at 200 ns and at
+       line rate), ``top_sched_reload_other.1``, ``.2``

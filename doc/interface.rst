@@ -358,11 +358,13 @@ before the placement. ``C`` is never later than the real column while the
 increment stays within 100 ppm of 2.56 ns. The order of an absolute-time
 frame and another frame whose launch times are less than 16 bytes (two
 columns) apart is therefore free. While the next
-key of a stream is being worked out, frames keyed after its last released
-frame wait, so the second term acts only when the port is overbooked and
-after a SET or STEP, when a frame keyed less than the lookahead after the
-command goes right behind the frames already released. In every other case
-frames start in the order of their launch times.
+key of a stream is being worked out, frames keyed after a lower bound of that
+key wait. The bound is the stream's last released key, or the load bound
+below while the stream is being loaded. The second term therefore acts only
+when the port is overbooked, after a SET or STEP and at a reload, when a frame
+keyed within the lookahead goes right behind the frames already released. Such a frame takes the key of the last of them and goes after them
+even when its stream number is lower. In every other case frames start in the
+order of their launch times.
 
 The next key of a stream is placed after its previous frame is generated, in
 about 20 cycles, so one stream keeps up with periods down to about 100 ns.
@@ -383,6 +385,34 @@ is therefore skipped and counted like any other passed key, and no
 absolute-time frame is sent late because the search was busy. The margins
 cover the search and the placement, so on a port that is not overbooked every
 frame after a load launches at its key.
+
+Load bound. A loaded stream that is not yet resolved holds back only the
+frames keyed at or after a bound taken from the skip rule, not every frame
+keyed after its last released key. Its first candidate is compared in a cycle
+``c`` after the stream's search is issued, and its next key is then at or
+after ``T(c)`` plus 1,000 ns, or plus 2,400 ns at a start and once a skip is
+found. While the increment stays within 100 ppm of 2.56 ns, the column of
+such a key lies at least 12,498 bytes (29,996 bytes) after the schedule time
+of cycle ``c``. The bound is the schedule time plus 12,288 bytes (29,696
+bytes), with the schedule time taken as follows:
+
+- Until the search is issued, the schedule time of the cycle before, so the
+  bound rises with the time of day.
+- From the issue until the key is placed, the schedule time sampled at the
+  start of an epoch of 32 cycles that began at or before the issue. The last
+  16 epochs are kept, and an epoch is replaced only when no stream holds it,
+  so a stream that takes long to resolve keeps an older and lower bound.
+
+Once loaded, a stream works out each next key after its previous frame is
+generated. When that frame was placed at its own column (not behind frames
+already released) and ``ABS_PERIOD`` is at least 512 ns, the next key lies
+at least 6,391 bytes after the released key, and the bound is the released
+key plus 6,144 bytes. The key work of a stream that holds the head of the
+launch order goes ahead of loads, like the loads themselves.
+
+Every bound is a lower bound of the key the stream is placed at, so the
+launch order is kept. On a port that is not overbooked a reload therefore
+delays no frame of another stream.
 
 Each skipped index adds 1 to the stream's skip count (``ABS_SKIP_COUNT``, 32
 bits). The count saturates at 2^32 - 1 and stays there until it is cleared by
@@ -407,8 +437,10 @@ or the cycle ``m`` of a SET or STEP. Counts have at most 93 bits, because
 keys and the time of day are compared within 2^31 s, so ``B`` is never more
 than 4,096 cycles (10.5 us). For example, 256 streams at 1 us after a STEP of
 +1 s (``b`` = 20) are resolved within 1,600 cycles. Loads and searches go
-ahead of the ordinary key work of running streams, so the bound holds for any
-``ABS_PERIOD`` and any number of running streams. Since ``c`` lies within
+ahead of the ordinary key work of running streams, except the work of a
+stream that holds the head of the launch order (one operation for each such
+stream), so the bound holds for any ``ABS_PERIOD`` and any number of running
+streams. Since ``c`` lies within
 ``B`` cycles of the event ``e``, the first frame of a stream after the event
 is keyed before ``T(e + B)`` plus 2,400 ns plus ``ABS_PERIOD``, or is the
 frame that follows its last key.
