@@ -64,6 +64,7 @@ module vt_sched
   logic [TX_STREAMS-1:0] abs_lift;
   logic [TX_STREAMS-1:0] release_blocking;
   logic [TX_STREAMS-1:0] abs_follow;
+  logic [TX_STREAMS-1:0] abs_follow_far;
   logic last_valid;
   stime_t last_key;
   logic [TX_STREAMS-1:0] abs_done;
@@ -276,6 +277,7 @@ module vt_sched
       .i_absolute     (abs_kind),
       .i_lift         (abs_lift),
       .i_follow       (abs_follow),
+      .i_follow_far   (abs_follow_far),
       .o_blocking     (release_blocking),
       .i_head_valid   (head_valid),
       .i_head         (head),
@@ -413,6 +415,7 @@ module vt_sched
       .o_lift(abs_lift),
       .i_blocking(release_blocking),
       .o_follow(abs_follow),
+      .o_follow_far(abs_follow_far),
       .o_done(abs_done),
       .o_placing(abs_placing),
       .o_place(abs_place),

@@ -47,7 +47,8 @@ module vt_sched_abs
     input stime_t i_head_key,
     output logic [TX_STREAMS-1:0] o_lift,  // the head goes before the stream's load bound
     input logic [TX_STREAMS-1:0] i_blocking,  // streams that held the head at the release
-    output logic [TX_STREAMS-1:0] o_follow,  // next key a period after the last released one
+    output logic [TX_STREAMS-1:0] o_follow,  // next key 6,144 bytes after the last released one
+    output logic [TX_STREAMS-1:0] o_follow_far,  // next key 24,576 bytes after it
     output logic [TX_STREAMS-1:0] o_done,
     output logic o_placing,  // a key is placed: hold the release
     output logic o_place,
@@ -693,22 +694,29 @@ module vt_sched_abs
   end
 
   // FOLLOW BOUND
-  // A frame placed at its own column (not behind the frames already
-  // released) is followed a period later. With a period of 512 ns or more
-  // the next key then lies at least 6,398 bytes after the released one, so
-  // the release needs to hold only the frames keyed beyond that.
+  // The next key of a loaded stream lies a period after the last one. A
+  // frame placed at its own column (not behind the frames already released)
+  // is followed at least 6,391 bytes later when the period is 512 ns or
+  // more. Any placed frame lies at most the lookahead after its column, so
+  // with a period of 4,096 ns or more the next key lies more than 26,500
+  // bytes after it.
   logic [TX_STREAMS-1:0] long_r;  // ABS_PERIOD of 512 ns or more
+  logic [TX_STREAMS-1:0] longer_r;  // ABS_PERIOD of 4,096 ns or more
   logic [TX_STREAMS-1:0] own_column_r;  // the key was placed at its column
   logic [TX_STREAMS-1:0] follow_r;
   logic [TX_STREAMS-1:0] follow_nxt;
+  logic [TX_STREAMS-1:0] follow_far_r;
+  logic [TX_STREAMS-1:0] follow_far_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       long_r       <= '0;
+      longer_r     <= '0;
       own_column_r <= '0;
     end else begin
       if (i_cfg_write) begin
-        long_r[i_cfg_stream] <= (i_cfg.period.sec != '0) || (i_cfg.period.ns >= NS_W'(512));
+        long_r[i_cfg_stream]   <= (i_cfg.period.sec != '0) || (i_cfg.period.ns >= NS_W'(512));
+        longer_r[i_cfg_stream] <= (i_cfg.period.sec != '0) || (i_cfg.period.ns >= NS_W'(4096));
       end
       if (o_place) begin
         own_column_r[place_stream_r] <= !place_clamped;
@@ -717,35 +725,44 @@ module vt_sched_abs
   end
 
   always_comb begin
-    follow_nxt = follow_r;
+    follow_nxt     = follow_r;
+    follow_far_nxt = follow_far_r;
     if (i_gen && (kind_r[i_gen_stream] == KIND_ABSOLUTE)) begin
-      follow_nxt[i_gen_stream] = own_column_r[i_gen_stream] && long_r[i_gen_stream];
+      follow_nxt[i_gen_stream]     = own_column_r[i_gen_stream] && long_r[i_gen_stream];
+      follow_far_nxt[i_gen_stream] = longer_r[i_gen_stream];
     end
     if (place_valid_r) begin
-      follow_nxt[place_stream_r] = 1'b0;
+      follow_nxt[place_stream_r]     = 1'b0;
+      follow_far_nxt[place_stream_r] = 1'b0;
     end
     if (apply) begin
-      follow_nxt[apply_stream] = 1'b0;
+      follow_nxt[apply_stream]     = 1'b0;
+      follow_far_nxt[apply_stream] = 1'b0;
     end
     if (i_regen) begin
-      follow_nxt[i_regen_stream] = 1'b0;
+      follow_nxt[i_regen_stream]     = 1'b0;
+      follow_far_nxt[i_regen_stream] = 1'b0;
     end
     for (int s = 0; s < TX_STREAMS; s++) begin
       if (i_start[s] || i_commit || i_flush || i_jump) begin
-        follow_nxt[s] = 1'b0;
+        follow_nxt[s]     = 1'b0;
+        follow_far_nxt[s] = 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      follow_r <= '0;
+      follow_r     <= '0;
+      follow_far_r <= '0;
     end else begin
-      follow_r <= follow_nxt;
+      follow_r     <= follow_nxt;
+      follow_far_r <= follow_far_nxt;
     end
   end
 
-  assign o_follow = follow_r;
+  assign o_follow     = follow_r;
+  assign o_follow_far = follow_far_r;
 
   // OUTPUTS
   always_comb begin

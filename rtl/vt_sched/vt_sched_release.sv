@@ -15,7 +15,8 @@ module vt_sched_release
     input stime_t i_com_key[TX_STREAMS],
     input logic [TX_STREAMS-1:0] i_absolute,
     input logic [TX_STREAMS-1:0] i_lift,  // the head goes before the stream's load bound
-    input logic [TX_STREAMS-1:0] i_follow,  // next key at least FOLLOW_BYTES after the last released
+    input logic [TX_STREAMS-1:0] i_follow,  // next key 6,144 bytes after the last released one
+    input logic [TX_STREAMS-1:0] i_follow_far,  // next key 24,576 bytes after it
     output logic [TX_STREAMS-1:0] o_blocking,  // streams that held the head in the last cycle
     input logic i_head_valid,
     input entry_t i_head,
@@ -47,6 +48,8 @@ module vt_sched_release
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam stime_t WINDOW_NEXT = STIME_W'(LOOKAHEAD_BYTES + WORD_BYTES);
   localparam stime_t FOLLOW_BYTES = STIME_W'(6144);
+  localparam stime_t FOLLOW_FAR_BYTES = STIME_W'(24576);
+  localparam int FOLLOW_W = 24;  // the released key lies within 2^23 bytes of the head
 
   // A running stream with no frame in the queue and more to generate may
   // still put a frame ahead of the head. Its next key before the clamp bounds
@@ -84,9 +87,23 @@ module vt_sched_release
     window_r <= i_stime + WINDOW_NEXT;
   end
 
-  stime_t head_follow;  // the head less the follow distance
+  logic [FOLLOW_W-1:0] head_follow;  // the head less the follow distances
+  logic [FOLLOW_W-1:0] head_follow_far;
+  logic [FOLLOW_W-1:0] follow_diff     [TX_STREAMS];
+  logic [FOLLOW_W-1:0] follow_far_diff [TX_STREAMS];
+  logic [TX_STREAMS-1:0] follow_before;
 
-  assign head_follow = i_head.key - FOLLOW_BYTES;
+  assign head_follow     = FOLLOW_W'(i_head.key - FOLLOW_BYTES);
+  assign head_follow_far = FOLLOW_W'(i_head.key - FOLLOW_FAR_BYTES);
+
+  always_comb begin
+    for (int s = 0; s < TX_STREAMS; s++) begin
+      follow_diff[s]     = head_follow - FOLLOW_W'(i_com_key[s]);
+      follow_far_diff[s] = head_follow_far - FOLLOW_W'(i_com_key[s]);
+      follow_before[s]   = (i_follow[s] && follow_diff[s][FOLLOW_W-1]) ||
+          (i_follow_far[s] && follow_far_diff[s][FOLLOW_W-1]);
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < TX_STREAMS; s++) begin
@@ -94,7 +111,7 @@ module vt_sched_release
           !(i_ins_valid && (i_ins_entry.stream == TX_SID_W'(s)));
       floor_key = i_stale[s] ? i_com_key[s] : i_gen_key[s];
       blocking[s] = starving[s] && !i_lift[s] && !key_earlier(i_head.key, floor_key) &&
-          !(i_follow[s] && key_earlier(head_follow, i_com_key[s])) &&
+          !follow_before[s] &&
           !((i_head.key == floor_key) && ((i_head.stream < TX_SID_W'(s)) ||
                                            (i_absolute[s] && i_stale[s])));
     end
