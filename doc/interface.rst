@@ -404,11 +404,19 @@ bytes), with the schedule time taken as follows:
   so a stream that takes long to resolve keeps an older and lower bound.
 
 Once loaded, a stream works out each next key after its previous frame is
-generated. When that frame was placed at its own column (not behind frames
-already released) and ``ABS_PERIOD`` is at least 512 ns, the next key lies
-at least 6,391 bytes after the released key, and the bound is the released
-key plus 6,144 bytes. The key work of a stream that holds the head of the
-launch order goes ahead of loads, like the loads themselves.
+generated, and until then the bound follows from its last released key:
+
+- When that frame was placed at its own column (not behind frames already
+  released) and ``ABS_PERIOD`` is at least 512 ns, the next key lies at
+  least 6,391 bytes after the released key, and the bound is the released
+  key plus 6,144 bytes.
+- A placed key lies at most the lookahead after its column, so with an
+  ``ABS_PERIOD`` of 4,096 ns or more the next key lies more than 26,500
+  bytes after the released key, and the bound is the released key plus
+  24,576 bytes.
+
+The key work of a stream that holds the head of the launch order goes ahead
+of loads, like the loads themselves.
 
 Every bound is a lower bound of the key the stream is placed at, so the
 launch order is kept. On a port that is not overbooked a reload therefore

@@ -2004,7 +2004,8 @@ module tb_sched #(
   // absolute-time period reload all 255 streams, and every frame of stream 0
   // must still be released with the builder's lead while they are resolved.
   // At 4 us and then 2 us the port is not overbooked beside frames every
-  // 200 ns. The test runs from its own unit, since it is slow.
+  // 200 ns. Beside line rate it is, and the periods are 10 us and 5 us. The
+  // test runs from its own unit, since it is slow.
   task automatic reload_window(string what);
     sb.check_margin = 1;
     sb.min_margin   = 64'hFFFF_FFFF;
@@ -2162,7 +2163,7 @@ module tb_sched #(
       end
       "reload_other": begin
         test_reload_other(4000, 2428);
-        test_reload_other(4000, 12);
+        test_reload_other(10000, 12);
       end
       "order": test_order();
       "timed": test_timed();
