@@ -395,9 +395,12 @@ module tb_sched #(
 
     function void apply_commit();
       for (int s = 0; s < STREAMS; s++) begin
-        // a restart ahead of the commit has taken effect by now
+        // A restart ahead of the commit has taken effect by now. Starts it
+        // overtook sent nothing, since their frames would have come before
+        // the commit.
         if (streams[s].restart_pending) begin
           streams[s].restart_pending = 0;
+          streams[s].earlier_keys.delete();
           streams[s].restart(streams[s].restart_key);
         end
         streams[s].commit(pending_cfg[0][s]);
