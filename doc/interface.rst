@@ -419,8 +419,8 @@ The key work of a stream that holds the head of the launch order goes ahead
 of loads, like the loads themselves.
 
 Every bound is a lower bound of the key the stream is placed at, so the
-launch order is kept. On a port that is not overbooked a reload therefore
-delays no frame of another stream.
+launch order is kept. A frame of another stream then waits for a reload only
+while a frame keyed before it is not yet resolved.
 
 Each skipped index adds 1 to the stream's skip count (``ABS_SKIP_COUNT``, 32
 bits). The count saturates at 2^32 - 1 and stays there until it is cleared by
