@@ -735,9 +735,12 @@ issues.
        1,000 ns (2,400 ns at a start or with a skip), taken to schedule time
        below the 100 ppm envelope and sampled no later than the issue of its
        compare. A stream that follows a frame placed at its own column by a
-       period of 512 ns or more bounds its next key 6,144 bytes after it. A
+       period of 512 ns or more bounds its next key 6,144 bytes after it,
+       and any stream with a period of 4,096 ns or more 24,576 bytes. A
        frame placed behind the released frames does not hold a head of the
        same key, and the key work of a stream that holds the head goes ahead
        of loads.
-     - ``unit_sched`` (255 streams reloaded beside a stream at 200 ns and at
-       line rate), ``top_sched_reload_other.1``, ``.2``
+     - ``unit_sched_reload`` (255 streams reloaded beside a stream at line
+       rate; beside a stream at 200 ns its frame still waits behind an
+       absolute-time frame resolved late and is listed as a known issue),
+       ``top_sched_reload_other.1``, ``.2``
