@@ -579,8 +579,8 @@ module vt_sched_abs
   // keeps an older and lower bound.
   logic   [       EPOCH_W-1:0] epoch_r;
   logic   [EPOCH_CYCLES_W-1:0] epoch_count_r;
-  stime_t                      epoch_near_r     [EPOCHS];
-  stime_t                      epoch_far_r      [EPOCHS];
+  stime_t                      epoch_near_r          [    EPOCHS];
+  stime_t                      epoch_far_r           [    EPOCHS];
   logic   [        EPOCHS-1:0] epoch_used_r;
   logic   [        EPOCHS-1:0] epoch_used;
   logic   [       EPOCH_W-1:0] epoch_next;
@@ -590,7 +590,7 @@ module vt_sched_abs
   logic   [    TX_STREAMS-1:0] tag_valid_nxt;
   logic   [    TX_STREAMS-1:0] tag_far_r;
   logic   [    TX_STREAMS-1:0] tag_far_nxt;
-  logic   [       EPOCH_W-1:0] tag_r            [TX_STREAMS];
+  logic   [       EPOCH_W-1:0] tag_r                 [TX_STREAMS];
   logic   [    TX_STREAMS-1:0] live_near;
   logic   [    TX_STREAMS-1:0] live_far;
   logic   [        EPOCHS-1:0] head_before_near;

@@ -87,10 +87,10 @@ module vt_sched_release
     window_r <= i_stime + WINDOW_NEXT;
   end
 
-  logic [FOLLOW_W-1:0] head_follow;  // the head less the follow distances
-  logic [FOLLOW_W-1:0] head_follow_far;
-  logic [FOLLOW_W-1:0] follow_diff     [TX_STREAMS];
-  logic [FOLLOW_W-1:0] follow_far_diff [TX_STREAMS];
+  logic [  FOLLOW_W-1:0] head_follow;  // the head less the follow distances
+  logic [  FOLLOW_W-1:0] head_follow_far;
+  logic [  FOLLOW_W-1:0] follow_diff                                        [TX_STREAMS];
+  logic [  FOLLOW_W-1:0] follow_far_diff                                    [TX_STREAMS];
   logic [TX_STREAMS-1:0] follow_before;
 
   assign head_follow     = FOLLOW_W'(i_head.key - FOLLOW_BYTES);
@@ -98,7 +98,7 @@ module vt_sched_release
 
   always_comb begin
     for (int s = 0; s < TX_STREAMS; s++) begin
-      follow_diff[s]     = head_follow - FOLLOW_W'(i_com_key[s]);
+      follow_diff[s] = head_follow - FOLLOW_W'(i_com_key[s]);
       follow_far_diff[s] = head_follow_far - FOLLOW_W'(i_com_key[s]);
       follow_before[s]   = (i_follow[s] && follow_diff[s][FOLLOW_W-1]) ||
           (i_follow_far[s] && follow_far_diff[s][FOLLOW_W-1]);
@@ -111,9 +111,8 @@ module vt_sched_release
           !(i_ins_valid && (i_ins_entry.stream == TX_SID_W'(s)));
       floor_key = i_stale[s] ? i_com_key[s] : i_gen_key[s];
       blocking[s] = starving[s] && !i_lift[s] && !key_earlier(i_head.key, floor_key) &&
-          !follow_before[s] &&
-          !((i_head.key == floor_key) && ((i_head.stream < TX_SID_W'(s)) ||
-                                           (i_absolute[s] && i_stale[s])));
+          !follow_before[s] && !((i_head.key == floor_key) &&
+                                 ((i_head.stream < TX_SID_W'(s)) || (i_absolute[s] && i_stale[s])));
     end
     ahead_of_gen = !i_ins_valid || (i_ins_entry.stream == i_head.stream) ||
         entry_before(i_head.key, i_head.stream, i_ins_entry.key, i_ins_entry.stream);
