@@ -670,8 +670,10 @@ issues.
        is limited to 2,560 cycles, after which the frames still waiting lose
        their gate and start at their schedule-time key, so a SET or STEP
        takes effect within 2,600 cycles of its write response at any port
-       load and increment. A freed frame can start before its time-of-day
-       key only at an increment below about 1.6 ns.
+       load and increment. TOD_INC_NS accepts only 2, so a freed frame
+       never starts before its time-of-day key unless a negative slew below
+       -1.6 * 10^9 fraction units (-0.37 ns) takes the increment under
+       1.61 ns.
      - ``unit_tx_enc`` (freed gated frames), ``top_sched_tod_overbooked``,
        ``top_sched_timed_tod.1``
    * - R3-7
@@ -764,3 +766,24 @@ issues.
      - The stream is generated again from START (or its last key) with the
        indices before T(m) skipped.
      - ``top_sched_abs_start_step.1``
+   * - R3-18
+     - While an absolute-time stream was loaded after a start or a commit,
+       every frame keyed after its last released key waited, whatever its
+       stream, for up to the resolve bound of 4,096 cycles. With 255
+       absolute-time streams reloaded by a commit that halves their period,
+       a fixed-gap stream beside them at 200 ns or at line rate was released
+       too late to start at its key on a free port.
+     - High
+     - A loaded stream bounds its next key by its skip rule, T(c) plus
+       1,000 ns (2,400 ns at a start or with a skip), taken to schedule time
+       below the 100 ppm envelope and sampled no later than the issue of its
+       compare. A stream that follows a frame placed at its own column by a
+       period of 512 ns or more bounds its next key 6,144 bytes after it,
+       and any stream with a period of 4,096 ns or more 24,576 bytes. A
+       frame placed behind the released frames does not hold a head of the
+       same key, and the key work of a stream that holds the head goes ahead
+       of loads.
+     - ``unit_sched_reload`` (255 streams reloaded beside a stream at line
+       rate; beside a stream at 200 ns its frame still waits behind an
+       absolute-time frame resolved late and is listed as a known issue),
+       ``top_sched_reload_other.1``, ``.2``

@@ -364,11 +364,13 @@ before the placement. ``C`` is never later than the real column while the
 increment stays within 100 ppm of 2.56 ns. The order of an absolute-time
 frame and another frame whose launch times are less than 16 bytes (two
 columns) apart is therefore free. While the next
-key of a stream is being worked out, frames keyed after its last released
-frame wait, so the second term acts only when the port is overbooked and
-after a SET or STEP, when a frame keyed less than the lookahead after the
-command goes right behind the frames already released. In every other case
-frames start in the order of their launch times.
+key of a stream is being worked out, frames keyed after a lower bound of that
+key wait. The bound is the stream's last released key, or the load bound
+below while the stream is being loaded. The second term therefore acts only
+when the port is overbooked, after a SET or STEP and at a reload, when a frame
+keyed within the lookahead goes right behind the frames already released. Such a frame takes the key of the last of them and goes after them
+even when its stream number is lower. In every other case frames start in the
+order of their launch times.
 
 The next key of a stream is placed after its previous frame is generated, in
 about 20 cycles, so one stream keeps up with periods down to about 100 ns.
@@ -389,6 +391,42 @@ is therefore skipped and counted like any other passed key, and no
 absolute-time frame is sent late because the search was busy. The margins
 cover the search and the placement, so on a port that is not overbooked every
 frame after a load launches at its key.
+
+Load bound. A loaded stream that is not yet resolved holds back only the
+frames keyed at or after a bound taken from the skip rule, not every frame
+keyed after its last released key. Its first candidate is compared in a cycle
+``c`` after the stream's search is issued, and its next key is then at or
+after ``T(c)`` plus 1,000 ns, or plus 2,400 ns at a start and once a skip is
+found. While the increment stays within 100 ppm of 2.56 ns, the column of
+such a key lies at least 12,498 bytes (29,996 bytes) after the schedule time
+of cycle ``c``. The bound is the schedule time plus 12,288 bytes (29,696
+bytes), with the schedule time taken as follows:
+
+- Until the search is issued, the schedule time of the cycle before, so the
+  bound rises with the time of day.
+- From the issue until the key is placed, the schedule time sampled at the
+  start of an epoch of 32 cycles that began at or before the issue. The last
+  16 epochs are kept, and an epoch is replaced only when no stream holds it,
+  so a stream that takes long to resolve keeps an older and lower bound.
+
+Once loaded, a stream works out each next key after its previous frame is
+generated, and until then the bound follows from its last released key:
+
+- When that frame was placed at its own column (not behind frames already
+  released) and ``ABS_PERIOD`` is at least 512 ns, the next key lies at
+  least 6,391 bytes after the released key, and the bound is the released
+  key plus 6,144 bytes.
+- A placed key lies at most the lookahead after its column, so with an
+  ``ABS_PERIOD`` of 4,096 ns or more the next key lies more than 26,500
+  bytes after the released key, and the bound is the released key plus
+  24,576 bytes.
+
+The key work of a stream that holds the head of the launch order goes ahead
+of loads, like the loads themselves.
+
+Every bound is a lower bound of the key the stream is placed at, so the
+launch order is kept. A frame of another stream then waits for a reload only
+while a frame keyed before it is not yet resolved.
 
 Each skipped index adds 1 to the stream's skip count (``ABS_SKIP_COUNT``, 32
 bits). The count saturates at 2^32 - 1 and stays there until it is cleared by
@@ -413,8 +451,10 @@ or the cycle ``m`` of a SET or STEP. Counts have at most 93 bits, because
 keys and the time of day are compared within 2^31 s, so ``B`` is never more
 than 4,096 cycles (10.5 us). For example, 256 streams at 1 us after a STEP of
 +1 s (``b`` = 20) are resolved within 1,600 cycles. Loads and searches go
-ahead of the ordinary key work of running streams, so the bound holds for any
-``ABS_PERIOD`` and any number of running streams. Since ``c`` lies within
+ahead of the ordinary key work of running streams, except the work of a
+stream that holds the head of the launch order (one operation for each such
+stream), so the bound holds for any ``ABS_PERIOD`` and any number of running
+streams. Since ``c`` lies within
 ``B`` cycles of the event ``e``, the first frame of a stream after the event
 is keyed before ``T(e + B)`` plus 2,400 ns plus ``ABS_PERIOD``, or is the
 frame that follows its last key.
@@ -462,13 +502,20 @@ The wait in step 2 is limited to 2,560 cycles. If gated frames released
 before the command have still not started by then, they lose their time-of-day
 gate and start by the port rule at their schedule-time key, and the command
 goes ahead. A SET or STEP therefore takes effect no later than 2,600 cycles
-after its write response, on any port load and at any increment. A frame freed
-this way can start before its time-of-day key, but only when the increment is
-below about 1.6 ns, since a released gated frame is keyed at most about
-4,100 ns after the command. The limit
+after its write response, on any port load and at any increment. The limit
 is reached only when the port is overbooked or the time of day runs far from
 its nominal rate, because a released gated frame is at most the lookahead
 ahead of the schedule time.
+
+A frame freed this way still never starts before its time-of-day key. A
+released gated frame is keyed at most about 4,100 ns after the command, and
+``TOD_INC_NS`` accepts only 2, so the time of day advances by at least 2 ns a
+cycle and the 2,560 cycles cover at least 5,120 ns. A negative slew lowers
+the increment, and the rule holds while the slewed increment stays at or
+above 1.61 ns (4,100 ns over 2,560 cycles). This covers every
+``TOD_SLEW_FRAC`` down to -1.6 * 10^9 fraction units (-0.37 ns), but not the
+register's full range, which reaches -2^31 (-0.5 ns). Under a slew below
+-1.6 * 10^9 a freed frame can start before its time-of-day key.
 
 A backward step therefore never sends a frame twice and holds no
 schedule-time frame, because nothing released waits on the old time. After
