@@ -670,11 +670,12 @@ issues.
        is limited to 2,560 cycles, after which the frames still waiting lose
        their gate and start at their schedule-time key, so a SET or STEP
        takes effect within 2,600 cycles of its write response at any port
-       load and increment. TOD_INC_NS accepts only 2, so a freed frame
-       never starts before its time-of-day key unless a negative slew below
-       -1.6 * 10^9 fraction units (-0.37 ns) takes the increment under
-       1.61 ns.
-     - ``unit_tx_enc`` (freed gated frames), ``top_sched_tod_overbooked``,
+       load and increment. TOD_INC_NS accepts only 2 and TOD_SLEW_FRAC only
+       -2^28 to 2^28, so the increment stays at or above 1.9375 ns and a
+       freed frame never starts before its time-of-day key, which lies at
+       most about 4,100 ns after the command.
+     - ``unit_regs`` (both register limits), ``unit_tx_enc`` (freed gated
+       frames), ``top_sched_tod_overbooked`` (lowest accepted increment),
        ``top_sched_timed_tod.1``
    * - R3-7
      - A second SET or STEP written during a wait replaced the first or

@@ -508,14 +508,11 @@ its nominal rate, because a released gated frame is at most the lookahead
 ahead of the schedule time.
 
 A frame freed this way still never starts before its time-of-day key. A
-released gated frame is keyed at most about 4,100 ns after the command, and
-``TOD_INC_NS`` accepts only 2, so the time of day advances by at least 2 ns a
-cycle and the 2,560 cycles cover at least 5,120 ns. A negative slew lowers
-the increment, and the rule holds while the slewed increment stays at or
-above 1.61 ns (4,100 ns over 2,560 cycles). This covers every
-``TOD_SLEW_FRAC`` down to -1.6 * 10^9 fraction units (-0.37 ns), but not the
-register's full range, which reaches -2^31 (-0.5 ns). Under a slew below
--1.6 * 10^9 a freed frame can start before its time-of-day key.
+released gated frame is keyed at most about 4,100 ns after the command. The
+rule holds while the increment stays at or above 1.61 ns (4,100 ns over 2,560
+cycles). ``TOD_INC_NS`` accepts only 2 and ``TOD_SLEW_FRAC`` only -2^28 to
+2^28, so the slewed increment is never below 1.9375 ns and the 2,560 cycles
+cover at least 4,960 ns.
 
 A backward step therefore never sends a frame twice and holds no
 schedule-time frame, because nothing released waits on the old time. After
