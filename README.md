@@ -62,7 +62,9 @@ Built and tested at the top level and in the unit testbenches:
   step and slew, PPS capture and a second tick. Schedule time counts bytes on
   the wire, so steps and a non-nominal increment never move a stream. The
   reset increment is 2 ns + 0x8F5C28F4, a multiple of four fraction units, so
-  the four columns of a word are equally long. SET and STEP wait only for
+  the four columns of a word are equally long. TOD_INC_NS accepts only 2 and
+  TOD_SLEW_FRAC only -2^28 to 2^28 (SLVERR otherwise), so the increment stays
+  from 1.9375 ns to under 3.0625 ns. SET and STEP wait only for
   gated frames already released (STATUS.TOD_WAIT), at most 2,560 cycles, and
   take effect within 2,600 cycles of their write response at any port load;
   a placed frame 0 of a timed start that is not yet released is parked again
@@ -213,25 +215,20 @@ values with every control output known from the end of the first reset
   time wrap), two to four rate streams keyed faster than the release, and
   commits under such traffic gave the same keys and leads as the four slots,
   and in none of them did two streams hold refill slots at once.
-- A SET or STEP frees gated frames that have not started 2,560 cycles after
-  the command, and they start by the port rule at their schedule-time key.
-  Such a frame can start before its time-of-day key, but only when the
-  increment is below about 1.6 ns. After a SET or STEP, a frame 0 whose START
-  lies less than 4,096 ns after the command takes effect can start up to that
-  late, never early.
-- `top_sched_abs_commit_all.1` and `.2` and `top_sched_tod_overbooked.1` fail
-  (listed in `dv/tests/known_failures.list`). They expect a reload after a
-  commit or a STEP to skip keys before T(c) + 2,400 ns, while the
-  specification skips only when the next key is less than 1,000 ns ahead.
-  `top_sched_abs_commit_all.1` also sees ten frames of three streams start
-  120 to 165 ns before the keys it expects around the reload, and whether
-  the test or the RTL is wrong there is not resolved. The encoder's own
-  assertion that no gated frame starts before its time-of-day key did not
-  fire in these runs.
-- While many absolute-time streams reload after a commit or a time-of-day
-  command, frames keyed after a reloading stream's last released key wait,
-  for up to the resolve bound of 4,096 cycles. This is seen by reading and is
-  not measured.
+- After a SET or STEP, a frame 0 whose START lies less than 4,096 ns after
+  the command takes effect can start up to that late, never early. In
+  `top_sched_tod_overbooked.1`, at the lowest accepted increment of 2 ns, the
+  commands waited about 1,350 cycles, so the 2,560-cycle wait limit was not
+  reached and no freed frame was seen.
+- After a commit that reloads many absolute-time streams, a frame of another
+  stream can still wait behind absolute-time frames keyed just before it
+  until their streams are resolved. `unit_sched_reload` fails on it (listed):
+  with 255 absolute-time streams at 4 us halved to 2 us beside a stream every
+  200 ns, that stream's frame is released 8,148 bytes ahead of its key, 44
+  bytes under the builder lead the test asks for (0 bytes before this
+  release's reload bounds). The top-level tests `top_sched_reload_other.1` to
+  `.3` (255 streams at 51.2 us halved to 25.6 us, STEPs with 20-bit and 45-bit
+  skip counts) saw every frame of the other stream at its own column.
 - The column prediction for start and stop times and absolute-time keys
   holds within 100 ppm of 2.56 ns. Outside it a gated frame is still never
   early, but it is late by the prediction's error or holds the frames behind
@@ -241,21 +238,13 @@ values with every control output known from the end of the first reset
   4-byte boundary. Here a start falls only on an 8-byte column, and 64-byte
   frames at a 12-byte gap need a deficit of 4, so a bound of 3 would force
   16-byte gaps and miss line rate.
-- The time-of-day unit test fails on seed 2 (and under Verilator, so in
-  `make coverage`): from one cycle of a random phase the time of day is off
-  the unit model by a fraction of a nanosecond. The cause, in the unit or in
-  its model, is not found. `make test` runs the unit tests on seed 1 only.
-- The scheduler unit test fails under Verilator's random sequence (`make
-  coverage`): in random round 5 stream 50 is keyed 2,560 bytes later than
-  the unit model expects. The simulator's seed 1 does not reach it, and
-  whether the scheduler or the model is wrong is not diagnosed.
 - The cover point of an absolute-time stream with stepped lengths is not hit
   in `make coverage`, although `top_mix_traffic.1` programs such streams. The
   cause is not found.
-- The proofs of `make formal` leave out the capture's pre- and post-trigger
-  depths and the latency unit. The analyzer proof covers two records back to
-  back, and the launch queue proof four entries (eight entries close in 11
-  minutes and are run by hand). The launch queue's insert compare bits are not
+- The analyzer proofs of `make formal` cover two records back to back, the
+  capture depth proof is bounded at 20 cycles with one record a word and a
+  start history of 8 records, and the launch queue proof covers four entries
+  (eight entries close in 11 minutes and are run by hand). The launch queue's insert compare bits are not
   reset, so an insert in the first cycle after a reset or after a kill of
   every entry would leave a hole; the scheduler never inserts then, and an
   assertion holds it to that.
