@@ -41,6 +41,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# TIMING REPAIR
+# Hold is repaired on estimated wires after the clock tree and global route,
+# and detailed routing then shifts short paths by a few ps at the fast corner.
+# Repair to 10 ps above zero, so that the routed hold slack stays positive.
+export HOLD_SLACK_MARGIN = 10
+
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
