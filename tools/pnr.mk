@@ -49,16 +49,20 @@ pnr_equiv = rm -rf $(2)/equiv && mkdir -p $(2)/equiv/in && \
   gatesyn ref --top $(1) -D VT_ASAP7_MACROS $(addprefix -D ,$(call pnr_defines,$(1))) -o $(2)/equiv/in/ref.v --findings $(2)/equiv/in/findings.txt \
     $(foreach lib,$(PNR_EQUIV_LIBS),--lib $(lib)) $(call synth_unit_files,$(1)) > $(2)/equiv/ref.log 2>&1 && \
   cp -r $(2)/syn/stages $(2)/equiv/in/stages && \
-  EQUIV_RESETS="$(PNR_EQUIV_RESETS_$(1))" tools/pnr_equiv_job $(1) $(PNR_EQUIV_LIBS) > $(2)/equiv/job.yaml && \
+  EQUIV_RESETS="$(PNR_EQUIV_RESETS_$(1))" EQUIV_GOLDEN_X="$(PNR_EQUIV_X_$(1))" tools/pnr_equiv_job $(1) $(PNR_EQUIV_LIBS) > $(2)/equiv/job.yaml && \
   ( cd $$(realpath $(2)/equiv) && eqcheck --config job.yaml > check.log 2>&1 ); \
   echo $$? > $(2)/equiv/status
 
 PNR_EQUIV_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*) \
   $(foreach macro,2048x39 256x256 256x32 256x34 128x64 64x256 64x28 64x25 64x21,$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_$(macro).lib)
 
-# The capture unit's state is re-encoded by synthesis, so its proof needs
-# both resets taken first.
-PNR_EQUIV_RESETS_vt_cap = i_rst_n i_path_rst_n
+# The capture unit's queue and FIFO of 28 entries read past their last entry
+# only from pointers that never get there, and gatesyn ref writes those reads
+# as x. With golden_x free the netlist has to match every value of that x
+# from any power-up, which no search settles (the proof from both resets ran
+# out of its budget). dont_care lets the x take the netlist's value, and the
+# proof then closes without a reset.
+PNR_EQUIV_X_vt_cap = dont_care
 
 # GATE-LEVEL RUN
 # The whole engine is synthesized and its netlist runs one top-level test in
