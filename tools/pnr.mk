@@ -10,9 +10,8 @@
 
 PNR_DIR = $(BUILD)/pnr
 PNR_UNITS ?= vt_tod vt_regs vt_pstat vt_rx_dec vt_sig_ins vt_tx_enc vt_seq_an vt_cap vt_lat vt_fbld vt_sched
-# The scheduler is past 700,000 cells and has no size defines yet, so it is
-# not laid out. It stays in the summary, where it fails as not run.
-PNR_SKIP ?= vt_sched
+# Units listed here are not run but stay in the summary, where they fail.
+PNR_SKIP ?=
 PNR_RUN_UNITS = $(filter-out $(PNR_SKIP),$(PNR_UNITS))
 PNR_CORES ?= 4
 PNR_STEPS ?= synth layout equiv gate report
@@ -20,8 +19,9 @@ PNR_EFFORT ?= medium
 PNR_REPORT = python3 syn/pnr_report.py
 PNR_LAYPNR = $(shell command -v laypnr)
 
-# Size defines of a unit past 40,000 cells, set in syn/config.mk as
+# Size defines of a unit past 40,000 cells, set in syn/sizes.mk as
 # VT_SIZE_DEFINES_<unit>, go to both synthesis and the reference.
+include syn/sizes.mk
 pnr_defines = $(VT_SIZE_DEFINES_$(1))
 
 # SYNTHESIS
