@@ -172,8 +172,8 @@ normal result of a path that meets it.
 `make pnr` lays the engine out unit by unit at 2.56 ns from `syn/config.mk`
 and `syn/vt_engine.sdc`, at the slow (WC) and fast (BC) corners with minimum
 and maximum delays on every port, then proves each routed netlist equal to
-its unit's RTL. Every unit below was laid out at full size. The layout does
-not pass yet.
+its unit's RTL. The sizes of a reduced build are in `syn/sizes.mk`. Every
+unit below was laid out at full size. The layout does not pass yet.
 
 | Unit | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|
@@ -184,20 +184,33 @@ not pass yet.
 | vt_sig_ins | 6,576 | 0 | 1,214.5 | 20.3 | 1,428.4 | 12.2 | 0 | 0 | proved |
 | vt_tx_enc | 91,983 | 6 | 560.0 | 37.3 | 1,225.0 | 0.7 | 0 | 0 | proved |
 | vt_seq_an | 83,326 | 176 | 165.3 | 36.8 | 1,118.7 | 6.7 | 0 | 0 | proved |
-| vt_cap | 39,498 | 65 | 116.4 | 32.8 | 1,149.2 | 8.9 | 0 | 0 | not finished |
-| vt_lat | 131,720 | 80 | -123.0 | 4.8 | 1,116.8 | -0.68 | 0 | 0 | not run |
+| vt_cap | 77,985 | 65 | 275.3 | 36.9 | 1,229.0 | 12.7 | 0 | 0 | proved |
+| vt_lat | 130,290 | 80 | 325.0 | 33.7 | 1,269.0 | 9.0 | 0 | 0 | proved |
+| vt_fbld | 119,860 | 24 | -60.4 | -350.7 | 1,041.8 | -250.1 | 0 | 0 | proved |
 
 Slacks are in ps, cells are counted after layout, and every figure is from
-`make pnr`. vt_lat misses setup at WC on a path from its record input into
-the first register of the difference stage and hold by 0.68 ps at BC (one
-attempt). vt_fbld has not been laid out. vt_sched has not been laid out
-either. Its reduced build sets `VT_TX_STREAMS=32` and `VT_TX_SID_W=5` (32
-streams, a launch queue of 64 entries, and RAMs of 32 and 64 rows), which
-passes lint and the elaboration check alone. Fewer than 32 streams do not build, because the SET and STEP
-walk and the absolute-time pick work in groups of 16 streams. The whole engine,
-synthesized at medium effort, ran `top_loopback.1` as a netlist from unknown
-values with every control output known from the end of the first reset
-(`make pnr PNR_STEPS=gate`).
+`make pnr`. The rows of vt_cap, vt_lat and vt_fbld are from this release,
+with the hold repair's margin of 10 ps; the others are from the last release
+and were not run again. vt_lat was laid out with the first of this release's
+two changes to its record input (a register at the input); the second, which
+moves the borrow select a stage later, was synthesized (`make synth_units`)
+but not laid out. vt_cap's equivalence proof now takes the reference's
+unknown values as don't-care, because its 28-entry queues read past their
+end only as x. vt_fbld is laid out at full size, because a build with fewer
+streams is larger (its modifier state leaves its RAM). It misses hold on
+about 12,600 paths from its input ports at both corners and setup by 60.4 ps
+at WC on a 70-cell path from the table response, 29 cells of which are hold
+buffers (one attempt): the clock tree delay of 550 to 862 ps is not in the
+input ports' minimum delays, and the hold repair stopped at its buffer
+limit. vt_sched at 32 streams (`VT_TX_STREAMS=32`, `VT_TX_SID_W=5`: a launch
+queue of 64 entries and RAMs of 32 and 64 rows) is 192,826 cells after
+synthesis. Its run was stopped at global route, with the same hold miss on
+input ports after the clock tree (-481.3 ps at WC, 2,047 paths) and setup
++43.4 ps at WC. Fewer than 32 streams do not build, because the SET and STEP
+walk and the absolute-time pick work in groups of 16 streams. The whole
+engine, synthesized at medium effort, ran `top_loopback.1` as a netlist from
+unknown values with every control output known from the end of the first
+reset (`make pnr PNR_STEPS=gate`, last release).
 
 ## Known issues
 
@@ -274,9 +287,13 @@ values with every control output known from the end of the first reset
   candidate and is not seen as late; only the frames' order shows it. A
   commit that lands at the release of a stream it changes is tested for one
   stream at a time, not in dense mixed traffic.
-- The layout does not pass: vt_lat misses setup and hold, vt_cap's
-  equivalence proof has not finished, and vt_fbld and vt_sched are not laid
-  out (see the layout section).
+- The layout does not pass (`make pnr`): vt_fbld misses hold on its input
+  ports at both corners (-350.7 ps WC, -250.1 ps BC) and setup by 60.4 ps at
+  WC, and vt_sched at 32 streams shows the same input hold miss after the
+  clock tree and was not routed. The port constraints leave out the clock
+  tree delay that the neighbouring units' registers also see; giving the
+  ports that latency changes every unit's row and was not tried (see the
+  layout section).
 - The write order of stream commands and commits is tested by
   `top_sched_cmd_order.1` and `top_sched_cmd_race.1` (a START and a
   STREAM_COMMIT written back to back on a stream being released). On a copy
