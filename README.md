@@ -161,7 +161,7 @@ every test and leaves the logs in `build/logs/`.
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
 | Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +6.7 ps beyond the allowance, 1,130,389 cells, in the last run, which was before this release's scheduler and time-of-day changes; the decoder-to-analyzer path no longer misses before the tool's repair | `make synth` |
-| Every unit alone, with the same allowance | vt_sched misses by 22.4 ps (677,713 cells, 97,583 registers, 128 macros) on a 39-cell path from the table response input into the refresh's rate accumulator, which met with +3.5 ps in the run before the last change, a change that does not touch it; the worst path inside the scheduler has +84.0 ps. Before this release's cuts it missed by 18.1 ps (674,619 cells, 97,588 registers, 128 macros) on a 50-cell path from a launch queue entry through the pick into the generation-state RAM; beyond the allowance vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_seq_an +40.9 ps; the other units were not synthesized again in this release (vt_tod and vt_tx_enc changed since): vt_fbld +76.1, vt_lat +46.9, vt_pstat +34.1, vt_regs +472.2, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
+| Every unit alone, with the same allowance | vt_sched met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros) on the final tree, on a 52-cell path from a launch queue entry into the address of the absolute-time key RAM; it missed by 18.1 ps (674,619 cells, 97,588 registers) before this release, whose reload bounds added about 60,000 cells. vt_lat +55.1 ps (85,357 cells) after the register at its record input. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_seq_an +40.9, vt_fbld +76.1, vt_pstat +34.1, vt_regs +472.2, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
 spare slack for area, so a figure near zero beyond the allowance is the
@@ -261,19 +261,15 @@ reset (`make pnr PNR_STEPS=gate`, last release).
   reset, so an insert in the first cycle after a reset or after a kill of
   every entry would leave a hole; the scheduler never inserts then, and an
   assertion holds it to that.
-- vt_sched alone misses the clock by 22.4 ps beyond the 256 ps allowance
-  (`make synth_units`), on a 39-cell path from the table response input into
-  the refresh's rate accumulator. The same path met with +3.5 ps in the run
-  before the last change, which does not touch it.
-  Before the tool's repair, paths still miss by more than the allowance: a
-  16-cell path from the generator's length generator through its adders into
-  the generation-state write data by 1,078.8 ps, and paths into the address
-  of the absolute-time configuration RAM by 708.4 ps and of the
-  configuration cache by 460.4 ps. The paths from the command queue into the
-  pending-frame RAM (695.1 ps before) and from the queue head through the
-  pick into the generation-state RAM are gone from the 200 worst. The whole
-  engine was last synthesized before the scheduler and time-of-day changes
-  were merged (`make synth`). These are estimates before layout.
+- Before the synthesis tool's repair, vt_sched still has paths that miss by
+  more than the 256 ps allowance (`make synth_units`, final tree): a 55-cell
+  path from the command queue's read pointer into the launch queue's insert
+  compare by 560.6 ps, and paths from the launch queue head into the
+  pending-frame RAM address by 533.9 ps. This release cut the earlier
+  command-queue path into the pending-frame RAM (695.1 ps) and the path from
+  the queue head through the pick into the generation-state RAM, and vt_sched
+  meets the clock with the allowance after repair (+2.5 ps). These are
+  estimates before layout.
 - The per-stream snapshot doubles the analyzers' RAM, and capture's queue of
   28 held records took vt_cap from 28,399 to 56,567 cells (`make
   synth_units`).
