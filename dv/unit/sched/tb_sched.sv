@@ -2102,6 +2102,94 @@ module tb_sched #(
     stop_all();
   endtask
 
+  task automatic queue_cmd(stream_op_e op, bit all, int unsigned stream);
+    cmd_next = '0;
+    cmd_next.op = op;
+    cmd_next.all = all;
+    cmd_next.stream = TX_SID_W'(stream);
+    cmd_request = 1;
+    tick();
+  endtask
+
+  // A start written before a commit can still be queued when the sweep reads
+  // its row from the new bank, because a start of every stream ahead of it
+  // walks the streams one per cycle. The walk is forced by a running stream
+  // whose ENABLE is clear. The commit sets ENABLE of the raced stream, which
+  // must stay idle since its start read the old bank.
+  task automatic test_order_race();
+    localparam int RUNNER = 40;
+    localparam int RACED = 2;
+    clear_cfg();
+    shadow_cfg[RUNNER].enable = 1;
+    shadow_cfg[RUNNER].len_a = 128;
+    shadow_cfg[RUNNER].gap = 900;
+    shadow_cfg[RACED].len_a = 96;
+    shadow_cfg[RACED].gap = 700;
+    shadow_cfg[RACED].repeat_count = 6;
+    do_commit();
+    wait_refresh();
+    send_cmd(SCMD_START, 0, RUNNER, 0);
+    wait_cycles(300);
+    shadow_cfg[RUNNER].enable = 0;
+    do_commit();
+    wait_refresh();
+    if (!running[RUNNER]) sb.fail("order race: a commit that cleared ENABLE stopped the stream");
+
+    // writes spaced as on the register port
+    shadow_cfg[RACED].enable = 1;
+    queue_cmd(SCMD_START, 1, 0);
+    wait_cycles(4);
+    queue_cmd(SCMD_START, 0, RACED);
+    wait_cycles(4);
+    commit_request = 1;
+    tick();
+    tick();
+
+    // both starts are still queued once the raced row of the new bank is read
+    while (u_dut.stale_r[RACED]) tick();
+    if (u_dut.u_exec.before_commit_r != 2)
+      sb.fail($sformatf("order race: %0d commands queued at the row read, expected 2",
+                        u_dut.u_exec.before_commit_r));
+
+    while (u_dut.u_exec.before_commit_r != 0) tick();
+    wait_cycles(100);
+    if (running[RACED]) sb.fail("order race: the start acted with ENABLE of the later bank");
+    if (!running[RUNNER]) sb.fail("order race: the running stream stopped");
+    wait_cycles(3000);
+    stop_all();
+  endtask
+
+  // A start written in the first cycles after a transmit reset waits until
+  // the sweep reads its row, and a commit written behind it must not change
+  // what it reads. The commit clears ENABLE, and the stream must run. This
+  // selection is kept out of the default run because the current design
+  // drops the start.
+  task automatic test_order_reset();
+    localparam int RACED = 255;
+    clear_cfg();
+    shadow_cfg[RACED].enable = 1;
+    shadow_cfg[RACED].len_a = 96;
+    shadow_cfg[RACED].gap = 700;
+    shadow_cfg[RACED].repeat_count = 6;
+    do_commit();
+    wait_refresh();
+    shadow_cfg[RACED].enable = 0;
+    apply_reset(0, 40);
+    hold_reset = 0;
+    tick();
+    queue_cmd(SCMD_START, 0, RACED);
+    wait_cycles(4);
+    if (!u_dut.stale_r[RACED] || !u_dut.u_exec.cmd_head_valid)
+      sb.fail("order after a reset: the start is not waiting for its row");
+    commit_request = 1;
+    tick();
+    tick();
+    wait_cycles(600);
+    if (!running[RACED]) sb.fail("order after a reset: the start written before the commit did not act");
+    wait_idle(20000);
+    stop_all();
+  endtask
+
   initial begin
     sb = new();
     trace = $test$plusargs("trace");
@@ -2163,12 +2251,15 @@ module tb_sched #(
         test_absolute();
         test_abs256();
         test_order();
+        test_order_race();
       end
       "reload_other": begin
         test_reload_other(4000, 2428);
         test_reload_other(10000, 12);
       end
       "order": test_order();
+      "order_race": test_order_race();
+      "order_reset": test_order_reset();
       "timed": test_timed();
       "absolute": test_absolute();
       "abs256": test_abs256();
