@@ -2125,7 +2125,6 @@ module tb_sched #(
     shadow_cfg[RUNNER].gap = 900;
     shadow_cfg[RACED].len_a = 96;
     shadow_cfg[RACED].gap = 700;
-    shadow_cfg[RACED].repeat_count = 6;
     do_commit();
     wait_refresh();
     send_cmd(SCMD_START, 0, RUNNER, 0);
