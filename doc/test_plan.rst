@@ -620,6 +620,32 @@ its model: two increment writes less than 16 cycles apart kept only the
 second, while the unit applies both in write order. The model now queues
 them.
 
+The ``order_race`` case of ``sched`` (``+test=order_race`` runs it alone)
+checks that a start written before a commit reads the bank that was active
+before it, even when the start is still queued after the commit. Stream 40
+runs with ENABLE clear, so a start of every stream walks the streams one per
+cycle. We write that start, a start of stream 2 four cycles later and a
+commit that sets ENABLE of stream 2 four cycles after that. The start of
+stream 2 then waits behind the walk for about 250 cycles, long after the
+sweep has read row 2 of the new bank, and stream 2 must stay idle. The case
+also checks that both starts are still queued when row 2 is read. To show
+that it reaches the race we ran it on a copy of the tree whose starts read
+ENABLE, MODE and START_AT from the cached configuration instead of the
+snapshot taken at the commit. There the default run of ``sched`` on seed 1
+failed with the running check of stream 2 and 129 frames that the model
+counted as frames of an idle stream, and the case alone failed on seeds 2
+and 3. On the design the default run passes. The host can reach the same
+window, because neither COMMIT_BUSY nor the register unit holds a commit
+behind queued stream commands.
+
+The ``order_reset`` selection is not part of the default run, because it
+fails on the current design. A start written in the first cycles after a
+transmit reset waits until the sweep has read its row, and a commit written
+behind it takes its snapshot from the reset state of that row instead of the
+active bank, so the start is dropped. We ran it alone on seeds 1 and 2, and
+both runs failed. The host can write this sequence too, since no commit is
+busy after a path reset.
+
 Formal proofs
 -------------
 
