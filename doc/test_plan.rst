@@ -638,8 +638,9 @@ and 3. On the design the default run passes. The host can reach the same
 window, because neither COMMIT_BUSY nor the register unit holds a commit
 behind queued stream commands.
 
-The ``order_reset`` selection is not part of the default run, because it
-fails on the current design. A start written in the first cycles after a
+The ``order_reset`` selection runs as its own testbench,
+``sched_order_reset``, and fails on the current design (listed in
+``dv/tests/known_failures.list``). A start written in the first cycles after a
 transmit reset waits until the sweep has read its row, and a commit written
 behind it takes its snapshot from the reset state of that row instead of the
 active bank, so the start is dropped. We ran it alone on seeds 1 and 2, and

@@ -1,0 +1,2 @@
+-f dv/unit/sched/sched.f
+dv/unit/sched_order_reset/tb_sched_order_reset.sv

@@ -290,11 +290,22 @@ reset (`make pnr PNR_STEPS=gate`, last release).
   tree delay that the neighbouring units' registers also see; giving the
   ports that latency changes every unit's row and was not tried (see the
   layout section).
-- The write order of stream commands and commits is tested by
-  `top_sched_cmd_order.1` and `top_sched_cmd_race.1` (a START and a
-  STREAM_COMMIT written back to back on a stream being released). On a copy
-  of the RTL whose queued commands no longer look at the bank active at the
-  commit, both still pass, so neither is shown to reach that race.
+- The write order of stream commands and commits is shown to be reached
+  only in the scheduler's unit test: its `order_race` case (a start queued
+  behind a start of every stream while a commit flips the stream's ENABLE)
+  fails on a copy of the RTL whose queued starts ignore the bank active at
+  the commit, and passes on the design. The top-level tests
+  `top_sched_cmd_order.1`, `top_sched_cmd_race.1` and
+  `top_sched_cmd_bank_race.1` pass on that copy too, so they do not reach
+  the race. The host can reach it (a start of every stream, a start of a
+  low-numbered stream and a STREAM_COMMIT written back to back while a
+  stream runs with ENABLE clear), and no top-level test does that yet.
+- A START written within about 250 cycles after a transmit reset, with a
+  STREAM_COMMIT behind it, is dropped, while the specification says it acts
+  on the bank active before the commit. The start waits for the sweep after
+  the reset to read its row, and the commit's snapshot takes that row's reset
+  flags. `unit_sched_order_reset` fails on it (listed). Holding COMMIT_BUSY
+  until that sweep ends would fix it and was not done in this release.
 
 ## Running the tests
 
