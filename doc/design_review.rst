@@ -788,3 +788,13 @@ issues.
        rate; beside a stream at 200 ns its frame still waits behind an
        absolute-time frame resolved late and is listed as a known issue),
        ``top_sched_reload_other.1``, ``.2``
+   * - R3-19
+     - A START written in the first 250 cycles after a transmit reset, with
+       a STREAM_COMMIT behind it, waits for the sweep after the reset to read
+       its row, and the commit's snapshot of the queued start takes the
+       reset flags of that row instead of ENABLE of the active bank, so the
+       start is dropped.
+     - Medium
+     - Open. Holding COMMIT_BUSY until the sweep after a transmit reset has
+       read every row would keep the commit behind the start.
+     - ``unit_sched_order_reset`` (fails, listed as a known issue)

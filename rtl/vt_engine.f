@@ -37,6 +37,7 @@ rtl/vt_sched/vt_sched_abs_count.sv
 rtl/vt_sched/vt_sched_abs_pick.sv
 rtl/vt_sched/vt_sched_abs_keys.sv
 rtl/vt_sched/vt_sched_abs_com.sv
+rtl/vt_sched/vt_sched_abs_bound.sv
 rtl/vt_sched/vt_sched_abs.sv
 rtl/vt_sched/vt_sched_exec.sv
 rtl/vt_sched/vt_sched_stream_state.sv

@@ -69,13 +69,6 @@ module vt_sched_abs
   localparam int UNITS = 16;
   localparam int FREE_W = $clog2(UNITS + 1);
   localparam stime_t COLUMN = STIME_W'(COL_BYTES);
-  localparam int EPOCHS = 16;
-  localparam int EPOCH_W = $clog2(EPOCHS);
-  localparam int EPOCH_CYCLES_W = 5;
-  // Columns of 1,000 ns and 2,400 ns at 100 ppm over 2.56 ns (12,498.7 and
-  // 29,996.9 bytes), less the column before the key and a margin.
-  localparam stime_t NEAR_LEAD = STIME_W'(12288);
-  localparam stime_t FAR_LEAD = STIME_W'(29696);
 
   // PER-STREAM STATE
   kind_e kind_r[TX_STREAMS];
@@ -568,201 +561,54 @@ module vt_sched_abs
   end
 
 
-  // LOAD BOUND
-  // A loaded stream compares its first key with the time of day in a cycle c
-  // after the issue of its limited operation. Its next key is then at or
-  // after T(c) + 2,400 ns after a start or once a search begins, and at or
-  // after T(c) + 1,000 ns otherwise. Until the issue the bound rises with the
-  // schedule time. From the issue to the placement it stays at the schedule
-  // time of an epoch that began at or before the issue. An epoch slot is
-  // renewed only when no stream holds it, so a stream that is slow to resolve
-  // keeps an older and lower bound.
-  logic   [       EPOCH_W-1:0] epoch_r;
-  logic   [EPOCH_CYCLES_W-1:0] epoch_count_r;
-  stime_t                      epoch_near_r          [    EPOCHS];
-  stime_t                      epoch_far_r           [    EPOCHS];
-  logic   [        EPOCHS-1:0] epoch_used_r;
-  logic   [        EPOCHS-1:0] epoch_used;
-  logic   [       EPOCH_W-1:0] epoch_next;
-  stime_t                      live_near_r;
-  stime_t                      live_far_r;
-  logic   [    TX_STREAMS-1:0] tag_valid_r;
-  logic   [    TX_STREAMS-1:0] tag_valid_nxt;
-  logic   [    TX_STREAMS-1:0] tag_far_r;
-  logic   [    TX_STREAMS-1:0] tag_far_nxt;
-  logic   [       EPOCH_W-1:0] tag_r                 [TX_STREAMS];
-  logic   [    TX_STREAMS-1:0] live_near;
-  logic   [    TX_STREAMS-1:0] live_far;
-  logic   [        EPOCHS-1:0] head_before_near;
-  logic   [        EPOCHS-1:0] head_before_far;
-  logic                        head_before_live_near;
-  logic                        head_before_live_far;
-  logic                        issue_limited;
-  logic                        issue_far;
-
-  assign epoch_next = epoch_r + 1'b1;
+  // BOUNDS FOR THE RELEASE
+  logic [TX_STREAMS-1:0] bound_clear;
+  logic [TX_STREAMS-1:0] live_near;
+  logic [TX_STREAMS-1:0] live_far;
 
   always_comb begin
-    epoch_used = '0;
     for (int s = 0; s < TX_STREAMS; s++) begin
-      if (tag_valid_r[s]) begin
-        epoch_used[tag_r[s]] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      epoch_r       <= '0;
-      epoch_count_r <= '0;
-      epoch_used_r  <= '0;
-      for (int e = 0; e < EPOCHS; e++) begin
-        epoch_near_r[e] <= i_stime;
-        epoch_far_r[e]  <= i_stime;
-      end
-    end else begin
-      epoch_count_r <= epoch_count_r + 1'b1;
-      epoch_used_r  <= epoch_used;
-      if ((epoch_count_r == '1) && !epoch_used_r[epoch_next]) begin
-        epoch_r                  <= epoch_next;
-        epoch_near_r[epoch_next] <= i_stime + NEAR_LEAD;
-        epoch_far_r[epoch_next]  <= i_stime + FAR_LEAD;
-      end
-    end
-    live_near_r <= i_stime + NEAR_LEAD;
-    live_far_r  <= i_stime + FAR_LEAD;
-  end
-
-  // Tags
-  assign issue_limited = issue && limited_r[issue_stream];
-  assign issue_far = (state_r[issue_stream] == KEY_INIT) || (state_r[issue_stream] == KEY_SKIP);
-
-  always_comb begin
-    tag_valid_nxt = tag_valid_r;
-    tag_far_nxt   = tag_far_r;
-    if (issue_limited) begin
-      tag_valid_nxt[issue_stream] = 1'b1;
-      tag_far_nxt[issue_stream]   = issue_far;
-    end
-    if (search_start) begin
-      tag_far_nxt[s4_stream] = 1'b1;
-    end
-    if (place_valid_r) begin
-      tag_valid_nxt[place_stream_r] = 1'b0;
-    end
-    if (s4_valid && s5_stop) begin
-      tag_valid_nxt[s4_stream] = 1'b0;
-    end
-    for (int s = 0; s < TX_STREAMS; s++) begin
-      if (i_start[s] || i_commit || i_flush || i_jump) begin
-        tag_valid_nxt[s] = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tag_valid_r <= '0;
-      tag_far_r   <= '0;
-    end else begin
-      tag_valid_r <= tag_valid_nxt;
-      tag_far_r   <= tag_far_nxt;
-    end
-    if (issue_limited) begin
-      tag_r[issue_stream] <= epoch_r;
-    end
-  end
-
-  // Head against the bounds
-  always_comb begin
-    head_before_live_near = key_earlier(i_head_key, live_near_r);
-    head_before_live_far  = key_earlier(i_head_key, live_far_r);
-    for (int e = 0; e < EPOCHS; e++) begin
-      head_before_near[e] = key_earlier(i_head_key, epoch_near_r[e]);
-      head_before_far[e]  = key_earlier(i_head_key, epoch_far_r[e]);
-    end
-    for (int s = 0; s < TX_STREAMS; s++) begin
+      bound_clear[s] = i_start[s] || i_commit || i_flush || i_jump;
       live_near[s] = (kind_r[s] == KIND_ABSOLUTE) && ((state_r[s] == KEY_WAIT) ||
           (limited_r[s] && !busy_r[s] && (state_r[s] == KEY_ADVANCE)));
       live_far[s] = (kind_r[s] == KIND_ABSOLUTE) && limited_r[s] && !busy_r[s] &&
           ((state_r[s] == KEY_INIT) || (state_r[s] == KEY_SKIP));
-      o_lift[s] = (live_near[s] && head_before_live_near) ||
-          (live_far[s] && head_before_live_far) ||
-          (tag_valid_r[s] && (tag_far_r[s] ? head_before_far[tag_r[s]] :
-                                              head_before_near[tag_r[s]]));
     end
   end
 
-  // FOLLOW BOUND
-  // The next key of a loaded stream lies a period after the last one. A
-  // frame placed at its own column (not behind the frames already released)
-  // is followed at least 6,391 bytes later when the period is 512 ns or
-  // more. Any placed frame lies at most the lookahead after its column, so
-  // with a period of 4,096 ns or more the next key lies more than 26,500
-  // bytes after it.
-  logic [TX_STREAMS-1:0] long_r;  // ABS_PERIOD of 512 ns or more
-  logic [TX_STREAMS-1:0] longer_r;  // ABS_PERIOD of 4,096 ns or more
-  logic [TX_STREAMS-1:0] own_column_r;  // the key was placed at its column
-  logic [TX_STREAMS-1:0] follow_r;
-  logic [TX_STREAMS-1:0] follow_nxt;
-  logic [TX_STREAMS-1:0] follow_far_r;
-  logic [TX_STREAMS-1:0] follow_far_nxt;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      long_r       <= '0;
-      longer_r     <= '0;
-      own_column_r <= '0;
-    end else begin
-      if (i_cfg_write) begin
-        long_r[i_cfg_stream]   <= (i_cfg.period.sec != '0) || (i_cfg.period.ns >= NS_W'(512));
-        longer_r[i_cfg_stream] <= (i_cfg.period.sec != '0) || (i_cfg.period.ns >= NS_W'(4096));
-      end
-      if (o_place) begin
-        own_column_r[place_stream_r] <= !place_clamped;
-      end
-    end
-  end
-
-  always_comb begin
-    follow_nxt     = follow_r;
-    follow_far_nxt = follow_far_r;
-    if (i_gen && (kind_r[i_gen_stream] == KIND_ABSOLUTE)) begin
-      follow_nxt[i_gen_stream]     = own_column_r[i_gen_stream] && long_r[i_gen_stream];
-      follow_far_nxt[i_gen_stream] = longer_r[i_gen_stream];
-    end
-    if (place_valid_r) begin
-      follow_nxt[place_stream_r]     = 1'b0;
-      follow_far_nxt[place_stream_r] = 1'b0;
-    end
-    if (apply) begin
-      follow_nxt[apply_stream]     = 1'b0;
-      follow_far_nxt[apply_stream] = 1'b0;
-    end
-    if (i_regen) begin
-      follow_nxt[i_regen_stream]     = 1'b0;
-      follow_far_nxt[i_regen_stream] = 1'b0;
-    end
-    for (int s = 0; s < TX_STREAMS; s++) begin
-      if (i_start[s] || i_commit || i_flush || i_jump) begin
-        follow_nxt[s]     = 1'b0;
-        follow_far_nxt[s] = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      follow_r     <= '0;
-      follow_far_r <= '0;
-    end else begin
-      follow_r     <= follow_nxt;
-      follow_far_r <= follow_far_nxt;
-    end
-  end
-
-  assign o_follow     = follow_r;
-  assign o_follow_far = follow_far_r;
+  vt_sched_abs_bound u_bound (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_stime        (i_stime),
+      .i_head_key     (i_head_key),
+      .i_clear        (bound_clear),
+      .i_live_near    (live_near),
+      .i_live_far     (live_far),
+      .i_issue        (issue && limited_r[issue_stream]),
+      .i_issue_stream (issue_stream),
+      .i_issue_far    ((state_r[issue_stream] == KEY_INIT) || (state_r[issue_stream] == KEY_SKIP)),
+      .i_search_start (search_start),
+      .i_search_stream(s4_stream),
+      .i_stop         (s4_valid && s5_stop),
+      .i_stop_stream  (s4_stream),
+      .i_placed       (place_valid_r),
+      .i_placed_stream(place_stream_r),
+      .o_lift         (o_lift),
+      .i_cfg_write    (i_cfg_write),
+      .i_cfg_stream   (i_cfg_stream),
+      .i_cfg_long     ((i_cfg.period.sec != '0) || (i_cfg.period.ns >= NS_W'(512))),
+      .i_cfg_longer   ((i_cfg.period.sec != '0) || (i_cfg.period.ns >= NS_W'(4096))),
+      .i_place        (o_place),
+      .i_place_clamped(place_clamped),
+      .i_gen          (i_gen && (kind_r[i_gen_stream] == KIND_ABSOLUTE)),
+      .i_gen_stream   (i_gen_stream),
+      .i_apply        (apply),
+      .i_apply_stream (apply_stream),
+      .i_regen        (i_regen),
+      .i_regen_stream (i_regen_stream),
+      .o_follow       (o_follow),
+      .o_follow_far   (o_follow_far)
+  );
 
   // OUTPUTS
   always_comb begin

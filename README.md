@@ -160,7 +160,7 @@ every test and leaves the logs in `build/logs/`.
 | Line rate with streams on different column phases | 2, 4 and 8 fixed-gap streams of 64-byte frames at a 12-byte gap: frames and idle bytes exactly the model's (40,000 frames and 479,984 idle bytes for 4 streams), largest DIC 4 | `top_line_rate_mix.1` to `.3` |
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
-| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +6.7 ps beyond the allowance, 1,130,389 cells, in the last run, which was before this release's scheduler and time-of-day changes; the decoder-to-analyzer path no longer misses before the tool's repair | `make synth` |
+| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +13.7 ps beyond the allowance, 1,079,654 cells, 203,833 registers and 607 RAM macros, on the tree of the last release (with its scheduler and time-of-day changes), before this release's scheduler, analyzer and register changes; a run on the final tree was stopped unfinished. Before the tool's repair a 46-cell path from the scheduler's command queue into the pending-frame RAM enable missed by 834.3 ps there; this release moved that RAM's read off the release decision (see vt_sched below) | `make synth` |
 | Every unit alone, with the same allowance | vt_sched met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros) on the final tree, on a 52-cell path from a launch queue entry into the address of the absolute-time key RAM; it missed by 18.1 ps (674,619 cells, 97,588 registers) before this release, whose reload bounds added about 60,000 cells. vt_lat +55.1 ps (85,357 cells) after the register at its record input. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_seq_an +40.9, vt_fbld +76.1, vt_pstat +34.1, vt_regs +472.2, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
@@ -269,7 +269,8 @@ reset (`make pnr PNR_STEPS=gate`, last release).
   command-queue path into the pending-frame RAM (695.1 ps) and the path from
   the queue head through the pick into the generation-state RAM, and vt_sched
   meets the clock with the allowance after repair (+2.5 ps). These are
-  estimates before layout.
+  estimates before layout. The whole engine was synthesized (`make synth`)
+  on the tree of the last release, not on this release's final tree.
 - The per-stream snapshot doubles the analyzers' RAM, and capture's queue of
   28 held records took vt_cap from 28,399 to 56,567 cells (`make
   synth_units`).
