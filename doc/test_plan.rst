@@ -572,6 +572,16 @@ Unit testbenches
        share of the grid: every key against the model, the least lead at
        release within eight words of the lookahead, and at most 2.7 cycles a
        release
+   * - ``sched_reload``
+     - 255 absolute-time streams reloaded by a STEP of +1 s and by a commit
+       that halves their period, at 4 us beside stream 0 every 200 ns and at
+       10 us beside stream 0 at line rate: the least lead of stream 0 at
+       release over 12 us after each event against the builder lead of
+       8,192 bytes, and every absolute-time key against the skip rule (the
+       200 ns case fails, listed)
+   * - ``sched_order_reset``
+     - A START written just after a transmit reset with a STREAM_COMMIT
+       behind it acts on the bank active before the commit (fails, listed)
    * - ``abs_search``
      - The sixteen skip search units against a model in fraction units:
        periods from one fraction unit to days, distances up to 2^31 s, counts
