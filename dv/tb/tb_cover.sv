@@ -18,9 +18,9 @@ module tb_cover_gen
       i_cfg.rate ? MODE_RATE : MODE_FIXED_GAP;
 
   // Sampled at the falling edge, where the inputs of the cycle have settled, so that the count
-  // does not depend on how a simulator orders the generator's inputs at the rising edge. Under
-  // Verilator the rising-edge sample never counted a stepped absolute-time frame, although the
-  // simulator shows the generator taking them.
+  // does not depend on how a simulator orders the generator's inputs at the rising edge. The
+  // rising-edge sample under Verilator never counted a stepped absolute-time frame, although
+  // the simulator shows the generator taking them.
   covergroup cg_sched_mode with function sample (stream_mode_e sampled_mode,
                                                  len_mode_e sampled_length);
     cp_mode: coverpoint sampled_mode {

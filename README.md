@@ -318,6 +318,12 @@ tshark and scapy, and the simulator and synthesis tools named in
 synth`, `make synth_units` and `make pnr` run synthesis and layout and stay
 outside the per-landing checks.
 
+`make all` prints each check's wall-clock and CPU seconds and ends with a
+table of them, and `make test` also names its longest runs. `JOBS` (by
+default the number of cores) sets how many runs go side by side, and runs
+start longest first in the order of `dv/tests/run_seconds.list`, which `make
+run_seconds` rewrites after a `make test`.
+
 ## Documents
 
 - `doc/interface.rst`: ports, registers and behaviour, the specification.
