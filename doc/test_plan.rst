@@ -1149,53 +1149,55 @@ run waits for it, and each unit testbench build gets one.
 Figures
 ~~~~~~~
 
-The last full ``.ci/run`` before this ordering, on 8 cores with the
-simulator's default threads, took 53 to 64 minutes: ``make test`` about 36
-(about 15,500 s of CPU), ``make coverage`` 18, ``make formal`` 2 and ``make
-mutants`` 8. The figures below were measured since, on the same 8-core
-machine while other jobs were running, so only their CPU seconds are
-reliable.
+The last ``.ci/run`` of this release ran from a clean clone with an empty
+HOME on an 8-core machine that other jobs shared for its first half hour.
+It took 61 minutes of wall-clock time and 21,447 s of CPU, and printed the
+table below. Its coverage build stopped on a comment that Verilator read as
+a directive of its own, so the coverage figures are from a ``make coverage``
+run after that fix (see Coverage).
 
 .. list-table::
    :header-rows: 1
 
    * - Check
+     - Wall seconds
      - CPU seconds
-     - Measured by
-   * - Lint and the elaboration check
-     - 20 and 7
-     - ``make lint``, ``make elab``
-   * - Tests, 99 of 146 runs with one build thread
-     - 8,340, the longest ``latency.2`` (426), ``unit_sched`` (335),
-       ``an_loopback_all.1`` (266) and ``sched_timed_start.1`` (244)
-     - ``make test`` with ``JOBS=8``
-   * - ``unit_sched`` on seeds 2 and 3
-     - 362 and 431, both passing
-     - ``make build/results/unit_sched.2`` and ``.3``
-   * - Coverage build of the top-level testbench, with its start-up code
-       still at -O1, and of the ``regs`` unit testbench
-     - 1,185 and 131
-     - ``make build/coverage/top/Vtb_top`` with ``JOBS=2``, ``make
-       build/coverage/unit_regs/Vtb``
-   * - Coverage runs of ``loopback.1`` and ``reg_smoke.1``
-     - 19 and 0.8, where the simulator takes 56 and 12
-     - ``make build/coverage/results/top_loopback.1`` and
-       ``top_reg_smoke.1``
-   * - Formal proofs, all ten tasks
-     - 290
-     - ``make formal`` with ``JOBS=2``
-   * - Mutation runs with their proofs, each test stopped at its first
-       error (22 rows caught, 7 proved equivalent, row 33 waived)
-     - 994, of which the ``unit_sched`` rows took 58, 87 and 213 (rows 5,
-       12 and 9, where a full run of the test takes about 335), 2 (row 6)
-       and 279 (row 33, which runs to its end)
-     - ``make mutants`` with ``JOBS=2``
+     - Result
+   * - ``make lint``
+     - 34
+     - 26
+     - passed
+   * - ``make elab``
+     - 11
+     - 9
+     - passed
+   * - ``make test`` (153 runs)
+     - 3,063
+     - 15,706
+     - passed, ``unit_sched_reload`` failing as listed
+   * - Coverage builds
+     - 2,787
+     - 3,498
+     - failed on the top-level build
+   * - ``make formal`` (13 tasks)
+     - 233
+     - 588
+     - passed
+   * - ``make mutants``
+     - 282
+     - 987
+     - passed
+   * - ``make coverage`` runs
+     - 502
+     - 632
+     - failed, no top-level data
 
-From these, ``make all`` needs about 12,000 s of CPU for the tests, about
-3,000 for coverage (builds and runs), 300 for the proofs and 1,000 for the
-mutation runs, about 16,000 in all. With every core busy that is 33 minutes
-on 8 cores and 133 on 2, so neither the half hour of the requirements nor the
-CI limit of 120 minutes on a 2-core machine is met yet. The tests take three
-quarters of it. Verilator runs the same top-level test in about a third of
-the simulator's CPU, and a top-level run that simulates almost nothing
-(``reg_smoke.1``) still costs 12 s in the simulator.
+The longest test runs were ``latency.2`` with the RAM macro models (944 s of
+CPU), ``unit_sched.3`` (341), ``an_latency_hist.1`` (314),
+``sched_lengths.1`` (312) and ``an_loopback_all.1`` (311). With every core
+busy, 21,447 s of CPU is 45 minutes on 8 cores and 179 minutes on 2, so
+neither the half hour of the requirements nor the CI limit of 120 minutes on
+a 2-core machine is met. The tests take three quarters of it. Verilator runs
+the same top-level test in about a third of the simulator's CPU, and a
+top-level run that simulates almost nothing (``reg_smoke.1``) still costs
+12 s in the simulator.
