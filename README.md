@@ -308,6 +308,17 @@ reset (`make pnr PNR_STEPS=gate`, last release).
   the reset to read its row, and the commit's snapshot takes that row's reset
   flags. `unit_sched_order_reset` fails on it (listed). Holding COMMIT_BUSY
   until that sweep ends would fix it and was not done in this release.
+- `make all` takes 21,447 s of CPU (the tests 15,706), which is about 45
+  minutes on 8 free cores and 179 minutes on 2, over the half hour that the
+  requirements aim at and over the 120-minute limit of CI on a 2-core
+  machine. The simulator's own thread count and make's jobs are now taken from the
+  cores and runs start longest first, but the test runs themselves would
+  need about half their CPU.
+- With the RAM macro models, the elaboration check warns on the macro
+  models' own unknown-value checks and, in some runs, that an x may reach
+  two-state logic in the analyzers' update stages. The x is a model's read
+  data in a cycle without a read, which reaches only bubble operations that
+  are never written back or answered (`make elab`).
 
 ## Running the tests
 
