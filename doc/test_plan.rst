@@ -1077,8 +1077,8 @@ of them removes a check.
 Figures
 ~~~~~~~
 
-The last run of ``make coverage`` (``JOBS=8``) merged 48 runs: 34
-top-level tests and 14 unit testbenches.
+The last run of ``make coverage`` (``JOBS=8``, on the final tree) merged 49
+runs: 32 top-level runs and 17 unit testbenches.
 
 .. list-table::
    :header-rows: 1
@@ -1087,33 +1087,27 @@ top-level tests and 14 unit testbenches.
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 5,123 of 5,150 (99.5 %)
+     - 5,210 of 5,234 (99.5 %)
      - 90 %
    * - Branches of ``rtl/``
-     - 1,327 of 1,350 (98.3 %)
+     - 1,387 of 1,402 (98.9 %)
      - 90 %
    * - Cover points
-     - 60 of 61 hit, 1 listed
+     - 61 of 61 hit
      - all hit or listed
 
-Two unit testbenches fail under Verilator and are listed in
-``dv/coverage/known_failures.list``:
+``unit_sched_reload`` and ``unit_sched_order_reset`` fail under Verilator as
+they do in the simulator, and are listed in
+``dv/coverage/known_failures.list``. The time-of-day and scheduler unit
+testbenches pass under Verilator since their models were fixed.
 
-* ``unit_tod`` finds the time of day one fraction step off the model in a
-  random phase. It fails the same way in the simulator on seed 2, so the
-  fault lies in the unit or in its model and is not yet found.
-* ``unit_sched`` sees stream 50 keyed 2,560 bytes later than its model
-  expects in random round 5 of Verilator's random sequence. The simulator's
-  seed 1 does not reach that case, and it is not yet diagnosed.
-
-The cover point of an absolute-time stream with stepped lengths was not hit,
-although ``mix_traffic`` programs such streams. Their lengths do step: in the
-simulator the generator takes 30 such frames in ``mix_traffic.1``, and every
-length on the wire equals the model's. Verilator counts the cross on a small
-harness, so the cover group now samples at the falling edge instead of at the
-rising edge, where the order of the generator's inputs is the simulator's
-choice. ``make coverage`` has not been run since, and the waiver stays until
-it shows the point hit.
+The cover point of an absolute-time stream with stepped lengths was not hit
+while the cover group sampled at the rising edge, although the lengths do
+step (in the simulator the generator takes 30 such frames in
+``mix_traffic.1``, and every length on the wire equals the model's). The
+cover group now samples at the falling edge, where the order of the
+generator's inputs at the rising edge is no longer the simulator's choice,
+and the point is hit.
 
 ``cap_match`` on seed 1 draws too few patterns across a receive word for its
 own check under Verilator, so the coverage list runs it on seed 2.
