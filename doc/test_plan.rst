@@ -1077,8 +1077,8 @@ of them removes a check.
 Figures
 ~~~~~~~
 
-The last run of ``make coverage`` (``JOBS=8``, on the final tree) merged 49
-runs: 32 top-level runs and 17 unit testbenches.
+The last run of ``make coverage`` (``JOBS=8``, on the final tree) ran 33
+top-level runs and 17 unit testbenches and merged the data of 49 runs.
 
 .. list-table::
    :header-rows: 1

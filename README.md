@@ -152,7 +152,7 @@ every test and leaves the logs in `build/logs/`.
 | Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
 | Mutation runs | 30 rows: 22 caught by their tests, 7 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, which no test can aim at); of the 34 lines drawn, one did not build and three lines are gone with design changes | `make mutants` |
-| Line, branch and cover point coverage of `rtl/`, 36 top-level tests and 17 unit testbenches under Verilator | 99.5 % of lines (5,210 of 5,234), 98.9 % of branches (1,387 of 1,402), 61 of 61 cover points hit; `unit_sched_reload` and `unit_sched_order_reset` fail as listed | `make coverage` |
+| Line, branch and cover point coverage of `rtl/`, 33 top-level runs and 17 unit testbenches under Verilator (49 runs merged) | 99.5 % of lines (5,210 of 5,234), 98.9 % of branches (1,387 of 1,402), 61 of 61 cover points hit; `unit_sched_reload` and `unit_sched_order_reset` fail as listed | `make coverage` |
 | Formal proofs at small sizes | 13 tasks pass: launch queue sorted with every entry leaving once (4 entries), launch gate never early and on time (16 cycles), FIFO and transmit FIFO order and fill, AXI4-Lite front end, 1R1W wrapper bank choice with and without early addresses (10 cycles), capture ring banks, capture trigger depths and first position (20 cycles, 8 records of history), sequence analyzer (22 cycles) and latency unit (26 cycles) back to back against spaced; seven close by induction | `make formal` |
 | Run time of the checks | 21,447 s of CPU for lint, elab, test, coverage builds and runs, formal and mutants (tests 15,706), 61 minutes on 8 cores shared with other jobs; about 45 minutes on 8 free cores and 179 on 2 | `make all` (its closing table), `.ci/run` |
 | Skip search units | 6,200 searches against a model, counts up to 92 bits (662 saturated), a lone search in 2q + 3 cycles | `unit_abs_search` |
