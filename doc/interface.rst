@@ -29,23 +29,23 @@ Ports
      - 1
      - Whole-block reset, synchronous, active low
    * - ``i_axil_awvalid``, ``o_axil_awready``, ``i_axil_awaddr``, ``i_axil_awprot``
-     - 
+     - in, out, in, in
      - 1, 1, 20, 3
      - Write address channel. ``awprot`` is ignored.
    * - ``i_axil_wvalid``, ``o_axil_wready``, ``i_axil_wdata``, ``i_axil_wstrb``
-     - 
+     - in, out, in, in
      - 1, 1, 32, 4
      - Write data channel
    * - ``o_axil_bvalid``, ``i_axil_bready``, ``o_axil_bresp``
-     - 
+     - out, in, out
      - 1, 1, 2
      - Write response, OKAY (0) or SLVERR (2)
    * - ``i_axil_arvalid``, ``o_axil_arready``, ``i_axil_araddr``, ``i_axil_arprot``
-     - 
+     - in, out, in, in
      - 1, 1, 20, 3
      - Read address channel. ``arprot`` is ignored.
    * - ``o_axil_rvalid``, ``i_axil_rready``, ``o_axil_rdata``, ``o_axil_rresp``
-     - 
+     - out, in, out, out
      - 1, 1, 32, 2
      - Read data channel, OKAY or SLVERR
    * - ``i_pps``
