@@ -519,11 +519,12 @@ row still open is in the README's known issues.
      - Medium
      - Settled: after a commit the next key is the last key (released or
        skipped) plus the new period, and a stream with no key yet takes the
-       new START. START_AT has no effect in mode 3. Skips are found by a
-       divider in time-of-day units, one stream at a time, and are committed
+       new START. START_AT has no effect in mode 3. Skips are found in
+       time-of-day units (by the search units of R3-2) and are committed
        state. STOP is compared with the time-of-day key.
      - ``unit_sched`` (absolute), ``top_sched_abs_commit.1``,
        ``top_sched_abs_accuracy.1``
+   * - R1-9
      - A commit that lowers REPEAT below the frames (or bursts) already
        released never makes the stream idle.
      - Medium
@@ -629,10 +630,9 @@ issues.
      - ``unit_abs_search`` (results and cycles of the units), ``unit_sched``
        (256 starts against the bound, SET and STEP reloads),
        ``top_sched_abs_step.1``, ``top_sched_abs_commit.1``,
-       ``top_sched_abs_step_all``, ``top_sched_abs_set_all`` and
-       ``top_sched_abs_start_past`` (256 streams at 1 us and 100 ns, seeds 1
-       and 2); ``top_sched_abs_commit_all`` fails on the reload rule and is
-       listed as a known issue
+       ``top_sched_abs_step_all``, ``top_sched_abs_set_all``,
+       ``top_sched_abs_start_past`` and ``top_sched_abs_commit_all`` (256
+       streams at 1 us and 100 ns, seeds 1 and 2)
    * - R3-3
      - A commit that shortened ABS_PERIOD sent every key that had already
        passed as soon as the port allowed, a late burst.
