@@ -316,8 +316,9 @@ Header modifiers and IPv4 correction
 
 The builder's header modifiers and IPv4 correction were worked through these
 cases by their designer before the RTL was written, and the fixes are part of
-the specification. This addition has not yet had a review by someone who had
-no part in it.
+the specification. The modifiers were later part of the review of the second
+feature set below (R1-10). The IPv4 correction has not had a review by someone
+who had no part in it.
 
 .. list-table::
    :header-rows: 1
