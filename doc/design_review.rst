@@ -35,7 +35,8 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
        3.9 us late.
      - High
      - A stream's gap lives in its keys. The port applies only the port gap
-       with the DIC, and each frame waits for its key.
+       with the DIC, and each frame waits for its key
+       (``vt_sched_gen``, ``vt_tx_enc_launch``).
      - ``top_dr1_gap_per_stream``, ``top_line_rate``
    * - DR-2
      - A commit removed two pending frames of a 1,000 fps stream whose
@@ -43,14 +44,15 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
        losses that never happened.
      - High
      - Generation is provisional. A committed per-stream state advances only
-       at release, and removed frames are generated again from it.
+       at release, and removed frames are generated again from it
+       (``vt_sched_com_state``, ``vt_sched_regen``).
      - ``unit_sched``, ``top_dr_commit``
    * - DR-3
      - With 256 streams the queue was full. A stream reconfigured while its
        stale entries lay seconds ahead stayed silent, or overflowed the queue.
      - High
      - A stream's entries are removed by a match on the stream number and
-       their slots reused at once.
+       their slots reused at once (``vt_sched_queue``).
      - ``unit_sched``
    * - DR-4
      - A frame released under configuration A waited behind a jumbo frame
@@ -60,7 +62,8 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
      - High
      - The stream table is split by consumer, each released frame carries its
        bank, and the builder reads that bank. The copy, shadow writes and a
-       further commit wait until no released frame holds the old bank.
+       further commit wait until no released frame holds the old bank
+       (``vt_regs_stream``, ``vt_fbld_cfg``).
      - ``unit_regs``, ``top_dr_commit``
    * - DR-5
      - With one histogram bin per RAM row, the first record after a snapshot
@@ -68,7 +71,8 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
        A toggling epoch bit aliased over two snapshots.
      - High
      - A stream's 16 bins form one row, and copied flags in flip-flops are
-       cleared by every snapshot. Bins are 40 bits wide.
+       cleared by every snapshot. Bins are 40 bits wide
+       (``vt_an_snap``, ``vt_lat``).
      - ``unit_analyzer``, ``top_an_snapshot_traffic``,
        ``top_an_two_snapshots``
    * - DR-6
@@ -77,7 +81,8 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
        launched up to 11.5 ns late.
      - High
      - Release holds while the head's key is later than the last released key
-       of any stream whose next frame is being generated.
+       of any stream whose next frame is being generated
+       (``vt_sched_release``).
      - ``unit_sched``
    * - DR-7
      - With the stream state in RAM the loop from release to insert took six
@@ -85,7 +90,8 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
        300,000 cycles instead of 262,500.
      - High
      - Each stream keeps its next key precomputed, so the loop is a state read
-       and an insert of at most four cycles.
+       and an insert of at most four cycles
+       (``vt_sched_stream_state``, ``vt_sched_gen``).
      - ``unit_sched``, ``top_line_rate``
    * - DR-8
      - A sweep that revisits a parked stream every 256 to 512 cycles missed a
@@ -95,7 +101,8 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
      - A parked stream is picked up once its start lies within the window plus
        the sweep's revisit period plus the insert latency. The sweep reads
        every row at least once every 768 cycles and places frame 0 at the
-       first visit with the start at most 4,096 ns ahead, on the exact column.
+       first visit with the start at most 4,096 ns ahead, on the exact column
+       (``vt_sched_sweep``, ``vt_sched_timed``).
      - ``unit_sched`` (test ``timed``: eight streams at every column phase,
        256 streams with one start time), ``top_sched_timed_start.1``
    * - DR-9
@@ -105,7 +112,7 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
      - High
      - A state clear sets the expected number to a programmed first sequence
        with the window below it marked received. A counter clear keeps the
-       expected number and the window.
+       expected number and the window (``vt_seq_an_head``).
      - ``unit_analyzer``, ``top_dr_state_clear``
    * - DR-10
      - A -1 ms step of the time of day left fixed-gap and rate keys 1 ms ahead,
@@ -113,7 +120,8 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
        frames back to back.
      - Medium
      - Fixed-gap and rate streams are keyed on schedule time, which counts
-       bytes on the wire and ignores every time-of-day change.
+       bytes on the wire and ignores every time-of-day change
+       (``vt_tod``, ``vt_sched``).
      - ``top_dr_tod_step``
    * - R2-1
      - An absolute-time frame already released waits in the transmit FIFO when
@@ -121,7 +129,7 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
        and every frame behind it waits too.
      - High
      - A step first stops the release of absolute-time frames and waits until
-       the released ones have launched.
+       the released ones have launched (``vt_sched_timed``, ``vt_tod``).
      - ``top_sched_abs_step.1`` (backward 1 s, forward 1 ms),
        ``top_sched_abs_set.1``
    * - R2-2
@@ -131,7 +139,8 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
        commit.
      - High
      - Shadow writes and a further commit wait until the copy has finished,
-       and the copy has a guaranteed slot, so the wait is bounded.
+       and the copy has a guaranteed slot, so the wait is bounded
+       (``vt_regs_stream``, ``vt_regs_tbl``).
      - ``unit_regs``
    * - R2-3
      - A snapshot, then a clear, then host reads: streams without traffic
@@ -148,7 +157,7 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
      - High
      - Each stream counts the window positions filled since the counter
        clear. A missing frame from an older position is counted late and
-       leaves lost alone.
+       leaves lost alone (``vt_seq_an_update``).
      - ``unit_analyzer``
    * - R2-5
      - With a 20 ppm fast clock the host sets the increment to 2.5599488 ns.
@@ -156,7 +165,7 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
        slip against the wire, about 168 extra idle bytes over 100,000 frames.
      - High
      - Schedule time counts bytes on the wire, 32 per cycle, whatever the
-       increment. Keys of every schedule-time mode are in bytes.
+       increment. Keys of every schedule-time mode are in bytes (``vt_tod``).
      - ``top_line_rate`` with a non-nominal increment
    * - R2-6
      - A commit with 256 active streams removes every pending frame. One
@@ -167,7 +176,7 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
      - The lookahead is 24,576 bytes (768 cycles), which covers the table
        reads of every stream (up to 341 cycles while the bank copy runs) and
        the catch-up of the frames that fell due meanwhile. The transmit FIFO
-       holds 32 KiB.
+       holds 32 KiB (``vt_sched_release``, ``vt_tx_enc_fifo``).
      - ``unit_sched``
 
 RTL review
@@ -334,7 +343,7 @@ who had no part in it.
        the same value.
      - High
      - The state stage takes the state of the two frames ahead of it from
-       their stage registers when the stream matches.
+       their stage registers when the stream matches (``vt_fbld_mod``).
      - ``unit_fbld`` (phases with two and seven streams), ``top_fbld_modes``
    * - A commit removes two pending frames of a stream with an incrementing
        field. Had the value been kept in the scheduler's generation state, the
@@ -342,13 +351,14 @@ who had no part in it.
        values would be skipped.
      - High
      - The modifier state lives in the builder, which sees only released
-       frames, in order and without gaps. Frame 0 after a start re-seeds it.
+       frames, in order and without gaps. Frame 0 after a start re-seeds it
+       (``vt_fbld_mod``).
      - ``top_fbld_commit``
    * - A stream is stopped after frame 40 and started again. Without a
        restart rule its first frame carries the value of frame 41.
      - Medium
      - The frame number restarts at 0 with every start, and frame 0 takes
-       ``START`` or the seed.
+       ``START`` or the seed (``vt_fbld_mod``).
      - ``unit_fbld`` (restarts), ``top_fbld_commit``
    * - A header whose corrected sum is zero in one's complement. The older
        incremental update ``HC + m + ~m'`` writes 0xFFFF where a full
@@ -356,7 +366,7 @@ who had no part in it.
      - Medium
      - The update is ``~(~HC + ~m + m')`` over every changed word, with the
        sum kept as an integer and folded at the end, so 0xFFFF is written only
-       when every operand is zero.
+       when every operand is zero (``vt_fbld_hdr``).
      - ``unit_fbld`` (checksum corners 0x0000 and 0xFFFF)
    * - The checksum of a 60-byte header adds 61 operands of 16 bits. As one
        adder tree in one cycle it does not fit in 2.56 ns with the byte
@@ -364,7 +374,7 @@ who had no part in it.
      - High
      - The header work is eight stages: modifiers, UDP offset, length fields,
        checksum terms, eight-term groups, the group sum, the first fold, and
-       the last fold with the write.
+       the last fold with the write (``vt_fbld_hdr``).
      - ``make synth_units SYNTH_GOAL=speed``: the builder alone reaches a
        787 ps period, limited by the modifier state step
    * - An IPv4 offset of 46 puts the checksum at bytes 56 and 57 but the UDP
@@ -372,7 +382,7 @@ who had no part in it.
        across two frame words.
      - Low
      - Only even offsets up to 44 are corrected, and the UDP length only when
-       it lies in bytes 0 to 63.
+       it lies in bytes 0 to 63 (``vt_fbld_mod``, ``vt_fbld_hdr``).
      - ``unit_fbld`` (random offsets)
 
 Capture
@@ -399,7 +409,7 @@ part of the specification.
      - High
      - Ring space is taken at the frame start, the bytes are written as they
        arrive, and the header goes into its two reserved columns when the
-       record completes.
+       record completes (``vt_cap_front``, ``vt_cap_rec``).
      - ``unit_cap``, ``top_cap_slice.1``
    * - With one 256-bit ring word per cycle, 64-byte frames fill 95% of the
        cycles with rows of frame bytes. A header written later into a row is a
@@ -408,28 +418,28 @@ part of the specification.
      - High
      - The ring is eight banks of 64-bit columns. Frame bytes use at most four
        consecutive columns a cycle, on four banks, and headers and host reads
-       take banks left free.
+       take banks left free (``vt_cap_ring``).
      - ``unit_cap`` (line rate), ``top_cap_line_rate.1``
    * - Runts cut by starts can end five frames in one receive word, which
        asked for five records and ten header columns in one cycle.
      - Medium
-     - The decoder's word view gives every frame end of the word, each new
-       frame takes ring space in the column of its start, and the records of
-       a word wait in a queue of 28 and are judged one a cycle. A frame is
-       skipped only when it starts while 28 records are held, and is counted
-       in CAP_SKIP_BUSY. CAP_SKIP_WORD reads 0.
+     - The decoder's word view (``vt_rx_dec``) gives every frame end of the
+       word, each new frame takes ring space in the column of its start, and
+       the records of a word wait in a queue of 28 and are judged one a cycle
+       (``vt_cap``). A frame is skipped only when it starts while 28 records
+       are held, and is counted in CAP_SKIP_BUSY. CAP_SKIP_WORD reads 0.
      - ``unit_cap`` (short frames, runt second in a word, runt bursts),
        ``unit_rx_dec`` (word view)
    * - An ARM while records of the previous run were in flight let their
        headers land in the new run's ring.
      - High
      - Every record and queued header carries the number of its run, and those
-       of an earlier run are dropped.
+       of an earlier run are dropped (``vt_cap_front``, ``vt_cap_rec``).
      - ``unit_cap`` (ARM with a record in flight)
    * - After the ring wrapped, the host had no record start to walk from.
      - Medium
      - The start of each record is kept in a 2,048-entry history, and
-       CAP_FIRST_POS gives the first record kept.
+       CAP_FIRST_POS gives the first record kept (``vt_cap_rec``).
      - ``unit_cap`` (wrap), ``top_cap_wrap.1``
    * - Records in flight at the stop were written past the last record kept
        and, with a full ring, over the oldest pre-trigger record.
@@ -441,7 +451,7 @@ part of the specification.
    * - STOPPED showed while headers were still queued, so a host read right
        after it could return an old header.
      - Medium
-     - STOPPED shows only when the header queue is empty.
+     - STOPPED shows only when the header queue is empty (``vt_cap_rec``).
      - ``unit_cap``, ``top_cap_depth.1``
    * - The capture front end registered the receive port a second time and
        delineated frames with its own copy of the decoder's rules. A change
@@ -449,11 +459,12 @@ part of the specification.
        the decoder's records, and the copy cost area (42,224 cells for the
        capture unit alone in ``make synth_units``).
      - Medium
-     - The decoder gives capture a view of each word four cycles after the
-       receive port: the word, the first frame end with its first data byte
-       and earlier length, the number of later ends, and the frame that runs
-       into the next word. Capture keeps only the slice, ring space, the field
-       match and the records, 28,399 cells in ``make synth_units``.
+     - The decoder (``vt_rx_dec``) gives capture a view of each word four
+       cycles after the receive port: the word, the first frame end with its
+       first data byte and earlier length, the number of later ends, and the
+       frame that runs into the next word. Capture (``vt_cap_front``) keeps
+       only the slice, ring space, the field match and the records, 28,399
+       cells in ``make synth_units``.
      - ``unit_rx_dec`` (word view), ``unit_cap``, ``top_cap_*``
 
 Review of the second feature set
@@ -483,7 +494,8 @@ row still open is in the README's known issues.
      - High
      - A frame is placed only once its key is at most 4,096 ns ahead, one
        column before the column predicted with the increment in force and a
-       speeding slew, and its launch is gated on the time of day.
+       speeding slew, and its launch is gated on the time of day
+       (``vt_sched_abs``, ``vt_sched_tconv``, ``vt_tx_enc_launch``).
      - ``unit_sched`` (absolute), ``top_sched_abs.1``, ``top_sched_abs_order.1``
    * - R1-2
      - An absolute-time period of 4 h puts frame 1 more than 2^47 bytes
@@ -503,14 +515,15 @@ row still open is in the README's known issues.
        whose time is at or after START, compared exactly. A SET or STEP waits
        until a released frame 0 has launched. A slowing slew is still taken
        into the prediction, so frame 0 keeps its column within 100 ppm of
-       2.56 ns.
+       2.56 ns (``vt_sched_timed``, ``vt_tx_enc_launch``).
      - ``unit_tx_enc`` (gated frames), ``unit_tod`` (the wait),
        ``top_sched_timed_slew.1``, ``top_sched_timed_tod.1``
    * - R1-4
      - A commit of an unrelated stream shortly before a timed START could
        re-park a placed frame 0 and make it late.
      - High
-     - A commit keeps the key of a frame 0 that is already placed.
+     - A commit keeps the key of a frame 0 that is already placed
+       (``vt_sched_stream_state``).
      - ``top_sched_commit_edges.1``
    * - R1-5 to R1-8
      - Absolute-time keys after a commit that changes the period or START,
@@ -522,7 +535,8 @@ row still open is in the README's known issues.
        skipped) plus the new period, and a stream with no key yet takes the
        new START. START_AT has no effect in mode 3. Skips are found in
        time-of-day units (by the search units of R3-2) and are committed
-       state. STOP is compared with the time-of-day key.
+       state. STOP is compared with the time-of-day key
+       (``vt_sched_abs_keys``, ``vt_sched_abs_com``).
      - ``unit_sched`` (absolute), ``top_sched_abs_commit.1``,
        ``top_sched_abs_accuracy.1``
    * - R1-9
@@ -530,7 +544,7 @@ row still open is in the README's known issues.
        released never makes the stream idle.
      - Medium
      - The stream becomes idle once its released count reaches or passes
-       REPEAT, also after such a commit.
+       REPEAT, also after such a commit (``vt_sched_gen``, ``vt_sched_regen``).
      - ``top_sched_commit_edges.1``
    * - R1-10
      - A stream of 64-byte frames at line rate reaches frame 2^32 after
@@ -539,21 +553,23 @@ row still open is in the README's known issues.
      - Medium
      - The descriptor carries a first-frame flag, set by the scheduler on
        frame 0 of each start, and the builder re-seeds the modifiers only on
-       it. The frame number wraps without effect.
+       it. The frame number wraps without effect
+       (``vt_sched_gen``, ``vt_fbld_mod``).
      - ``unit_fbld`` (streams whose frame numbers run through the wrap)
    * - R1-11
      - An AN_COMMIT that changes an edge was applied to the histogram three
        cycles after the other analyzer settings.
      - Medium
      - The edges are delayed with the records, so every setting applies from
-       the record accepted after the commit.
+       the record accepted after the commit (``vt_lat``).
      - ``unit_analyzer``, ``top_an_commit_traffic.1``
    * - R1-12
      - The cycle in which RX_FRAMES counts a record was not stated, so a
        SNAPSHOT written with a clear could count one record twice.
      - Medium
      - One counting point per record for the port counters, the histograms
-       and the analyzers, and one cut for SNAPSHOT, PORT_CLEAR and the clears.
+       and the analyzers, and one cut for SNAPSHOT, PORT_CLEAR and the clears
+       (``vt_seq_an``, ``vt_lat``, ``vt_pstat``).
      - ``top_an_snapshot_traffic.1``, ``top_an_port_clear_traffic.1``
    * - R1-13
      - A start queued behind other stream commands and a STREAM_COMMIT
@@ -562,7 +578,7 @@ row still open is in the README's known issues.
      - Medium
      - Commands and commits act in the order of their writes. A command
        written before a commit uses the start flags of the bank that was
-       active then.
+       active then (``vt_sched_exec``).
      - ``unit_sched`` (order), ``top_sched_cmd_order.1``
    * - R1-14, R1-15
      - A second SET or STEP written while the first waits for released
@@ -570,7 +586,8 @@ row still open is in the README's known issues.
      - Medium
      - The scheduler allows a waiting command once no gated frame is
        between release and launch and no placed frame 0 is still to come,
-       and always in reset, so a transmit reset ends the wait.
+       and always in reset, so a transmit reset ends the wait
+       (``vt_sched_timed``).
      - ``unit_sched`` (absolute), ``top_sched_abs_tod_wait.1``
    * - R1-16
      - A write to the mix table during the bank copy after a commit could be
@@ -578,14 +595,15 @@ row still open is in the README's known issues.
      - Medium
      - None needed. The mix table is held in flip-flops and a commit copies
        its shadow into the active copy without copying back, so a write
-       during the bank copy stays in the shadow.
+       during the bank copy stays in the shadow (``vt_regs_sched``).
      - ``top_sched_lengths.1`` (a write right behind a commit, read back)
    * - R1-17
      - A STOP written during the post-trigger depth left CAP_FIRST_POS and
        CAP_WRITE_POS undefined.
      - Medium
      - After a trigger, STOP keeps the records from the trigger record minus
-       PRE to the last completed record, and the positions follow them.
+       PRE to the last completed record, and the positions follow them
+       (``vt_cap_rec``).
      - ``top_cap_depth.1``
 
 Review of the scheduler and time-of-day rules
@@ -613,7 +631,7 @@ issues.
        key and sent nothing for hours.
      - High
      - START_KEY 0 asks for no key of its own. A nonzero START_KEY must lie
-       within 2^47 bytes of the command's time.
+       within 2^47 bytes of the command's time (``vt_sched_cmd``).
      - ``unit_sched``
    * - R3-2
      - Skipped key indices are found one stream at a time by a sequential
@@ -627,7 +645,8 @@ issues.
        go ahead of ordinary key work. The skip limit is taken when a stream's
        search begins, so a key that passed while the stream waited is skipped
        and counted. Every stream of one event is resolved within
-       512 + 17 (2b + 24) cycles, never more than 4,096.
+       512 + 17 (2b + 24) cycles, never more than 4,096
+       (``vt_sched_abs_search``, ``vt_sched_abs_pick``).
      - ``unit_abs_search`` (results and cycles of the units), ``unit_sched``
        (256 starts against the bound, SET and STEP reloads),
        ``top_sched_abs_step.1``, ``top_sched_abs_commit.1``,
@@ -639,7 +658,7 @@ issues.
        passed as soon as the port allowed, a late burst.
      - High
      - At a commit's reload an absolute-time stream skips and counts the
-       indices keyed before the time of the reload.
+       indices keyed before the time of the reload (``vt_sched_abs_keys``).
      - ``top_sched_abs_commit.1``
    * - R3-4
      - A commit before a placed frame 0 of a timed start was released had
@@ -647,7 +666,8 @@ issues.
      - High
      - A placed frame 0 keeps its key and its START across a commit. A new
        START or START_AT acts at the next start, and a stream still parked
-       is placed by a visit with the new bank.
+       is placed by a visit with the new bank
+       (``vt_sched_timed``, ``vt_sched_stream_state``).
      - ``unit_sched``, ``top_sched_timed_tod.1``
    * - R3-5
      - The timed start prediction left a speeding slew out and the
@@ -657,7 +677,7 @@ issues.
      - One rule for start and stop times and absolute-time keys: a speeding
        slew is taken into the increment and a slowing one left out, so the
        predicted column is never late, and the gate keeps the frame from
-       being early.
+       being early (``vt_sched_tconv``).
      - ``top_sched_timed_slew.1`` (slews of -1000 and +50 ppm), ``top_sched_abs_order.1``
    * - R3-6
      - SET and STEP wait for a placed frame 0 of a timed start that is not
@@ -674,7 +694,8 @@ issues.
        load and increment. TOD_INC_NS accepts only 2 and TOD_SLEW_FRAC only
        -2^28 to 2^28, so the increment stays at or above 1.9375 ns and a
        freed frame never starts before its time-of-day key, which lies at
-       most about 4,100 ns after the command.
+       most about 4,100 ns after the command
+       (``vt_regs``, ``vt_sched_timed``, ``vt_tx_enc_launch``).
      - ``unit_regs`` (both register limits), ``unit_tx_enc`` (freed gated
        frames), ``top_sched_tod_overbooked`` (lowest accepted increment),
        ``top_sched_timed_tod.1``
@@ -685,14 +706,15 @@ issues.
      - Medium
      - A later SET or STEP always acts after the earlier one. A command that
        still waits absorbs it (a SET replaces, a STEP adds), and one already
-       allowed acts first. TOD_WAIT shows until the last has taken effect.
+       allowed acts first. TOD_WAIT shows until the last has taken effect
+       (``vt_tod``).
      - ``unit_tod``, ``top_sched_abs_tod_wait.1``
    * - R3-8
      - The wrap of the 32-bit seconds was not specified, and an unsigned
        compare at the gate starts a key just past the wrap at once.
      - Medium
      - The seconds wrap modulo 2^32, and the gate compares them by the sign
-       of their difference over 2^31 s.
+       of their difference over 2^31 s (``vt_tx_enc_launch``).
      - ``unit_tx_enc`` (gated frames across the wrap), ``top_sched_tod_wrap.1``
        (absolute-time keys, skips, timed start and STOP across the wrap)
    * - R3-9
@@ -705,7 +727,8 @@ issues.
        visit. A frame 0 removed by a SET or STEP is placed again by the
        sweep, which restarts at the command. Frame 0
        then starts at START when START lies at least 4,096 ns after the
-       command takes effect, and otherwise no later than 4,096 ns after it.
+       command takes effect, and otherwise no later than 4,096 ns after it
+       (``vt_sched_timed``, ``vt_sched_sweep``).
      - ``unit_sched``, ``top_sched_timed_tod.1``, ``top_sched_timed_near_step``
    * - R3-10
      - The column prediction holds within 100 ppm of 2.56 ns, less than a
@@ -721,7 +744,7 @@ issues.
        LEN_B.
      - Medium
      - The stepped value advances only while it stays from LEN_A to LEN_B,
-       and otherwise restarts at LEN_A.
+       and otherwise restarts at LEN_A (``vt_sched_pkg``).
      - ``unit_sched``, ``top_mix_commit_launch.1``
    * - R3-12
      - A rate PERIOD of 2^47 bytes or more compares as in the past, so frame 1
@@ -733,10 +756,10 @@ issues.
      - At the reset increment a gated frame can start 0.640000000130 ns after
        its key, above 0.64 ns.
      - Low
-     - The reset increment is 2 ns + 0x8F5C28F4, rounded down to a multiple
-       of 4, so ``INC = 4Q`` and every column is ``Q`` = 2,748,779,069
-       fraction units long. The largest error is then 2,748,779,068 units
-       (0.6399999997 ns).
+     - The reset increment (``vt_pkg``) is 2 ns + 0x8F5C28F4, rounded down
+       to a multiple of 4, so ``INC = 4Q`` and every column is ``Q`` =
+       2,748,779,069 fraction units long. The largest error is then
+       2,748,779,068 units (0.6399999997 ns).
      - ``unit_tx_enc`` (keys on every fraction phase next to a column edge,
        largest lateness 2,748,779,068 units)
    * - R3-14
@@ -744,7 +767,7 @@ issues.
        START of 0 with the time of day on PTP time.
      - Low
      - ABS_SKIP_COUNT saturates at 2^32 - 1 until a start command or a
-       transmit reset clears it.
+       transmit reset clears it (``vt_sched_abs_div``, ``vt_sched_abs_count``).
      - ``unit_abs_search`` (saturated counts of the units), ``unit_sched``
        (a start that skips more than 2^32 indices),
        ``top_sched_abs_skip_sat.1`` (START 10^10 periods in the past)
@@ -752,21 +775,21 @@ issues.
      - Whether indices at or after STOP count as skipped was open.
      - Low
      - Indices before the limit are counted, and a START at or after STOP
-       counts none.
+       counts none (``vt_sched_abs_keys``).
      - ``top_sched_abs_commit.1``
    * - R3-16
      - The interface text did not say when a waiting SET or STEP takes
        effect during a transmit reset.
      - Low
      - It takes effect within 16 cycles of the CTRL write response that sets
-       TX_RESET, and TOD_WAIT clears then.
+       TX_RESET, and TOD_WAIT clears then (``vt_sched_timed``).
      - ``top_sched_abs_tod_wait.1``
    * - R3-17
      - The outcome of a SET or STEP that applies while a start's skip search
        still runs was not stated.
      - Medium
      - The stream is generated again from START (or its last key) with the
-       indices before T(m) skipped.
+       indices before T(m) skipped (``vt_sched_abs``).
      - ``top_sched_abs_start_step.1``
    * - R3-18
      - While an absolute-time stream was loaded after a start or a commit,
