@@ -474,8 +474,9 @@ The specification of burst and absolute-time modes, timed start and stop,
 random and weighted lengths, the header modifiers, the latency histogram, the
 per-stream snapshot, the port histograms and capture was reviewed the same
 way, by a reviewer who had no part in it and read only the requirements and
-``doc/interface.rst``. Each row below was shown by a failing case, and every
-row still open is in the README's known issues.
+the specification (*Vetch-TGA port engine interface*). Each row below was
+shown by a failing case, and every row still open is in the README's known
+issues.
 
 .. list-table::
    :header-rows: 1
@@ -612,7 +613,7 @@ Review of the scheduler and time-of-day rules
 The specification of absolute-time mode, timed start and stop and the
 time-of-day commands was reviewed again in the same way, after absolute-time
 mode and the launch gate were built, by a reviewer who read only the
-requirements and ``doc/interface.rst``. Each row below was shown by a failing
+requirements and the specification. Each row below was shown by a failing
 case worked out from the text. The open rows are in the README's known
 issues.
 
