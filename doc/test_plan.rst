@@ -3,7 +3,7 @@ Test plan
 
 Verification is class-based SystemVerilog with one transaction-level reference
 model of the engine and a scoreboard, written from the specification
-(``doc/interface.rst``) without reading the RTL. The hardest units have a
+(*Vetch-TGA port engine interface*) without reading the RTL. The hardest units have a
 testbench of their own, each with its own model written from the same
 specification. Every test is self-checking, runs on a fixed seed with
 assertions on, ends with a cycle watchdog, and passes only if it prints
@@ -99,11 +99,13 @@ Top-level tests
    * - ``loopback``
      - Transmit through the channel into receive with drops, duplicates,
        reorders and corrupted frames: per-stream results and port counters
-       against the model (seed 5 from a random start state)
+       against the model (seed 5 from a random start state, seed 9 with the
+       RAM wrappers mapped to the macros)
    * - ``latency``
      - Fixed-delay channel, 2,048 frames over all 1,024 receive streams, a
        seconds rollover between the stamps: every latency equals the channel
-       delay within 0.64 ns
+       delay within 0.64 ns (seed 2 with the RAM wrappers mapped to the
+       macros)
    * - ``rx_errors``, ``rx_clear``
      - Runts, code errors, FCS errors, oversize frames, latencies out of
        range, untracked streams; the counter clear that keeps the window
@@ -114,7 +116,7 @@ Top-level tests
        start key behind the lead
    * - ``dr1_gap_per_stream``, ``dr6_release_order``, ``dr_commit``,
        ``dr_state_clear``, ``dr_tod_step``
-     - The design-review cases at the top (see ``doc/design_review.rst``)
+     - The design-review cases at the top (see *Design review*)
    * - ``reset_tx``, ``reset_rx``, ``reset_whole``
      - Each reset alone in mid-traffic, with an access in the first cycle
        after it ends
