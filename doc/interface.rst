@@ -1452,10 +1452,10 @@ SLVERR and changes nothing. A read with SLVERR returns 0.
 A read of a write-only location returns 0 with OKAY. An error reported by the unit behind a window is returned as SLVERR.
 A STREAM_CMD with OP 0 or 3 is answered OKAY and does nothing.
 
-The port handles one write and one read at a time. ``o_axil_awready`` and
-``o_axil_wready`` are low from the acceptance of a write's address or data
-until the write's response is accepted, and ``o_axil_arready`` likewise for a
-read. Address and data of a write may come in either order or together. All
+The port handles one write and one read at a time. ``o_axil_awready`` is low
+from the acceptance of a write's address and ``o_axil_wready`` from the
+acceptance of its data, each until the write's response is accepted, and
+``o_axil_arready`` likewise for a read. Address and data of a write may come in either order or together. All
 accesses are performed in the order of acceptance. A read accepted in the same
 cycle as the last half of a write is performed after the write.
 
