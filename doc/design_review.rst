@@ -166,7 +166,7 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
      - High
      - Schedule time counts bytes on the wire, 32 per cycle, whatever the
        increment. Keys of every schedule-time mode are in bytes (``vt_tod``).
-     - ``top_line_rate`` with a non-nominal increment
+     - ``top_line_rate.5`` (a port clock 20 ppm fast)
    * - R2-6
      - A commit with 256 active streams removes every pending frame. One
        insert per cycle takes 256 cycles (655 ns) to refill the queue, longer
