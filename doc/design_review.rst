@@ -524,7 +524,7 @@ issues.
        re-park a placed frame 0 and make it late.
      - High
      - A commit keeps the key of a frame 0 that is already placed
-       (``vt_sched_stream_state``).
+       (``vt_sched``).
      - ``top_sched_commit_edges.1``
    * - R1-5 to R1-8
      - Absolute-time keys after a commit that changes the period or START,
@@ -667,8 +667,7 @@ issues.
      - High
      - A placed frame 0 keeps its key and its START across a commit. A new
        START or START_AT acts at the next start, and a stream still parked
-       is placed by a visit with the new bank
-       (``vt_sched_timed``, ``vt_sched_stream_state``).
+       is placed by a visit with the new bank (``vt_sched``).
      - ``unit_sched``, ``top_sched_timed_tod.1``
    * - R3-5
      - The timed start prediction left a speeding slew out and the
