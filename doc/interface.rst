@@ -1455,9 +1455,10 @@ A STREAM_CMD with OP 0 or 3 is answered OKAY and does nothing.
 The port handles one write and one read at a time. ``o_axil_awready`` is low
 from the acceptance of a write's address and ``o_axil_wready`` from the
 acceptance of its data, each until the write's response is accepted, and
-``o_axil_arready`` likewise for a read. Address and data of a write may come in either order or together. All
-accesses are performed in the order of acceptance. A read accepted in the same
-cycle as the last half of a write is performed after the write.
+``o_axil_arready`` likewise for a read. Address and data of a write may come in
+either order or together. All accesses are performed in the order of
+acceptance. A read accepted in the same cycle as the last half of a write is
+performed after the write.
 
 Accesses to a memory window wait for the unit behind it, for at most the
 bound given with the window. While the transmit path is held in reset, the
