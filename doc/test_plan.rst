@@ -3,8 +3,8 @@ Test plan
 
 Verification is class-based SystemVerilog with one transaction-level reference
 model of the engine and a scoreboard, written from the specification
-(*Vetch-TGA port engine interface*) without reading the RTL. The hardest units have a
-testbench of their own, each with its own model written from the same
+(*Vetch-TGA port engine interface*) without reading the RTL. The hardest units
+have a testbench of their own, each with its own model written from the same
 specification. Every test is self-checking, runs on a fixed seed with
 assertions on, ends with a cycle watchdog, and passes only if it prints
 ``RESULT: PASS`` and exits cleanly. ``make test`` runs all of them and prints
