@@ -1513,7 +1513,7 @@ Control and status
      - VERSION
      - RO
      - 0x00010000
-     -
+     - [31:16] major and [15:0] minor release number (1.0)
    * - 0x008
      - CTRL
      - RW

@@ -35,6 +35,10 @@
 #define VT_ID_VALUE                 0x56544741u
 #define VT_VERSION                  0x004u
 #define VT_VERSION_VALUE            0x00010000u
+#define VT_VERSION_MAJOR_SHIFT      16
+#define VT_VERSION_MAJOR_MASK       0xFFFF0000u
+#define VT_VERSION_MINOR_SHIFT      0
+#define VT_VERSION_MINOR_MASK       0x0000FFFFu
 
 #define VT_CTRL                     0x008u
 #define VT_CTRL_TX_RESET            (1u << 0)
