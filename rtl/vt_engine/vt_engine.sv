@@ -113,6 +113,7 @@ module vt_engine
   mix_cfg_t mix;
   logic sched_release_valid;
   logic sched_release_bank;
+  logic sched_cache_fill;
 
   // REGISTERS
   vt_regs u_regs (
@@ -145,6 +146,7 @@ module vt_engine
       .i_stream_cmd_ready(stream_cmd_ready),
       .o_commit          (commit),
       .o_gen_bank        (gen_bank),
+      .i_sched_cache_fill(sched_cache_fill),
       .i_stream_running  (stream_running),
       .i_gen_tbl_req     (gen_tbl_req),
       .o_gen_tbl_rsp     (gen_tbl_rsp),
@@ -201,6 +203,7 @@ module vt_engine
       .o_cmd_ready     (stream_cmd_ready),
       .i_commit        (commit),
       .i_gen_bank      (gen_bank),
+      .o_cache_fill    (sched_cache_fill),
       .o_tbl_req       (gen_tbl_req),
       .i_tbl_rsp       (gen_tbl_rsp),
       .o_desc_valid    (desc_valid),

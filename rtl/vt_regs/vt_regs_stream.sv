@@ -5,6 +5,7 @@ module vt_regs_stream
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_tx_rst_n,
+    input  logic                    i_cache_fill,      // scheduler has not read every row since its reset
     // COMMIT
     input  logic                    i_commit,
     output logic                    o_commit,
@@ -43,6 +44,8 @@ module vt_regs_stream
   logic                           active_bank_r;
   logic                           active_bank_nxt;
   logic                           commit_pulse_r;
+  logic                           cache_fill_r;
+  logic                           tx_reset_seen_r;
   logic          [INFLIGHT_W-1:0] inflight_r       [BANKS];
   logic          [INFLIGHT_W-1:0] inflight_nxt     [BANKS];
   logic                           old_bank;
@@ -105,22 +108,33 @@ module vt_regs_stream
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      commit_state_r <= COMMIT_IDLE;
-      active_bank_r  <= 1'b0;
-      commit_pulse_r <= 1'b0;
-      inflight_r[0]  <= '0;
-      inflight_r[1]  <= '0;
+      commit_state_r  <= COMMIT_IDLE;
+      active_bank_r   <= 1'b0;
+      commit_pulse_r  <= 1'b0;
+      cache_fill_r    <= 1'b0;
+      tx_reset_seen_r <= 1'b0;
+      inflight_r[0]   <= '0;
+      inflight_r[1]   <= '0;
     end else begin
-      commit_state_r <= commit_state_nxt;
-      active_bank_r  <= active_bank_nxt;
-      commit_pulse_r <= (active_bank_nxt != active_bank_r);
-      inflight_r[0]  <= inflight_nxt[0];
-      inflight_r[1]  <= inflight_nxt[1];
+      commit_state_r  <= commit_state_nxt;
+      active_bank_r   <= active_bank_nxt;
+      commit_pulse_r  <= (active_bank_nxt != active_bank_r);
+      cache_fill_r    <= i_cache_fill && tx_reset_seen_r;
+      tx_reset_seen_r <= tx_reset_seen_r || !i_tx_rst_n;
+      inflight_r[0]   <= inflight_nxt[0];
+      inflight_r[1]   <= inflight_nxt[1];
     end
   end
 
+  // A start queued after a transmit reset waits until the scheduler has read
+  // its row, and a commit behind it would change the bank that the start must
+  // see. The commit therefore also waits for the scheduler's first pass after
+  // a transmit reset. The pass begins a cycle before this register shows it,
+  // which is safe because a start written in that cycle cannot have a commit
+  // behind it yet. The pass after the block reset is not waited for, since
+  // the active bank holds no defined row until the first commit.
   assign o_commit = commit_pulse_r;
-  assign o_commit_busy = (commit_state_r != COMMIT_IDLE);
+  assign o_commit_busy = (commit_state_r != COMMIT_IDLE) || cache_fill_r;
   assign o_active_bank = active_bank_r;
 
   // TABLE PARTS

@@ -10,6 +10,7 @@ module vt_sched
     output logic                         o_cmd_ready,
     input  logic                         i_commit,
     input  logic                         i_gen_bank,
+    output logic                         o_cache_fill,     // table rows not all read since the reset
     output tbl_req_t                     o_tbl_req,
     input  tbl_rsp_t                     i_tbl_rsp,
     output logic                         o_desc_valid,
@@ -170,7 +171,8 @@ module vt_sched
       .o_rsp_valid (rsp_valid),
       .o_rsp_row   (rsp_row),
       .o_next_valid(com_read_valid),
-      .o_next_row  (com_read_row)
+      .o_next_row  (com_read_row),
+      .o_fill      (o_cache_fill)
   );
 
   always_comb begin

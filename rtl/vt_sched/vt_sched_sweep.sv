@@ -12,12 +12,14 @@ module vt_sched_sweep
     output logic                    o_rsp_valid,
     output logic     [TX_SID_W-1:0] o_rsp_row,
     output logic                    o_next_valid,
-    output logic     [TX_SID_W-1:0] o_next_row
+    output logic     [TX_SID_W-1:0] o_next_row,
+    output logic                    o_fill         // first pass after a reset not yet back
 );
 
   localparam logic [TX_SID_W-1:0] LAST_ROW = TX_SID_W'(TX_STREAMS - 1);
 
   logic                  refresh_r;  // first pass after a reset or a commit
+  logic                  fill_r;
   logic                  pace_r;
   logic [  TX_SID_W-1:0] row_r;
   logic                  granted;
@@ -67,6 +69,19 @@ module vt_sched_sweep
   // Row of the next cycle's response, for reads that must be issued ahead
   assign o_next_valid = i_rst_n && track_valid_r[TBL_RD_LAT-2];
   assign o_next_row = track_row_r[TBL_RD_LAT-2];
+
+  // FIRST PASS
+  // A restart inside the first pass begins again at row 0, so the pass ends
+  // with the response of the last row in either case.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r <= 1'b1;
+    end else if (o_rsp_valid && (o_rsp_row == LAST_ROW)) begin
+      fill_r <= 1'b0;
+    end
+  end
+
+  assign o_fill = i_rst_n && fill_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -117,6 +117,7 @@ module tb_regs;
       .i_stream_cmd_ready(stream_cmd_ready),
       .o_commit          (commit),
       .o_gen_bank        (gen_bank),
+      .i_sched_cache_fill(1'b0),
       .i_stream_running  (stream_running),
       .i_gen_tbl_req     (gen_req),
       .o_gen_tbl_rsp     (gen_rsp),
