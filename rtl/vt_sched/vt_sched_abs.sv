@@ -325,9 +325,12 @@ module vt_sched_abs
   assign place_clamped = i_last_valid && key_earlier(place_column_r, i_last_key);
 
   // A frame whose column is before a frame already released goes right
-  // behind it. The release holds in the cycle of the placement, so that the
-  // last released key cannot move past the key being placed.
-  assign o_placing = place_valid_r && place_near_r;
+  // behind it. The release holds in the cycle of the placement while the head
+  // is keyed at or before the column, so that the last released key cannot
+  // move past the key being placed. A later head leaves the placed key as it
+  // is. Holding it as well cut the release to one frame in three cycles
+  // after a commit that reloads many streams.
+  assign o_placing = place_valid_r && place_near_r && !key_earlier(i_head_key, place_column_r);
 
   always_comb begin
     o_place_stream = place_stream_r;
