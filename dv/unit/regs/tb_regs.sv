@@ -5,6 +5,7 @@ module tb_regs;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int ACCESS_TIMEOUT = 20_000;
   localparam int COPY_BOUND = 1024;
+  localparam int FILL_CYCLES = 300;  // scheduler's first table pass after its reset
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam int WIN_TPL = 0;
@@ -68,6 +69,7 @@ module tb_regs;
   logic                         gen_bank;
   logic        [TX_STREAMS-1:0] stream_running = '0;
   logic                         stream_cmd_ready = 1'b1;
+  logic                         sched_fill;
   tbl_req_t                     gen_req = '0;
   tbl_rsp_t                     gen_rsp;
   logic                         release_valid = 1'b0;
@@ -117,7 +119,7 @@ module tb_regs;
       .i_stream_cmd_ready(stream_cmd_ready),
       .o_commit          (commit),
       .o_gen_bank        (gen_bank),
-      .i_sched_cache_fill(1'b0),
+      .i_sched_cache_fill(sched_fill),
       .i_stream_running  (stream_running),
       .i_gen_tbl_req     (gen_req),
       .o_gen_tbl_rsp     (gen_rsp),
@@ -1750,6 +1752,52 @@ module tb_regs;
     test_reset_values();
   endtask
 
+  // SCHEDULER TABLE PASS
+  // The scheduler reports its first table pass for a fixed time after any
+  // reset of the transmit path, the block reset included.
+  int unsigned fill_left;
+  int unsigned fill_last_at;
+  int unsigned commit_last_at;
+
+  always @(posedge clk) begin
+    if (!tx_rst_n) begin
+      fill_left <= FILL_CYCLES;
+    end else if (fill_left != 0) begin
+      fill_left <= fill_left - 1;
+    end
+    if (sched_fill) fill_last_at <= cycle;
+    if (commit) commit_last_at <= cycle;
+  end
+
+  assign sched_fill = tx_rst_n && (fill_left != 0);
+
+  // A commit written just after a transmit reset waits for the first pass,
+  // and one written just after the block reset does not.
+  task automatic test_commit_fill();
+    logic [31:0] data;
+    $display("[%0d] commit during the first table pass", cycle);
+    wait_not_busy();
+    axi_write(20'h008, 32'h1);
+    axi_write(20'h008, 32'h0);
+    axi_read(20'h010, data);
+    if (!sched_fill) fail("table pass over before STATUS was read");
+    expect_eq("COMMIT_BUSY in the pass after a transmit reset", data & 32'h1, 32'h1);
+    axi_write(20'h00C, 32'h1);
+    wait_not_busy();
+    if (commit_last_at <= fill_last_at) fail("commit acted in the pass after a transmit reset");
+
+    block_reset(6);
+    rst_n <= 1'b1;
+    idle(2);
+    axi_read(20'h010, data);
+    expect_eq("COMMIT_BUSY in the pass after the block reset", data & 32'h1, 32'h0);
+    axi_write(20'h00C, 32'h1);
+    idle(2);
+    if (!sched_fill) fail("table pass over before the commit after the block reset");
+    if (commit_last_at + 4 < cycle) fail("commit held in the pass after the block reset");
+    wait_not_busy();
+  endtask
+
   // MAIN
   initial begin
     block_reset(4);
@@ -1772,6 +1820,7 @@ module tb_regs;
     test_flip_release();
     test_copy_slot();
     test_path_resets();
+    test_commit_fill();
     test_stream_cmd_wait();
     test_random(600);
     test_block_reset();
