@@ -795,6 +795,12 @@ issues.
        reset flags of that row instead of ENABLE of the active bank, so the
        start is dropped.
      - Medium
-     - Open. Holding COMMIT_BUSY until the sweep after a transmit reset has
-       read every row would keep the commit behind the start.
-     - ``unit_sched_order_reset`` (fails, listed as a known issue)
+     - ``COMMIT_BUSY`` stays set after a transmit reset until the scheduler
+       has read every row of the active bank, so the commit waits behind the
+       start. The pass after the whole-block reset is not waited for, since
+       the active bank holds no defined row until the first commit.
+     - ``unit_sched_order_reset`` (its testbench holds the commit as the
+       register unit does), ``unit_regs`` (the commit held and COMMIT_BUSY
+       set in the pass after a transmit reset, neither after the block
+       reset). No top-level test writes a START and a commit just after a
+       transmit reset.

@@ -1743,6 +1743,16 @@ shadow. While it is set, accesses to the stream table and a further
 STREAM_COMMIT wait. The wait is bounded by the time for released frames to
 leave the builder plus 1,024 cycles.
 
+``COMMIT_BUSY`` is also set after a reset of the transmit path, until the
+scheduler has read every row of the active bank. The read ends no later than
+400 cycles after the write response of the CTRL write that clears
+``TX_RESET``, and starts again when a SET or STEP takes effect before it
+ends. A start written in that time waits for the read of its own row, and a
+STREAM_COMMIT written behind it waits for the whole read, so the start still
+looks at the bank that was active before the commit. After the whole-block
+reset ``COMMIT_BUSY`` stays clear, because the active bank holds no defined
+row until the first commit.
+
 Every word of the table stores all 32 bits as written, whatever fields it
 defines. The contents are undefined after the whole-block reset until
 written, and they survive the path resets.

@@ -581,7 +581,8 @@ Unit testbenches
        200 ns case fails, listed)
    * - ``sched_order_reset``
      - A START written just after a transmit reset with a STREAM_COMMIT
-       behind it acts on the bank active before the commit (fails, listed)
+       behind it acts on the bank active before the commit, with the commit
+       held while the scheduler reads the table after the reset
    * - ``abs_search``
      - The sixteen skip search units against a model in fraction units:
        periods from one fraction unit to days, distances up to 2^31 s, counts
@@ -615,7 +616,8 @@ Unit testbenches
        clears in the pipeline, sequence wrap, window reads during traffic
    * - ``regs``
      - AXI ordering and backpressure, every register, commit and bank copy,
-       path resets
+       path resets, a commit held during the scheduler's first table pass
+       after a transmit reset and not after the block reset
    * - ``tod``, ``pstat``, ``crc32``, ``fifo``, ``ram``, ``ram_macros``
      - Time of day and its views, port counters and snapshot, the CRC engine
        against zlib, the FIFO, the RAM wrappers in behavioural and
@@ -649,13 +651,14 @@ window, because neither COMMIT_BUSY nor the register unit holds a commit
 behind queued stream commands.
 
 The ``order_reset`` selection runs as its own testbench,
-``sched_order_reset``, and fails on the current design (listed in
-``dv/tests/known_failures.list``). A start written in the first cycles after a
-transmit reset waits until the sweep has read its row, and a commit written
-behind it takes its snapshot from the reset state of that row instead of the
-active bank, so the start is dropped. We ran it alone on seeds 1 and 2, and
-both runs failed. The host can write this sequence too, since no commit is
-busy after a path reset.
+``sched_order_reset``. A start written in the first cycles after a transmit
+reset waits until the sweep has read its row. A commit written behind it used
+to take its snapshot from the reset state of that row instead of the active
+bank, so the start was dropped, and runs alone on seeds 1 and 2 failed.
+COMMIT_BUSY now stays set until that read ends, and the testbench holds its
+commit while the scheduler reports the read, as the register unit does. The
+case passes when the stream runs, or has already sent its six frames, 600
+cycles after the commit was asked for.
 
 Formal proofs
 -------------

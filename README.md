@@ -299,12 +299,6 @@ reset (`make pnr PNR_STEPS=gate`, last release).
   the race. The host can reach it (a start of every stream, a start of a
   low-numbered stream and a STREAM_COMMIT written back to back while a
   stream runs with ENABLE clear), and no top-level test does that yet.
-- A START written within about 250 cycles after a transmit reset, with a
-  STREAM_COMMIT behind it, is dropped, while the specification says it acts
-  on the bank active before the commit. The start waits for the sweep after
-  the reset to read its row, and the commit's snapshot takes that row's reset
-  flags. `unit_sched_order_reset` fails on it (listed). Holding COMMIT_BUSY
-  until that sweep ends would fix it and was not done in this release.
 - `make all` takes 21,447 s of CPU (the tests 15,706), which is about 45
   minutes on 8 free cores and 179 minutes on 2, over the half hour that the
   requirements aim at and over the 120-minute limit of CI on a 2-core
