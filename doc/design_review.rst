@@ -783,11 +783,16 @@ issues.
        and any stream with a period of 4,096 ns or more 24,576 bytes. A
        frame placed behind the released frames does not hold a head of the
        same key, and the key work of a stream that holds the head goes ahead
-       of loads.
-     - ``unit_sched_reload`` (255 streams reloaded beside a stream at line
-       rate; beside a stream at 200 ns its frame still waits behind an
-       absolute-time frame resolved late and is listed as a known issue),
-       ``top_sched_reload_other.1``, ``.2``
+       of loads. The release holds for a placement only while the head is
+       keyed at or before ``C - 8``. Beside a stream at 200 ns its frame had
+       waited behind 53 absolute-time frames placed behind the last released
+       key within 150 cycles of the commit, which then left at one in three
+       cycles because every placement held the release.
+     - ``unit_sched_reload`` (255 streams reloaded beside a stream at 200 ns
+       and beside one at line rate, least lead at release 10,452 and
+       11,556 bytes against the testbench's builder lead of 8,192 bytes,
+       which the specification does not state), ``top_sched_reload_other.1``,
+       ``.2``
    * - R3-19
      - A START written in the first 250 cycles after a transmit reset, with
        a STREAM_COMMIT behind it, waits for the sweep after the reset to read

@@ -577,8 +577,7 @@ Unit testbenches
        that halves their period, at 4 us beside stream 0 every 200 ns and at
        10 us beside stream 0 at line rate: the least lead of stream 0 at
        release over 12 us after each event against the builder lead of
-       8,192 bytes, and every absolute-time key against the skip rule (the
-       200 ns case fails, listed)
+       8,192 bytes, and every absolute-time key against the skip rule
    * - ``sched_order_reset``
      - A START written just after a transmit reset with a STREAM_COMMIT
        behind it acts on the bank active before the commit, with the commit

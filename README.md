@@ -234,15 +234,6 @@ reset (`make pnr PNR_STEPS=gate`, last release).
   `top_sched_tod_overbooked.1`, at the lowest accepted increment of 2 ns, the
   commands waited about 1,350 cycles, so the 2,560-cycle wait limit was not
   reached and no freed frame was seen.
-- After a commit that reloads many absolute-time streams, a frame of another
-  stream can still wait behind absolute-time frames keyed just before it
-  until their streams are resolved. `unit_sched_reload` fails on it (listed):
-  with 255 absolute-time streams at 4 us halved to 2 us beside a stream every
-  200 ns, that stream's frame is released 8,148 bytes ahead of its key, 44
-  bytes under the builder lead the test asks for (0 bytes before this
-  release's reload bounds). The top-level tests `top_sched_reload_other.1` to
-  `.3` (255 streams at 51.2 us halved to 25.6 us, STEPs with 20-bit and 45-bit
-  skip counts) saw every frame of the other stream at its own column.
 - The column prediction for start and stop times and absolute-time keys
   holds within 100 ppm of 2.56 ns. Outside it a gated frame is still never
   early, but it is late by the prediction's error or holds the frames behind
