@@ -441,6 +441,7 @@ module vt_sched
       .o_gen_ok(abs_gen_ok),
       .o_block_none(abs_block_none),
       .o_block_com(abs_block_com),
+      .i_head_valid(head_valid),
       .i_head_key(head.key),
       .o_lift(abs_lift),
       .i_blocking(release_blocking),

@@ -44,6 +44,7 @@ module vt_sched_abs
     output logic [TX_STREAMS-1:0] o_gen_ok,
     output logic [TX_STREAMS-1:0] o_block_none,  // no bound on the next key
     output logic [TX_STREAMS-1:0] o_block_com,  // next key bounded by the last released one
+    input logic i_head_valid,
     input stime_t i_head_key,
     output logic [TX_STREAMS-1:0] o_lift,  // the head goes before the stream's load bound
     input logic [TX_STREAMS-1:0] i_blocking,  // streams that held the head at the release
@@ -329,8 +330,10 @@ module vt_sched_abs
   // is keyed at or before the column, so that the last released key cannot
   // move past the key being placed. A later head leaves the placed key as it
   // is. Holding it as well cut the release to one frame in three cycles
-  // after a commit that reloads many streams.
-  assign o_placing = place_valid_r && place_near_r && !key_earlier(i_head_key, place_column_r);
+  // after a commit that reloads many streams. The head's key is unknown while
+  // the queue is empty, so its valid flag comes first.
+  assign o_placing = place_valid_r && place_near_r && i_head_valid &&
+      !key_earlier(i_head_key, place_column_r);
 
   always_comb begin
     o_place_stream = place_stream_r;
