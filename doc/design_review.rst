@@ -807,5 +807,4 @@ issues.
      - ``unit_sched_order_reset`` (its testbench holds the commit as the
        register unit does), ``unit_regs`` (the commit held and COMMIT_BUSY
        set in the pass after a transmit reset, neither after the block
-       reset). No top-level test writes a START and a commit just after a
-       transmit reset.
+       reset), ``top_sched_cmd_order_reset.1``

@@ -352,6 +352,11 @@ Top-level tests
      - Starts queued behind stop commands (one to every stream), written just
        before or just after a STREAM_COMMIT that flips ``ENABLE``: each start
        reads the bank of its place in the write order (R1-13)
+   * - ``sched_cmd_order_reset``
+     - A start of stream 250 written right after ``TX_RESET`` clears, while
+       the scheduler still reads the table, and a STREAM_COMMIT written
+       behind it that clears ``ENABLE``: COMMIT_BUSY reads 1 before the
+       commit, and the stream sends its 20 frames against the model (R3-19)
    * - ``sched_cmd_race``
      - 24 trials, each with a start and a STREAM_COMMIT written back to back
        with no idle cycle between the writes, behind up to five stops of

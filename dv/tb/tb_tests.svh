@@ -94,6 +94,7 @@ class tb_tests;
       "sched_abs_tod_wait": test_sched_abs_tod_wait();
       "sched_abs_order": test_sched_abs_order();
       "sched_cmd_order": test_sched_cmd_order();
+      "sched_cmd_order_reset": test_sched_cmd_order_reset();
       "sched_abs_start_step": test_sched_abs_start_step();
       "sched_release_rate": test_sched_release_rate();
       "line_rate_mix": test_line_rate_mix();

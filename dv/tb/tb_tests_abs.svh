@@ -829,6 +829,49 @@
     env.check_port_counters();
   endtask
 
+  // STREAM COMMAND JUST AFTER A TRANSMIT RESET
+  // A start of a high stream written right after TX_RESET clears, while the scheduler still reads
+  // the table, and a STREAM_COMMIT written behind it that clears ENABLE: the commit waits with
+  // COMMIT_BUSY set, the start reads the bank active before it, and the stream runs
+  task test_sched_cmd_order_reset();
+    localparam int STREAM = 250;
+    tb_tx_desc plan[$];
+    tb_stream_cfg c;
+    longint unsigned key;
+    bit [31:0] status;
+    env.loop_on = 0;
+    setup_traffic();
+    c = fixed_gap_cfg(128, 3000, 20, 32'h0000_7A00, 1);
+    c.word[W_GEN_CTRL][8] = 1;
+    env.program_stream(STREAM, c);
+    commit_sched();
+    c = env.model.cfg[STREAM].copy();
+    c.word[W_GEN_CTRL][8] = 0;
+    env.program_stream(STREAM, c);
+
+    env.regs.write(REG_CTRL, 1);
+    env.wait_cycles(40);
+    env.tx_sb.reset_port();
+    key = env.safe_start_key(2000);
+    env.regs.set_start_key(key);
+    env.regs.write(REG_CTRL, 0);
+    env.regs.write(REG_STREAM_CMD, {22'd0, 2'(STREAM_OP_START), 8'(STREAM)}, RESP_OKAY, 1);
+    env.regs.read(REG_STATUS, status, RESP_OKAY, 1);
+    tb_report::check(status[0], "COMMIT_BUSY clear while the table is read after TX_RESET");
+    env.regs.write(REG_CMD, CMD_STREAM_COMMIT, RESP_OKAY, 1);
+    env.regs.wait_commit_idle();
+
+    plan_frames(STREAM, key, 20, plan);
+    expect_more(plan);
+    env.regs.check_read(REG_STREAM_RUNNING + 20'(4 * (STREAM / 32)), 32'(1) << (STREAM % 32), '1,
+                        "STREAM_RUNNING after the start");
+    drain_tx(100000);
+    print_sched_summary();
+    tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
+                     "the start written before the commit did not act on the old bank");
+    env.check_port_counters();
+  endtask
+
   // A STEP DURING A START'S SKIP
   // A start 10^12 periods late, whose skip takes about 250 cycles, and a STEP forward 1 ms written
   // right behind it: the stream goes on from the first index keyed at or after the new time, with
