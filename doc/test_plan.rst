@@ -356,7 +356,10 @@ Top-level tests
      - A start of stream 250 written right after ``TX_RESET`` clears, while
        the scheduler still reads the table, and a STREAM_COMMIT written
        behind it that clears ``ENABLE``: COMMIT_BUSY reads 1 before the
-       commit, and the stream sends its 20 frames against the model (R3-19)
+       commit, and the stream sends its 20 frames against the model
+       (R3-19). On a copy of the RTL without the hold of the commit (a
+       deliberate test bug, not kept) the start was dropped and the test
+       failed
    * - ``sched_cmd_race``
      - 24 trials, each with a start and a STREAM_COMMIT written back to back
        with no idle cycle between the writes, behind up to five stops of
