@@ -3,11 +3,14 @@ class tb_tx_scoreboard extends tb_frame_sink;
   tb_model model;
   tb_tx_desc expected[$];
 
-  // port rule state
+  // port rule state, as seen and as the model places the frames
   bit port_first;
   longint unsigned port_end;
   int dic;
   int dic_max;
+  bit place_first;
+  longint unsigned place_end;
+  int place_dic;
 
   // results
   int unsigned matched;
@@ -47,6 +50,8 @@ class tb_tx_scoreboard extends tb_frame_sink;
   function void reset_port();
     port_first = 1;
     dic = 0;
+    place_first = 1;
+    place_dic = 0;
   endfunction
 
   function void open_pcap(string pcap_path, string list_path);
@@ -63,28 +68,31 @@ class tb_tx_scoreboard extends tb_frame_sink;
     list_file = 0;
   endfunction
 
-  // Port rule of the specification: candidate start after the previous frame
-  function longint unsigned candidate(output int dic_next);
+  // Port rule of the specification: candidate start after a frame that ended at end_time
+  function longint unsigned candidate(bit first, longint unsigned end_time, int dic_now,
+                                      output int dic_next);
     longint unsigned p;
     int r;
-    dic_next = dic;
-    if (port_first) return 0;
-    p = port_end + longint'(model.port_ipg < 8 ? 8 : model.port_ipg);
+    dic_next = dic_now;
+    if (first) return 0;
+    p = end_time + longint'(model.port_ipg < 8 ? 8 : model.port_ipg);
     r = int'(p % 8);
     if (r == 0) return p;
-    if (dic + r <= 7) begin
-      dic_next = dic + r;
+    if (dic_now + r <= 7) begin
+      dic_next = dic_now + r;
       return p - r;
     end
-    dic_next = (dic - (8 - r) < 0) ? 0 : dic - (8 - r);
+    dic_next = (dic_now - (8 - r) < 0) ? 0 : dic_now - (8 - r);
     return p + 8 - r;
   endfunction
 
   virtual function void put(tb_frame f);
     tb_tx_desc d;
     longint unsigned cand;
+    longint unsigned place_cand;
     longint unsigned expected_start;
     int dic_next;
+    int place_dic_next;
     bit sig_fit;
     bit port_free;
     tb_bytes_t want;
@@ -119,11 +127,15 @@ class tb_tx_scoreboard extends tb_frame_sink;
       $display("[tx] start command took effect at schedule time %0d", f.start - START_LEAD_BYTES);
     end
 
-    // placement
-    cand = candidate(dic_next);
-    if (port_first) expected_start = round_up8(d.key);
-    else expected_start = stime_before(cand, round_up8(d.key)) ? round_up8(d.key) : cand;
-    port_free = port_first || !stime_before(round_up8(d.key), cand);
+    // Placement by the model alone, so that a late start also shows in every frame a busy port
+    // carries behind it. A frame not yet complete in the transmit FIFO may start later only on
+    // an overbooked port, which no scored test makes, so no such start is accepted.
+    cand = candidate(port_first, port_end, dic, dic_next);
+    place_cand = candidate(place_first, place_end, place_dic, place_dic_next);
+    if (place_first) expected_start = round_up8(d.key);
+    else
+      expected_start = stime_before(place_cand, round_up8(d.key)) ? round_up8(d.key) : place_cand;
+    port_free = place_first || !stime_before(round_up8(d.key), place_cand);
     if (stime_before(f.start, d.key)) begin
       early++;
       tb_report::error($sformatf(
@@ -161,6 +173,10 @@ class tb_tx_scoreboard extends tb_frame_sink;
       tb_report::error($sformatf("[tx] deficit idle count %0d out of range", dic));
     port_first = 0;
     port_end   = (f.start + 8 + longint'(length)) & STIME_MASK;
+    if (!place_first && expected_start != place_cand) place_dic_next = 0;
+    place_dic   = place_dic_next;
+    place_first = 0;
+    place_end   = (expected_start + 8 + longint'(d.len)) & STIME_MASK;
 
     // resolve a pending time-of-day SET from the first stamp after it
     if (model.tod.pending && f.cycle > model.tod.pending_first && d.cfg.sig_en() &&
