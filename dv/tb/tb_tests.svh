@@ -109,6 +109,8 @@ class tb_tests;
       "sched_reload_other": test_sched_reload_other();
       "sched_cmd_bank_race": test_sched_cmd_bank_race();
       "line_rate_pick": test_line_rate_pick();
+      "sched_all_start_race": test_sched_all_start_race();
+      "sched_reset_start_race": test_sched_reset_start_race();
       default: begin
         tb_tests_an analyzer_tests = new(this);
         tb_tests_rx rx_tests = new(this);
@@ -125,6 +127,7 @@ class tb_tests;
   `include "tb_tests_abs.svh"
   `include "tb_tests_sched2.svh"
   `include "tb_tests_sched3.svh"
+  `include "tb_tests_order.svh"
 
   // COMMON SETUP
   task setup_traffic(int sig_offset = 0, bit [31:0] first_seq = 0);
