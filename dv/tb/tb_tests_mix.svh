@@ -384,6 +384,7 @@ class tb_tests_mix;
     int lengths[MIX_ENTRIES] = '{70, 90, 110, 130, 1500, 3000, 64, 9216};
     int weights[MIX_ENTRIES] = '{3, 0, 1, 7, 2, 2, 1, 1};
     bit skip_absolute = $test$plusargs("SCHEDULE_TIME_ONLY");
+    bit dense = $test$plusargs("DENSE");
     tb_stream_cfg configs[2][$];
     int switch_at[2][$];
     env.loop_on = 0;
@@ -408,15 +409,18 @@ class tb_tests_mix;
     other.set_rate(7000, 0, 0, 128);
     other.set_builder(1, 1, 0, 1, 46, 0, 31'h1);
     env.program_stream(2, other);
+    if (dense) dense_program();
     base.commit_sched();
     key = env.safe_start_key();
     plan_start(0, key, 1000, plan);
     plan_start(2, key + 1000, 4000, plan);
     if (!skip_absolute) plan_start(1, 0, 1000, plan);
+    if (dense) dense_plan(key, plan);
     base.expect_more(plan);
     env.start_stream(0, key);
     env.start_stream(2, key + 1000);
     if (!skip_absolute) base.start_timed(1);
+    if (dense) dense_start(key);
     configs[0].push_back(c[0].copy());
     configs[1].push_back(c[1].copy());
     env.wait_cycles(3000);
@@ -500,14 +504,69 @@ class tb_tests_mix;
       end
       env.wait_cycles(3000);
     end
-    for (int s = 0; s < 3; s++) env.regs.stream_cmd(s, STREAM_OP_STOP);
+    for (int s = 0; s < NUM_TX_STREAMS; s++) if (started[s]) env.regs.stream_cmd(s, STREAM_OP_STOP);
     env.wait_cycles(1500);
-    for (int s = 0; s < 3; s++) env.tx_sb.trim_stream(s);
+    for (int s = 0; s < NUM_TX_STREAMS; s++) if (started[s]) env.tx_sb.trim_stream(s);
     env.wait_cycles(500);
     base.print_sched_summary();
     tb_report::check(env.tx_sb.expected.size() == 0 && env.tx_sb.unexpected == 0,
                      "frames missing or extra after the commits");
     env.check_port_counters();
+  endtask
+
+  // DENSE TRAFFIC AROUND THE COMMITS
+  // Streams 3 to 34 in every mode, about 2 % of the port each, with configurations that the
+  // commits leave alone, so their frames stay as planned while the port is busy around the
+  // launches that the commits aim at. Rate streams have no remainder, which a commit restarts.
+  localparam int DENSE_FIRST = 3;
+  localparam int DENSE_STREAMS = 32;
+  localparam longint unsigned DENSE_SPAN = 3_000_000;  // bytes of schedule time planned
+
+  function longint unsigned dense_spacing(int length);
+    return 50 * (8 + longint'(length));
+  endfunction
+
+  task dense_program();
+    for (int i = 0; i < DENSE_STREAMS; i++) begin
+      int s = DENSE_FIRST + i;
+      int length = 64 + (i * 97) % 1400;
+      longint unsigned spacing = dense_spacing(length);
+      tb_stream_cfg c = new();
+      case (i % 4)
+        0: c.set_fixed_gap(length, int'(spacing) - 8 - length);
+        1: c.set_rate(spacing + longint'(i), 0, 0, length);
+        2: begin
+          c.set_fixed_gap(length, 12 + i);
+          c.word[W_GEN_CTRL][1:0] = 2;
+          c.word[W_BURST_LEN] = 3;
+          c.word[W_BURST_GAP] = 3 * spacing - 3 * (8 + length) - 2 * (12 + i);
+        end
+        default: begin
+          bit [127:0] period = ns_units(3_000 + 53 * longint'(i)) | 128'(32'h9E37_79B9 * i);
+          c.set_absolute(length, base.tod_now() + ns_units(40_000 + 211 * longint'(i)), period);
+        end
+      endcase
+      c.word[W_FIRST_SEQ] = 32'(i) << 24;
+      c.set_builder(1, 1, i % 2, i % 4, 46, 0, 31'(i + 1));
+      env.program_stream(s, c);
+    end
+  endtask
+
+  function void dense_plan(longint unsigned key, ref tb_tx_desc plan[$]);
+    for (int i = 0; i < DENSE_STREAMS; i++) begin
+      int s = DENSE_FIRST + i;
+      tb_stream_cfg c = env.model.cfg[s];
+      int count = int'(DENSE_SPAN / dense_spacing(c.len_a())) + 20;
+      plan_start(s, (c.mode() == 3) ? 0 : key + 2000 + 64 * longint'(i), count, plan);
+    end
+  endfunction
+
+  task dense_start(longint unsigned key);
+    for (int i = 0; i < DENSE_STREAMS; i++) begin
+      int s = DENSE_FIRST + i;
+      if (env.model.cfg[s].mode() == 3) base.start_timed(s);
+      else env.start_stream(s, key + 2000 + 64 * longint'(i));
+    end
   endtask
 
   // A stream planned from its start through each commit
