@@ -224,22 +224,22 @@
       end
       env.wait_cycles(300);
       env.regs.read(REG_STREAM_RUNNING + 20'(4 * (stream / 32)), running);
-      if (running[stream%32] != starts && wrong++ < 10)
-        tb_report::error($sformatf(
-                         "[sched] trial %0d kind %0d: stream %0d started %0d cycles after TX_RESET, STREAM_RUNNING %0d",
-                         trial, kind, stream, delay, running[stream%32]));
       $display("[sched] trial %0d kind %0d: stream %0d, start %0d cycles after TX_RESET, commit response in cycle %0d",
                trial, kind, stream, delay, response);
-      wait_streams_sent('{stream}, 20_000);
-      foreach (env.tx_sb.expected[i])
-      if (wrong++ < 10)
-        tb_report::error($sformatf("[sched] trial %0d: stream %0d seq 0x%08x never started", trial,
-                                   env.tx_sb.expected[i].stream, env.tx_sb.expected[i].seq));
+      wait_streams_sent('{stream}, 5_000);
+      if (running[stream%32] != starts || env.tx_sb.expected.size() != 0) begin
+        tb_report::error($sformatf(
+                         "[sched] trial %0d kind %0d: stream %0d started %0d cycles after TX_RESET, STREAM_RUNNING %0d, %0d of its frames never started",
+                         trial, kind, stream, delay, running[stream%32],
+                         env.tx_sb.expected.size()));
+        wrong++;
+      end
       env.tx_sb.expected = {};
       env.regs.stream_cmd(stream, STREAM_OP_STOP);
       env.wait_cycles(200);
     end
     print_sched_summary();
+    $display("[sched] %0d of %0d trials wrong", wrong, trials);
     env.regs.check_read(REG_STREAM_RUNNING, 0, '1, "STREAM_RUNNING after the trials");
     tb_report::check(env.tx_sb.unexpected == 0, "frames beyond the expected ones");
     env.check_port_counters();
