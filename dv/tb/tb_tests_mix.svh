@@ -385,6 +385,7 @@ class tb_tests_mix;
     int weights[MIX_ENTRIES] = '{3, 0, 1, 7, 2, 2, 1, 1};
     bit skip_absolute = $test$plusargs("SCHEDULE_TIME_ONLY");
     bit dense = $test$plusargs("DENSE");
+    longint unsigned dense_key;
     tb_stream_cfg configs[2][$];
     int switch_at[2][$];
     env.loop_on = 0;
@@ -415,12 +416,13 @@ class tb_tests_mix;
     plan_start(0, key, 1000, plan);
     plan_start(2, key + 1000, 4000, plan);
     if (!skip_absolute) plan_start(1, 0, 1000, plan);
-    if (dense) dense_plan(key, plan);
+    dense_key = env.safe_start_key(4000);
+    if (dense) dense_plan(dense_key, plan);
     base.expect_more(plan);
     env.start_stream(0, key);
     env.start_stream(2, key + 1000);
     if (!skip_absolute) base.start_timed(1);
-    if (dense) dense_start(key);
+    if (dense) dense_start(dense_key);
     configs[0].push_back(c[0].copy());
     configs[1].push_back(c[1].copy());
     env.wait_cycles(3000);
@@ -504,7 +506,11 @@ class tb_tests_mix;
       end
       env.wait_cycles(3000);
     end
-    for (int s = 0; s < NUM_TX_STREAMS; s++) if (started[s]) env.regs.stream_cmd(s, STREAM_OP_STOP);
+    for (int s = 0; s < NUM_TX_STREAMS; s++)
+    if (started[s]) begin
+      env.tx_sb.stop_stream(s);
+      env.regs.stream_cmd(s, STREAM_OP_STOP);
+    end
     env.wait_cycles(1500);
     for (int s = 0; s < NUM_TX_STREAMS; s++) if (started[s]) env.tx_sb.trim_stream(s);
     env.wait_cycles(500);
@@ -557,7 +563,7 @@ class tb_tests_mix;
       int s = DENSE_FIRST + i;
       tb_stream_cfg c = env.model.cfg[s];
       int count = int'(DENSE_SPAN / dense_spacing(c.len_a())) + 20;
-      plan_start(s, (c.mode() == 3) ? 0 : key + 2000 + 64 * longint'(i), count, plan);
+      plan_start(s, (c.mode() == 3) ? 0 : key + 1999 * longint'(i), count, plan);
     end
   endfunction
 
@@ -565,7 +571,7 @@ class tb_tests_mix;
     for (int i = 0; i < DENSE_STREAMS; i++) begin
       int s = DENSE_FIRST + i;
       if (env.model.cfg[s].mode() == 3) base.start_timed(s);
-      else env.start_stream(s, key + 2000 + 64 * longint'(i));
+      else env.start_stream(s, key + 1999 * longint'(i));
     end
   endtask
 
