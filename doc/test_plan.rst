@@ -378,6 +378,28 @@ Top-level tests
        queued ahead of the start (the first to every stream in every other
        round), and the pair moves over stream 0's releases cycle by cycle.
        A STOP is not raced, because its outcome does not depend on the bank
+   * - ``sched_all_start_race``
+     - 40 trials of a START of every stream (``ALL``), a START of a stream
+       from 0 to 7 and a STREAM_COMMIT that flips that stream's ENABLE,
+       written back to back with 0 to 8 idle cycles between the writes. A
+       runner on a random stream from 8 to 255 keeps running with ENABLE
+       clear, so the start of every stream walks past it, and up to five
+       random streams with ENABLE set in both banks start at START_KEY. Both
+       starts read the bank active before the commit: the low stream stays
+       idle when the commit sets its ENABLE, and starts at START_KEY when the
+       commit clears it. Every start against the model, and
+       ``STREAM_RUNNING`` 300 cycles after the commit. It passes on the
+       design. It was not run on a copy with the planted fault of the
+       ``order_race`` unit case, so it is not shown to reach the race
+   * - ``sched_reset_start_race``
+     - 28 trials of a START and a STREAM_COMMIT that flips the stream's
+       ENABLE, written back to back 0 to 400 cycles after the write that
+       clears TX_RESET, on streams from 0 to 255, with the reset in the
+       traffic of another stream. The start reads the bank active before the
+       commit: a stream enabled only in the old bank starts at START_KEY, one
+       enabled only in the new bank stays idle. It fails (listed): the
+       starts written 3 to 80 cycles after the reset on streams 17 to 255
+       are dropped, as in the unit testbench ``sched_order_reset``
    * - ``line_rate_mix``
      - Two, four and eight fixed-gap streams of 64-byte frames share the port
        at the 12-byte gap, each keyed on its own column phase of the 84-byte
@@ -486,7 +508,11 @@ Top-level tests
        next follows it at the new spacing, an absolute-time stream at the
        launching frame's key plus the new period, and a switch from random
        into stepped lengths steps on from the stepped value. Seed 2 leaves
-       out the absolute-time stream
+       out the absolute-time stream. Seed 3 (``+DENSE``) adds streams 3 to
+       34, eight in each mode with 64 to 1,422-byte frames, each at about
+       2 % of the port (the absolute-time ones at 0.3 to 2.6 %), whose
+       configurations the commits leave alone, so the commits land in dense
+       traffic and every frame of every stream is checked against the model
    * - ``an_lone_commands``
      - AN_COMMIT, RX_COUNT_CLEAR and RX_STATE_CLEAR each written alone during
        traffic near line rate, each followed by a SNAPSHOT. The command's cut
