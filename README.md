@@ -277,11 +277,10 @@ reset (`make pnr PNR_STEPS=gate`, last release).
   invalid.
 - Near a second tick the last-second receive counters are checked against a
   range, because a record is counted up to 64 cycles after its frame ends.
-- The top-level scoreboard checks each start against the port rule, so a
-  frame whose key is late while the port is busy starts at the rule's
-  candidate and is not seen as late; only the frames' order shows it. A
-  commit that lands at the release of a stream it changes is tested for one
-  stream at a time, not in dense mixed traffic.
+- Commits are aimed at the launch of a stream they change, also in dense
+  mixed traffic (`top_mix_commit_launch.3`, with 32 more streams in every
+  mode). No test aims a commit at the release of a changed stream in dense
+  traffic, because the model does not know the cycle of that release.
 - The layout does not pass (`make pnr`): vt_fbld misses hold on its input
   ports at both corners (-350.7 ps WC, -250.1 ps BC) and setup by 60.4 ps at
   WC, and vt_sched at 32 streams shows the same input hold miss after the
