@@ -1,4 +1,6 @@
 // Top-level tests of mixed traffic: all modes over 256 streams with the builder's IPv4 templates.
+typedef class tb_release_chooser;
+
 class tb_tests_mix;
   tb_tests base;
   tb_env env;
@@ -13,6 +15,16 @@ class tb_tests_mix;
 
   // template slots: untagged, one VLAN tag, two tags, untagged with an IPv4 option
   int mix_slots[4] = '{0, 1, 4, 5};
+
+  // commits at a release of stream 0, decided by the frame that was released then
+  tb_stream_cfg release_configs[$];
+  int release_switch[$];
+  bit release_pending;
+  int unsigned release_index;
+  bit [31:0] release_seq;
+  int release_old_len;
+  int release_new_len;
+  int release_taken[2];  // rounds whose frame kept the old, or took the new configuration
 
   function new(tb_tests base);
     this.base = base;
@@ -506,6 +518,7 @@ class tb_tests_mix;
       end
       env.wait_cycles(3000);
     end
+    if (dense) release_rounds(c[0], configs[0], switch_at[0]);
     for (int s = 0; s < NUM_TX_STREAMS; s++)
     if (started[s]) begin
       env.tx_sb.stop_stream(s);
@@ -526,7 +539,8 @@ class tb_tests_mix;
   // launches that the commits aim at. Rate streams have no remainder, which a commit restarts.
   localparam int DENSE_FIRST = 3;
   localparam int DENSE_STREAMS = 32;
-  localparam longint unsigned DENSE_SPAN = 3_000_000;  // bytes of schedule time planned
+  localparam longint unsigned DENSE_SPAN = 4_000_000;  // bytes of schedule time planned
+  localparam int RELEASE_ROUNDS = 8;
 
   function longint unsigned dense_spacing(int length);
     return 50 * (8 + longint'(length));
@@ -575,6 +589,115 @@ class tb_tests_mix;
     end
   endtask
 
+  // COMMITS AT A RELEASE
+  // Stream 0 in dense traffic, with a commit written to act within five cycles of the cycle
+  // in which its next frame j may be released. Either outcome is allowed: j keeps the old
+  // configuration when it was released first, or else takes the new one and follows frame
+  // j-1 at the new spacing. Every round changes the fixed length, so the length of frame j
+  // tells which, and the frames from j on are then expected by that outcome.
+  task release_rounds(tb_stream_cfg c, tb_stream_cfg configs[$], int switch_at[$]);
+    tb_release_chooser chooser = new(this);
+    release_configs = configs;
+    release_switch = switch_at;
+    env.tx_mon.sinks.push_front(chooser);
+    for (int k = 0; k < RELEASE_ROUNDS; k++) begin
+      int delta = 2 * (k % 6) - 5;
+      tb_tx_desc next;
+      tb_tx_desc fresh[$];
+      tb_tx_desc later[$];
+      int trial_switch[$];
+      longint unsigned release_cycle;
+      int waited = 0;
+      c = c.copy();
+      c.word[W_GEN_CTRL][5:4] = 0;
+      c.word[W_LEN_A] = 400 + 100 * (k % 4);
+      c.word[W_GAP] = 27000 + 3000 * (k % 3);
+      c.word[W_BURST_GAP] = 40000 + 5000 * (k % 2);
+      env.program_stream(0, c);
+
+      // the next frame of stream 0 not yet released, and the commit at its release
+      next = null;
+      foreach (env.tx_sb.expected[i])
+      if (env.tx_sb.expected[i].stream == 0 &&
+          (env.tx_sb.expected[i].key - LOOKAHEAD_BYTES) / WORD_BYTES > vif.cyc + 16) begin
+        next = env.tx_sb.expected[i];
+        break;
+      end
+      if (next == null) begin
+        tb_report::error("[commit] stream 0 has no frame left for a release round");
+        break;
+      end
+      release_cycle = (next.key - LOOKAHEAD_BYTES + WORD_BYTES - 1) / WORD_BYTES;
+      while (vif.cyc + 2 < release_cycle + longint'(delta)) env.wait_cycles(1);
+      env.regs.write(REG_CMD, CMD_STREAM_COMMIT, RESP_OKAY, 1);
+      $display("[commit] release round %0d: commit in cycle %0d, frame %0d released from cycle %0d",
+               k, env.bus.last_write_addr_cycle, next.index, release_cycle);
+      env.regs.wait_commit_idle();
+      env.model.mix_len = base.mix_shadow_len;
+      env.model.mix_weight = base.mix_shadow_weight;
+
+      // frame j with the old configuration until it is seen
+      release_configs.push_back(c.copy());
+      release_index = next.index;
+      release_seq = next.seq;
+      release_old_len = next.len;
+      release_new_len = c.len_a();
+      trial_switch = release_switch;
+      trial_switch.push_back(next.index + 1);
+      plan_switches(0, release_configs, trial_switch, fresh);
+      foreach (fresh[i]) if (fresh[i].index > next.index) later.push_back(fresh[i]);
+      replace_from(0, next.index + 1, later);
+      release_pending = 1;
+      while (release_pending && waited < 10000) begin
+        env.wait_cycles(10);
+        waited += 10;
+      end
+      tb_report::check(!release_pending, $sformatf(
+                       "[commit] release round %0d: frame %0d of stream 0 never seen", k, next.index));
+      release_pending = 0;
+      env.wait_cycles(200);
+    end
+    $display("[commit] release rounds: %0d frames kept the old configuration, %0d took the new",
+             release_taken[0], release_taken[1]);
+    env.tx_mon.sinks.delete(0);
+  endtask
+
+  // Frame j of a release round: its length gives the outcome, or another frame that comes
+  // where j was due with the old configuration. With the new one the frames from j on are
+  // planned again before the scoreboard takes the frame.
+  function void release_decide(tb_frame f);
+    tb_stream_cfg c;
+    tb_tx_desc fresh[$];
+    tb_tx_desc later[$];
+    int pos;
+    bit frame_j = 0;
+    bit took_new;
+    if (!release_pending || f.aborted) return;
+    c = release_configs[release_configs.size()-1];
+    if ((f.data.size() == release_old_len || f.data.size() == release_new_len) &&
+        env.model.signature_fits(c, f.data.size())) begin
+      pos = env.model.signature_pos(c, f.data.size());
+      frame_j = {f.data[pos+8], f.data[pos+9]} == 16'd0 &&
+          {f.data[pos+10], f.data[pos+11], f.data[pos+12], f.data[pos+13]} == release_seq;
+    end
+
+    // another frame where j with the old configuration was due: j was generated again
+    if (frame_j) took_new = f.data.size() == release_new_len;
+    else if (env.tx_sb.expected.size() != 0 && env.tx_sb.expected[0].stream == 0 &&
+             env.tx_sb.expected[0].index == release_index)
+      took_new = 1;
+    else return;
+    release_pending = 0;
+    release_taken[took_new]++;
+    release_switch.push_back(took_new ? release_index : release_index + 1);
+    $display("[commit] frame %0d of stream 0 with the %s configuration, seen at %0d",
+             release_index, took_new ? "new" : "old", f.start);
+    if (!took_new) return;
+    plan_switches(0, release_configs, release_switch, fresh);
+    foreach (fresh[i]) if (fresh[i].index >= release_index) later.push_back(fresh[i]);
+    replace_from(0, release_index, later);
+  endfunction
+
   // A stream planned from its start through each commit
   function void plan_switches(int stream, tb_stream_cfg configs[$], int switch_at[$],
                               ref tb_tx_desc plan[$]);
@@ -591,5 +714,18 @@ class tb_tests_mix;
         plan.push_back(d);
       end
     end
+  endfunction
+endclass
+
+// Hands every transmit frame to the release rounds ahead of the scoreboard.
+class tb_release_chooser extends tb_frame_sink;
+  tb_tests_mix test;
+
+  function new(tb_tests_mix test);
+    this.test = test;
+  endfunction
+
+  virtual function void put(tb_frame f);
+    test.release_decide(f);
   endfunction
 endclass
