@@ -512,7 +512,13 @@ Top-level tests
        34, eight in each mode with 64 to 1,422-byte frames, each at about
        2 % of the port (the absolute-time ones at 0.3 to 2.6 %), whose
        configurations the commits leave alone, so the commits land in dense
-       traffic and every frame of every stream is checked against the model
+       traffic and every frame of every stream is checked against the model.
+       Eight more commits of stream 0 then act within five cycles of the
+       cycle from which its next frame may be released, each with a new
+       fixed length and new gaps. Either outcome is allowed, and the length
+       of that frame, or another frame sent where it was due with the old
+       configuration, shows which one the engine took. The frames after it
+       must follow that outcome. Both outcomes occur, four times each
    * - ``an_lone_commands``
      - AN_COMMIT, RX_COUNT_CLEAR and RX_STATE_CLEAR each written alone during
        traffic near line rate, each followed by a SNAPSHOT. The command's cut
