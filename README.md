@@ -277,10 +277,6 @@ reset (`make pnr PNR_STEPS=gate`, last release).
   invalid.
 - Near a second tick the last-second receive counters are checked against a
   range, because a record is counted up to 64 cycles after its frame ends.
-- Commits are aimed at the launch of a stream they change, also in dense
-  mixed traffic (`top_mix_commit_launch.3`, with 32 more streams in every
-  mode). No test aims a commit at the release of a changed stream in dense
-  traffic, because the model does not know the cycle of that release.
 - The layout does not pass (`make pnr`): vt_fbld misses hold on its input
   ports at both corners (-350.7 ps WC, -250.1 ps BC) and setup by 60.4 ps at
   WC, and vt_sched at 32 streams shows the same input hold miss after the
