@@ -128,8 +128,8 @@
       if (env.tx_sb.expected[i].stream inside {watched} && wrong++ < 10)
         tb_report::error($sformatf("[sched] trial %0d: stream %0d seq 0x%08x never started", trial,
                                    env.tx_sb.expected[i].stream, env.tx_sb.expected[i].seq));
-      env.regs.stream_cmd(runner, STREAM_OP_STOP);
       env.tx_sb.stop_stream(runner);
+      env.regs.stream_cmd(runner, STREAM_OP_STOP);
       env.wait_cycles(1000);
       env.tx_sb.trim_stream(runner);
       foreach (watched[i]) env.tx_sb.trim_stream(watched[i]);
