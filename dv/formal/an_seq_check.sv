@@ -143,8 +143,9 @@ module an_seq_check
       // every record gives one verdict and one update, and both copies end alike
       if (int'(cycle_r) == LAST) begin
         assert ((int'(burst_count_r) == RECORDS) && (int'(spaced_count_r) == RECORDS));
-        assert (u_burst.u_state.o_state_valid == u_spaced.u_state.o_state_valid);
-        assert (u_burst.u_state.u_ram.g_flops.mem[0] == u_spaced.u_state.u_ram.g_flops.mem[0]);
+        assert (u_burst.u_pipe.u_state.o_state_valid == u_spaced.u_pipe.u_state.o_state_valid);
+        assert (u_burst.u_pipe.u_state.u_ram.g_flops.mem[0] ==
+                u_spaced.u_pipe.u_state.u_ram.g_flops.mem[0]);
       end
     end
   end

@@ -9,7 +9,7 @@ depth 26
 smtbmc bitwuzla
 
 [script]
-read_slang -D VT_RX_STREAMS=2 -G RECORDS=2 --top lat_rmw_check vt_pkg.sv vt_an_pkg.sv vt_lat_pkg.sv vt_ram_1p.sv vt_ram_1r1w.sv vt_an_forward.sv vt_an_state.sv vt_an_snap.sv vt_an_window.sv vt_lat_diff.sv vt_lat_head.sv vt_lat_update.sv vt_lat.sv lat_rmw_check.sv
+read_slang -D VT_RX_STREAMS=2 -G RECORDS=2 --top lat_rmw_check vt_pkg.sv vt_an_pkg.sv vt_lat_pkg.sv vt_ram_1p.sv vt_ram_1r1w.sv vt_an_forward.sv vt_an_state.sv vt_an_snap.sv vt_an_window.sv vt_an_head.sv vt_an_pipe.sv vt_lat_diff.sv vt_lat_update.sv vt_lat.sv lat_rmw_check.sv
 prep -top lat_rmw_check
 
 [files]
@@ -22,8 +22,9 @@ prep -top lat_rmw_check
 ../../rtl/vt_an_common/vt_an_state.sv
 ../../rtl/vt_an_common/vt_an_snap.sv
 ../../rtl/vt_an_common/vt_an_window.sv
+../../rtl/vt_an_common/vt_an_head.sv
+../../rtl/vt_an_common/vt_an_pipe.sv
 ../../rtl/vt_lat/vt_lat_diff.sv
-../../rtl/vt_lat/vt_lat_head.sv
 ../../rtl/vt_lat/vt_lat_update.sv
 ../../rtl/vt_lat/vt_lat.sv
 lat_rmw_check.sv

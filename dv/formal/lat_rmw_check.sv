@@ -139,23 +139,23 @@ module lat_rmw_check
   lat_state_t burst_row;
   lat_state_t spaced_row;
 
-  assign burst_row  = lat_state_t'(u_burst.u_state.u_ram.g_flops.mem[0]);
-  assign spaced_row = lat_state_t'(u_spaced.u_state.u_ram.g_flops.mem[0]);
+  assign burst_row  = lat_state_t'(u_burst.u_pipe.u_state.u_ram.g_flops.mem[0]);
+  assign spaced_row = lat_state_t'(u_spaced.u_pipe.u_state.u_ram.g_flops.mem[0]);
 
   // PROPERTIES
   always_ff @(posedge i_clk) begin
     if (started_r && i_rst_n) begin
       // every record reaches write-back, one a cycle
       if (burst_flight_r[DELAY]) begin
-        assert (u_burst.op_r[WB].track);
+        assert (u_burst.u_pipe.op_r[WB].track);
       end
 
       // both copies end alike, with every record counted once; a row that
       // no record has written holds no defined value
       if (int'(cycle_r) == LAST) begin
-        assert (u_burst.u_state.o_state_valid == u_spaced.u_state.o_state_valid);
-        assert (u_burst.u_state.o_state_valid[0] == (sig_ok_r != '0));
-        if (u_burst.u_state.o_state_valid[0]) begin
+        assert (u_burst.u_pipe.u_state.o_state_valid == u_spaced.u_pipe.u_state.o_state_valid);
+        assert (u_burst.u_pipe.u_state.o_state_valid[0] == (sig_ok_r != '0));
+        if (u_burst.u_pipe.u_state.o_state_valid[0]) begin
           assert (burst_row == spaced_row);
           assert ((32'(burst_row.count_low) + 32'(burst_row.range_err)) == 32'($countones(
               sig_ok_r

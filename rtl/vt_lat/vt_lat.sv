@@ -20,46 +20,14 @@ module vt_lat
 );
 
   // STATE
-  logic [RX_STREAMS-1:0] state_valid;
-  logic [RX_STREAMS-1:0] count_valid;
-  logic [EPOCH_W-1:0] state_epoch;
-  logic [EPOCH_W-1:0] count_epoch;
-  logic [PRE_N-1:0] state_clear_r;
-  logic [PRE_N-1:0] count_clear_r;
-  logic [PRE_N-1:0] snapshot_r;
   an_edges_t edges_r[1:PRE_N];  // edges of the records in each stage ahead of stage 0
 
-  lat_op_t entry_r;
   lat_op_t entry_nxt;
-  lat_op_t op_r[1:WB];
-  lat_op_t op_nxt[0:WB-1];
-  lat_state_t work_r[1:WB];
-  lat_state_t work_nxt[0:WB-1];
-  an_tag_t [WB:1] stage_tag;
-
-  logic clear_state;
-  logic clear_count;
-  logic snapshot;
-  logic [STATE_W-1:0] ram_rdata;
+  lat_op_t entry;
+  lat_op_t [WB:1] stage_op;
+  lat_state_t [WB:1] stage_work;
   logic ram_we;
-  logic [STATE_W-1:0] snap_rdata;
   logic snap_hold;
-  logic read_copied;
-  logic read_state_valid;
-  logic read_count_valid;
-
-  always_comb begin
-    for (int k = 1; k <= WB; k++) begin
-      stage_tag[k] = '{op_r[k].track, op_r[k].index, op_r[k].state_epoch, op_r[k].count_epoch};
-    end
-  end
-
-  // Clears and records meet the state pipeline PRE_N cycles after
-  // acceptance, so the clears, the snapshot and the histogram edges are
-  // delayed to keep their order with records.
-  assign clear_state = state_clear_r[PRE_N-1];
-  assign clear_count = count_clear_r[PRE_N-1];
-  assign snapshot = snapshot_r[PRE_N-1];
 
   // HOST WINDOW
   logic read_in;
@@ -71,10 +39,10 @@ module vt_lat
   logic [WORD_W-1:0] read_word;
   logic [31:0] answer;
 
-  assign answer = op_r[WB].hist ? bin_select(
-      work_r[WB].hist_high, work_r[WB].hist_low, op_r[WB].word
+  assign answer = stage_op[WB].hist ? bin_select(
+      stage_work[WB].hist_high, stage_work[WB].hist_low, stage_op[WB].word
   ) : word_select(
-      work_r[WB], op_r[WB].word
+      stage_work[WB], stage_op[WB].word
   );
 
   vt_an_window #(
@@ -86,7 +54,7 @@ module vt_lat
       .i_win_req     (i_win_req),
       .i_rec_valid   (i_rec_valid),
       .i_hold        (snap_hold),
-      .i_answer_valid(op_r[WB].read),
+      .i_answer_valid(stage_op[WB].read),
       .i_answer_data (answer),
       .o_read        (read_in),
       .o_read_stream (read_stream),
@@ -134,192 +102,97 @@ module vt_lat
     entry_nxt.lat = diff_lat;
   end
 
-  // STAGES 0 AND 1
-  lat_op_t match_op;
-  lat_op_t base_op;
-  lat_state_t match_work;
-  lat_state_t base_work;
-  lat_state_t [WB:1] stage_work;
-
-  vt_lat_head u_head (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_entry           (entry_r),
-      .i_snapshot        (snapshot),
-      .i_state_clear     (clear_state),
-      .i_count_clear     (clear_count),
-      .i_state_epoch     (state_epoch),
-      .i_count_epoch     (count_epoch),
-      .i_state_valid     (state_valid),
-      .i_count_valid     (count_valid),
-      .i_edges           (edges_r[PRE_N]),
-      .i_stage_tag       (stage_tag),
-      .o_match_op        (match_op),
-      .o_match_work      (match_work),
-      .i_base_op         (op_r[1]),
-      .i_work            (stage_work),
-      .i_ram_rdata       (ram_rdata),
-      .i_snap_rdata      (snap_rdata),
-      .i_read_copied     (read_copied),
-      .i_read_state_valid(read_state_valid),
-      .i_read_count_valid(read_count_valid),
-      .o_base_op         (base_op),
-      .o_base_work       (base_work)
-  );
-
-  // STAGES 2 TO 6
-  lat_op_t [WB-1:ST_FIRST] update_op_in;
-  lat_op_t [WB-1:ST_FIRST] update_op;
-  lat_state_t [WB-1:ST_FIRST] update_work;
+  // STAGE 0: HISTOGRAM EDGES
+  // The edges are delayed by PRE_N cycles like the clears, to keep their
+  // order with records.
+  lat_op_t entry_op;
 
   always_comb begin
-    for (int k = 1; k <= WB; k++) begin
-      stage_work[k] = work_r[k];
-    end
-    for (int k = ST_FIRST; k < WB; k++) begin
-      update_op_in[k] = op_r[k];
-    end
-
-    op_nxt[0]   = match_op;
-    work_nxt[0] = match_work;
-    op_nxt[1]   = base_op;
-    work_nxt[1] = base_work;
-    for (int k = ST_FIRST; k < WB; k++) begin
-      op_nxt[k]   = update_op[k];
-      work_nxt[k] = update_work[k];
+    entry_op = entry;
+    for (int i = 0; i < AN_EDGES; i++) begin
+      entry_op.edge_below[i] = (edges_r[PRE_N][i] <= entry.lat[LAT_W-1:RX_FRAC_W]);
     end
   end
+
+  // STAGE 1: HISTOGRAM BIN
+  lat_op_t base_op;
+  lat_state_t base_work;
+
+  always_comb begin
+    base_op = stage_op[1];
+    base_op.bin = count_edges(stage_op[1].edge_below);
+  end
+
+  // STAGES 2 TO 6
+  lat_op_t [WB-1:ST_FIRST] update_op;
+  lat_state_t [WB-1:ST_FIRST] update_work;
 
   vt_lat_update u_update (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_op   (update_op_in),
+      .i_op   (stage_op[WB-1:ST_FIRST]),
       .i_work (stage_work[WB:ST_FIRST]),
       .o_op   (update_op),
       .o_work (update_work)
   );
 
-  // STAGE 7: WRITE BACK
-  vt_an_state #(
-      .WIDTH(STATE_W)
-  ) u_state (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_state_clear     (clear_state),
-      .i_count_clear     (clear_count),
-      .o_state_epoch     (state_epoch),
-      .o_count_epoch     (count_epoch),
-      .o_state_valid     (state_valid),
-      .o_count_valid     (count_valid),
-      .i_read_next       (entry_nxt.track || entry_nxt.read),
-      .i_read_stream_next(entry_nxt.index),
-      .o_read_data       (ram_rdata),
-      .i_next_tag        (stage_tag[WB-1]),
-      .i_write_tag       (stage_tag[WB]),
-      .i_write_data      (work_r[WB]),
-      .o_write           (ram_we)
-  );
-
-  // SNAPSHOT
-  vt_an_snap #(
-      .WIDTH(STATE_W),
-      .WB   (WB)
-  ) u_snap (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_request         (i_snapshot),
-      .i_snapshot        (snapshot),
-      .i_state_epoch     (state_epoch),
-      .i_count_epoch     (count_epoch),
-      .i_state_valid     (state_valid),
-      .i_count_valid     (count_valid),
-      .i_ram_rdata       (ram_rdata),
-      .i_write_tag       (stage_tag[WB]),
-      .i_next_stream     (stage_tag[WB-1].stream),
-      .i_write_snap      (op_r[WB].snap),
-      .i_write_data      (work_r[WB]),
-      .i_read            (entry_r.read),
-      .i_read_stream     (entry_r.index),
-      .i_read_next       (entry_nxt.read),
-      .i_ram_stream_next (entry_nxt.index),
-      .o_hold            (snap_hold),
-      .o_read_copied     (read_copied),
-      .o_read_state_valid(read_state_valid),
-      .o_read_count_valid(read_count_valid),
-      .o_read_data       (snap_rdata)
+  // PIPELINE
+  vt_an_pipe #(
+      .ENTRY_T     (lat_op_t),
+      .OP_T        (lat_op_t),
+      .STATE_T     (lat_state_t),
+      .WB          (WB),
+      .CLEAR_DELAY (PRE_N),
+      .GROUP_STAGE (ST_FIRST),
+      .GROUPS      (GROUPS),
+      .GROUP_FIELDS(GROUP_FIELDS),
+      .COUNT_KEEP  (COUNT_KEEP),
+      .COUNT_START (COUNT_START)
+  ) u_pipe (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_state_clear(i_state_clear),
+      .i_count_clear(i_cnt_clear),
+      .i_snapshot   (i_snapshot),
+      .i_entry      (entry_nxt),
+      .i_snap_stream(entry_nxt.index),
+      .o_entry      (entry),
+      .i_entry_op   (entry_op),
+      .i_start_row  (COUNT_START),
+      .o_base_work  (base_work),
+      .i_base_op    (base_op),
+      .i_base_work  (base_work),
+      .i_update_op  (update_op),
+      .i_update_work(update_work),
+      .o_op         (stage_op),
+      .o_work       (stage_work),
+      .o_hold       (snap_hold),
+      .o_write      (ram_we)
   );
 
   // REGISTERS
-  // Ops past stage 0 in the cycle of a snapshot were accepted before it.
   always_ff @(posedge i_clk) begin
-    entry_r <= entry_nxt;
     edges_r[1] <= i_edges;
     for (int j = 2; j <= PRE_N; j++) begin
       edges_r[j] <= edges_r[j-1];
     end
-    for (int j = 1; j <= WB; j++) begin
-      op_r[j]   <= op_nxt[j-1];
-      work_r[j] <= work_nxt[j-1];
-    end
-    for (int j = 2; j <= WB; j++) begin
-      op_r[j].next_keep  <= op_nxt[j-1].fwd[1] && op_nxt[j-1].fwd_count;
-      op_r[j].next_clear <= op_nxt[j-1].fwd[1] && !op_nxt[j-1].fwd_count;
-    end
-    for (int j = 2; j <= WB; j++) begin
-      op_r[j].snap <= snap_mark(
-          op_nxt[j-1].snap,
-          snapshot,
-          op_nxt[j-1].state_epoch,
-          op_nxt[j-1].count_epoch,
-          state_epoch,
-          count_epoch
-      );
-    end
-
-    if (!i_rst_n) begin
-      state_clear_r <= '0;
-      count_clear_r <= '0;
-      snapshot_r <= '0;
-      entry_r.track <= 1'b0;
-      entry_r.read <= 1'b0;
-      for (int j = 1; j <= WB; j++) begin
-        op_r[j].track <= 1'b0;
-        op_r[j].read  <= 1'b0;
-      end
-    end else begin
-      state_clear_r <= {state_clear_r[PRE_N-2:0], i_state_clear};
-      count_clear_r <= {count_clear_r[PRE_N-2:0], i_cnt_clear};
-      snapshot_r <= {snapshot_r[PRE_N-2:0], i_snapshot};
-    end
   end
 
   // LATENCY VERDICT
-  assign o_range_err = entry_r.track && !entry_r.lat_ok;
+  assign o_range_err = entry.track && !entry.lat_ok;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  generate
-    for (genvar j = 1; j <= WB; j++) begin : g_stage_check
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (op_r[j].track || op_r[j].read) |-> $onehot0(
-          op_r[j].fwd
-      ))
-      else $error("vt_lat: forward select of stage %0d not one-hot", j);
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(op_r[j].track && op_r[j].read))
-      else $error("vt_lat: record and read share stage %0d", j);
-    end
-  endgenerate
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ram_we && ({work_r[WB].count_high, work_r[WB].count_low} != '0) |->
-      (work_r[WB].lat_min <= work_r[WB].lat_max))
+      ram_we && ({stage_work[WB].count_high, stage_work[WB].count_low} != '0) |->
+      (stage_work[WB].lat_min <= stage_work[WB].lat_max))
   else $error("vt_lat: latency minimum above maximum");
 
   // One record a cycle, none lost: each tracked record reaches write-back
   // PRE_N + WB cycles after it arrives
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_rec_valid && i_rec.sig_ok && (i_rec.stream < SIG_SID_W'(RX_STREAMS))) |->
-      ##(PRE_N + WB) op_r[WB].track)
+      ##(PRE_N + WB) stage_op[WB].track)
   else $error("vt_lat: record lost before write-back");
 `endif
 

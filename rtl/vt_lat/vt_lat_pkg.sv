@@ -92,7 +92,7 @@ package vt_lat_pkg;
     logic                   carry_pdv_mid;
   } lat_op_t;
 
-  localparam int STATE_W = $bits(lat_state_t);
+  typedef lat_state_t [GROUPS-1:0] lat_groups_t;
 
   // Counter clears keep the last latency and restart everything else.
   function automatic lat_state_t count_mask(input lat_state_t state, input logic keep);
@@ -143,6 +143,19 @@ package vt_lat_pkg;
     endcase
     return mask;
   endfunction
+
+  function automatic lat_groups_t group_fields();
+    lat_groups_t fields;
+    for (int group = 0; group < GROUPS; group++) begin
+      fields[group] = group_mask(group);
+    end
+    return fields;
+  endfunction
+
+  // Forwarding masks of stages 0 and 1
+  localparam lat_state_t COUNT_START = count_mask('0, 1'b0);
+  localparam lat_state_t COUNT_KEEP = count_mask('1, 1'b0) ^ COUNT_START;
+  localparam lat_groups_t GROUP_FIELDS = group_fields();
 
   function automatic lat_state_t merge(input lat_state_t base, input lat_state_t source,
                                        input lat_state_t mask);

@@ -210,12 +210,6 @@ module vt_lat_update
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  for (genvar stage = ST_FIRST; stage < WB; stage++) begin : g_stage_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_op[stage].track |-> !(i_op[stage].next_keep && i_op[stage].next_clear))
-    else $error("vt_lat_update: stage %0d keeps and clears the update ahead", stage);
-  end
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_op[ST_PDV].carry_bin |-> (i_op[ST_PDV].track && i_op[ST_PDV].lat_ok))
   else $error("vt_lat_update: bin carry without a sample");

@@ -20,34 +20,10 @@ module vt_seq_an
 );
 
   // STATE
-  logic [RX_STREAMS-1:0] state_valid;
-  logic [RX_STREAMS-1:0] count_valid;
-  logic [EPOCH_W-1:0] state_epoch;
-  logic [EPOCH_W-1:0] count_epoch;
-  logic [STATE_W-1:0] ram_rdata;
+  seq_op_t [WB:1] stage_op;
+  seq_state_t [WB:1] stage_work;
   logic ram_we;
-  logic [STATE_W-1:0] snap_rdata;
   logic snap_hold;
-  logic read_copied;
-  logic read_state_valid;
-  logic read_count_valid;
-
-  seq_op_t op_r[1:WB];
-  seq_op_t op_nxt[0:WB-1];
-  seq_state_t work_r[1:WB];
-  seq_state_t work_nxt[0:WB-1];
-  an_tag_t [WB:1] stage_tag;
-
-  always_comb begin
-    for (int k = 1; k <= WB; k++) begin
-      stage_tag[k] = '{
-          op_r[k].track,
-          op_r[k].stream[STREAM_W-1:0],
-          op_r[k].state_epoch,
-          op_r[k].count_epoch
-      };
-    end
-  end
 
   // HOST WINDOW
   logic read_in;
@@ -66,8 +42,8 @@ module vt_seq_an
       .i_win_req     (i_win_req),
       .i_rec_valid   (i_rec_valid),
       .i_hold        (snap_hold),
-      .i_answer_valid(op_r[WB].read),
-      .i_answer_data (word_select(work_r[WB], op_r[WB].word)),
+      .i_answer_valid(stage_op[WB].read),
+      .i_answer_data (word_select(stage_work[WB], stage_op[WB].word)),
       .o_read        (read_in),
       .o_read_stream (read_stream),
       .o_ram_stream  (ram_stream),
@@ -84,14 +60,12 @@ module vt_seq_an
   // their macro pins.
 
   seq_entry_t entry_nxt;
-  seq_entry_t entry_r;
-  logic       state_clear_r;
-  logic       cnt_clear_r;
-  logic       snapshot_r;
+  // verilator lint_off UNUSEDSIGNAL
+  seq_entry_t entry;  // its RAM row is used by the pipeline alone
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     entry_nxt = '0;
-    entry_nxt.rec = i_rec_valid;
     entry_nxt.track = i_rec_valid && i_rec.sig_ok && (i_rec.stream < STREAM_LIMIT);
     entry_nxt.read = read_in;
     entry_nxt.stream = read_in ? SIG_SID_W'(read_stream) : i_rec.stream;
@@ -114,196 +88,151 @@ module vt_seq_an
     end
   end
 
-  // STAGES 0 AND 1
-  seq_op_t match_op;
-  seq_op_t base_op;
-  seq_state_t match_work;
-  seq_state_t base_work;
-  seq_state_t [WB:1] stage_work;
-  logic [SEQ_LOW_W-1:0] diff_expected_low;
+  // A record of any kind gives a verdict, so its valid travels beside the
+  // ops to the verdict stage.
+  logic [ST_VERDICT:0] rec_r;
 
-  vt_seq_an_head u_head (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_entry           (entry_r),
-      .i_snapshot        (snapshot_r),
-      .i_state_clear     (state_clear_r),
-      .i_count_clear     (cnt_clear_r),
-      .i_state_epoch     (state_epoch),
-      .i_count_epoch     (count_epoch),
-      .i_state_valid     (state_valid),
-      .i_count_valid     (count_valid),
-      .i_stage_tag       (stage_tag),
-      .o_match_op        (match_op),
-      .o_match_work      (match_work),
-      .i_base_op         (op_r[1]),
-      .i_work            (stage_work),
-      .i_ram_rdata       (ram_rdata),
-      .i_snap_rdata      (snap_rdata),
-      .i_read_copied     (read_copied),
-      .i_read_state_valid(read_state_valid),
-      .i_read_count_valid(read_count_valid),
-      .i_diff_op         (op_r[ST_DIFF]),
-      .i_window_op       (op_r[ST_WINDOW]),
-      .i_expected_low    (diff_expected_low),
-      .o_base_op         (base_op),
-      .o_base_work       (base_work)
-  );
-
-  // STAGES 2 TO 6
-  seq_op_t [WB-1:ST_DIFF] update_op_in;
-  seq_op_t [WB-1:ST_DIFF] update_op;
-  seq_state_t [WB-1:ST_DIFF] update_work;
-
-  always_comb begin
-    for (int k = 1; k <= WB; k++) begin
-      stage_work[k] = work_r[k];
-    end
-    for (int k = ST_DIFF; k < WB; k++) begin
-      update_op_in[k] = op_r[k];
-    end
-
-    op_nxt[0]   = match_op;
-    work_nxt[0] = match_work;
-    op_nxt[1]   = base_op;
-    work_nxt[1] = base_work;
-    for (int k = ST_DIFF; k < WB; k++) begin
-      op_nxt[k]   = update_op[k];
-      work_nxt[k] = update_work[k];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_r <= '0;
+    end else begin
+      rec_r <= {rec_r[ST_VERDICT-1:0], i_rec_valid};
     end
   end
+
+  // STAGE 0: RECORD FIELDS
+  seq_op_t entry_op;
+
+  always_comb begin
+    entry_op = '0;
+    entry_op.track = entry.track;
+    entry_op.read = entry.read;
+    {entry_op.stream_high, entry_op.index} = entry.stream;
+    entry_op.seq = entry.seq;
+    entry_op.word = entry.word;
+    entry_op.first_seq = entry.first_seq;
+    entry_op.cls = entry.cls;
+  end
+
+  // STAGE 1: START ROW AND EXPECTED SEQUENCE
+  seq_op_t base_op;
+  seq_state_t base_work;
+  seq_state_t forward_work;
+  seq_state_t start_row;
+  logic [SEQ_LOW_W-1:0] diff_expected_low;
+
+  always_comb begin
+    start_row = '0;
+    start_row.expected = stage_op[1].first_seq;
+    start_row.window = '1;
+    start_row.fill = FILL_FULL;
+  end
+
+  always_comb begin
+    seq_op_t op;
+    seq_state_t work;
+
+    op   = stage_op[1];
+    work = forward_work;
+
+    // X of an older update is final once it has passed stage 3, and the one
+    // in stage 3 is formed here from its own fields.
+    if (op.fwd[ST_WINDOW-1]) begin
+      work.expected = expected_after(stage_op[ST_WINDOW]);
+    end
+    for (int older = ST_WINDOW + 1; older <= WB; older++) begin
+      if (op.fwd[older-1]) begin
+        work.expected = stage_work[older].expected;
+      end
+    end
+
+    op.seq_next = op.seq + 1'b1;
+
+    // The 32-bit difference of stage 2 is split over two stages, because the
+    // loop on X must close in one cycle. The low bits are few, because they
+    // wait for the whole base state of this stage. The update one stage ahead either
+    // advanced X to its s + 1 or left it at its own old X.
+    {op.own_borrow, op.own_low} = {1'b0, op.seq[SEQ_LOW_W-1:0]} -
+        {1'b0, work.expected[SEQ_LOW_W-1:0]};
+    {op.adv_borrow, op.adv_low} = {1'b0, op.seq[SEQ_LOW_W-1:0]} -
+        {1'b0, stage_op[ST_DIFF].seq_next[SEQ_LOW_W-1:0]};
+    {op.keep_borrow, op.keep_low} = {1'b0, op.seq[SEQ_LOW_W-1:0]} - {1'b0, diff_expected_low};
+    base_op = op;
+    base_work = work;
+  end
+
+  // STAGES 2 TO 6
+  seq_op_t [WB-1:ST_DIFF] update_op;
+  seq_state_t [WB-1:ST_DIFF] update_work;
 
   vt_seq_an_update u_update (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_op          (update_op_in),
+      .i_op          (stage_op[WB-1:ST_DIFF]),
       .i_work        (stage_work[WB:ST_DIFF]),
       .o_op          (update_op),
       .o_work        (update_work),
       .o_expected_low(diff_expected_low)
   );
 
-  // STAGE 7: WRITE BACK
-
-  vt_an_state #(
-      .WIDTH(STATE_W)
-  ) u_state (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_state_clear     (state_clear_r),
-      .i_count_clear     (cnt_clear_r),
-      .o_state_epoch     (state_epoch),
-      .o_count_epoch     (count_epoch),
-      .o_state_valid     (state_valid),
-      .o_count_valid     (count_valid),
-      .i_read_next       (entry_nxt.track || entry_nxt.read),
-      .i_read_stream_next(entry_nxt.index),
-      .o_read_data       (ram_rdata),
-      .i_next_tag        (stage_tag[WB-1]),
-      .i_write_tag       (stage_tag[WB]),
-      .i_write_data      (work_r[WB]),
-      .o_write           (ram_we)
+  // PIPELINE
+  vt_an_pipe #(
+      .ENTRY_T     (seq_entry_t),
+      .OP_T        (seq_op_t),
+      .STATE_T     (seq_state_t),
+      .WB          (WB),
+      .CLEAR_DELAY (1),
+      .GROUP_STAGE (ST_WINDOW),
+      .GROUPS      (GROUPS),
+      .GROUP_FIELDS(GROUP_FIELDS),
+      .COUNT_KEEP  (COUNT_KEEP),
+      .COUNT_START (COUNT_START)
+  ) u_pipe (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_state_clear(i_state_clear),
+      .i_count_clear(i_cnt_clear),
+      .i_snapshot   (i_snapshot),
+      .i_entry      (entry_nxt),
+      .i_snap_stream(ram_stream),
+      .o_entry      (entry),
+      .i_entry_op   (entry_op),
+      .i_start_row  (start_row),
+      .o_base_work  (forward_work),
+      .i_base_op    (base_op),
+      .i_base_work  (base_work),
+      .i_update_op  (update_op),
+      .i_update_work(update_work),
+      .o_op         (stage_op),
+      .o_work       (stage_work),
+      .o_hold       (snap_hold),
+      .o_write      (ram_we)
   );
-
-  // SNAPSHOT
-  vt_an_snap #(
-      .WIDTH(STATE_W),
-      .WB   (WB)
-  ) u_snap (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_request         (i_snapshot),
-      .i_snapshot        (snapshot_r),
-      .i_state_epoch     (state_epoch),
-      .i_count_epoch     (count_epoch),
-      .i_state_valid     (state_valid),
-      .i_count_valid     (count_valid),
-      .i_ram_rdata       (ram_rdata),
-      .i_write_tag       (stage_tag[WB]),
-      .i_next_stream     (stage_tag[WB-1].stream),
-      .i_write_snap      (op_r[WB].snap),
-      .i_write_data      (work_r[WB]),
-      .i_read            (entry_r.read),
-      .i_read_stream     (entry_r.index),
-      .i_read_next       (read_in),
-      .i_ram_stream_next (ram_stream),
-      .o_hold            (snap_hold),
-      .o_read_copied     (read_copied),
-      .o_read_state_valid(read_state_valid),
-      .o_read_count_valid(read_count_valid),
-      .o_read_data       (snap_rdata)
-  );
-
-  // REGISTERS
-  // Ops past stage 0 in the cycle of a snapshot were accepted before it.
-  always_ff @(posedge i_clk) begin
-    entry_r <= entry_nxt;
-    for (int j = 1; j <= WB; j++) begin
-      op_r[j]   <= op_nxt[j-1];
-      work_r[j] <= work_nxt[j-1];
-    end
-    for (int j = 2; j <= WB; j++) begin
-      op_r[j].next_keep  <= op_nxt[j-1].fwd[1] && op_nxt[j-1].fwd_count;
-      op_r[j].next_clear <= op_nxt[j-1].fwd[1] && !op_nxt[j-1].fwd_count;
-    end
-    for (int j = 2; j <= WB; j++) begin
-      op_r[j].snap <= snap_mark(
-          op_nxt[j-1].snap,
-          snapshot_r,
-          op_nxt[j-1].state_epoch,
-          op_nxt[j-1].count_epoch,
-          state_epoch,
-          count_epoch
-      );
-    end
-
-    if (!i_rst_n) begin
-      state_clear_r <= 1'b0;
-      cnt_clear_r <= 1'b0;
-      snapshot_r <= 1'b0;
-      entry_r.rec <= 1'b0;
-      entry_r.track <= 1'b0;
-      entry_r.read <= 1'b0;
-      for (int j = 1; j <= WB; j++) begin
-        op_r[j].rec   <= 1'b0;
-        op_r[j].track <= 1'b0;
-        op_r[j].read  <= 1'b0;
-      end
-    end else begin
-      state_clear_r <= i_state_clear;
-      cnt_clear_r <= i_cnt_clear;
-      snapshot_r <= i_snapshot;
-    end
-  end
 
   // OUTPUTS
   always_comb begin
     o_verdict = '0;
-    o_verdict.valid = op_r[ST_VERDICT].rec;
-    o_verdict.stream = op_r[ST_VERDICT].stream;
-    o_verdict.cls = op_r[ST_VERDICT].cls;
-    o_verdict.lost_added = op_r[ST_VERDICT].lost_added;
+    o_verdict.valid = rec_r[ST_VERDICT];
+    o_verdict.stream = {stage_op[ST_VERDICT].stream_high, stage_op[ST_VERDICT].index};
+    o_verdict.cls = stage_op[ST_VERDICT].cls;
+    o_verdict.lost_added = stage_op[ST_VERDICT].lost_added;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   generate
+    for (genvar j = 1; j <= ST_VERDICT; j++) begin : g_record_check
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_op[j].track |-> rec_r[j])
+      else $error("vt_seq_an: tracked op without a record in stage %0d", j);
+    end
     for (genvar j = 1; j <= WB; j++) begin : g_stage_check
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (op_r[j].track || op_r[j].read) |-> $onehot0(
-          op_r[j].fwd
-      ))
-      else $error("vt_seq_an: forward select of stage %0d not one-hot", j);
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          op_r[j].track |-> op_r[j].rec && !op_r[j].read)
-      else $error("vt_seq_an: record and read share stage %0d", j);
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          op_r[j].track |-> (op_r[j].stream < STREAM_LIMIT))
+          stage_op[j].track |-> ({stage_op[j].stream_high, stage_op[j].index} < STREAM_LIMIT))
       else $error("vt_seq_an: tracked stream out of range in stage %0d", j);
     end
   endgenerate
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_we |-> (work_r[WB].fill <= FILL_FULL))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_we |-> (stage_work[WB].fill <= FILL_FULL))
   else $error("vt_seq_an: fill count above the window size");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_verdict.valid))

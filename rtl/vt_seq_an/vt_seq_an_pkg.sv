@@ -14,6 +14,7 @@ package vt_seq_an_pkg;
   localparam int EPOCH_W = AN_EPOCH_W;
   localparam int WORD_W = AN_WORD_W;
   localparam int SHIFT_W = 6;
+  localparam int STREAM_HIGH_W = SIG_SID_W - STREAM_W;
 
   // Stages. The op in stage 0 reads the state RAM, the op in stage WB writes
   // it. Each field group is updated in its own stage, so that every loop from
@@ -56,46 +57,45 @@ package vt_seq_an_pkg;
   } seq_state_t;
 
   typedef struct packed {
-    logic                 rec;           // record of any kind, gives a verdict
-    logic                 track;         // tracked record, updates the state
-    logic                 read;          // host read
-    logic [SIG_SID_W-1:0] stream;
-    logic [SEQ_W-1:0]     seq;
-    logic [SEQ_W-1:0]     seq_next;
-    logic [WORD_W-1:0]    word;
-    logic [EPOCH_W-1:0]   state_epoch;
-    logic [EPOCH_W-1:0]   count_epoch;
-    logic                 state_valid;
-    logic                 count_valid;
-    logic [SEQ_W-1:0]     first_seq;
-    logic [WB:1]          fwd;           // distance to the youngest older update of the stream
-    logic                 fwd_count;     // that update is in the same counter epoch
-    logic                 next_keep;     // the update just ahead is of the stream and epoch
-    logic                 next_clear;    // the same, with a counter clear in between
-    logic                 captured;
-    an_snap_t             snap;
-    logic [SEQ_W-1:0]     diff;
-    logic [SEQ_W-1:0]     expected_old;
+    logic                     track;         // tracked record, updates the state
+    logic                     read;          // host read
+    logic [STREAM_HIGH_W-1:0] stream_high;   // stream bits above the RAM row
+    logic [STREAM_W-1:0]      index;
+    logic [SEQ_W-1:0]         seq;
+    logic [SEQ_W-1:0]         seq_next;
+    logic [WORD_W-1:0]        word;
+    logic [EPOCH_W-1:0]       state_epoch;
+    logic [EPOCH_W-1:0]       count_epoch;
+    logic                     state_valid;
+    logic                     count_valid;
+    logic [SEQ_W-1:0]         first_seq;
+    logic [WB:1]              fwd;           // distance to the youngest older update of the stream
+    logic                     fwd_count;     // that update is in the same counter epoch
+    logic                     next_keep;     // the update just ahead is of the stream and epoch
+    logic                     next_clear;    // the same, with a counter clear in between
+    logic                     captured;
+    an_snap_t                 snap;
+    logic [SEQ_W-1:0]         diff;
+    logic [SEQ_W-1:0]         expected_old;
     // Low bits of s - X, formed a stage early against the own row, and
     // against the update one stage ahead for both of its outcomes
-    logic                 own_borrow;
-    logic [SEQ_LOW_W-1:0] own_low;
-    logic                 adv_borrow;
-    logic [SEQ_LOW_W-1:0] adv_low;
-    logic                 keep_borrow;
-    logic [SEQ_LOW_W-1:0] keep_low;
-    seq_class_e           cls;
-    logic [SEQ_W-1:0]     lost_added;
-    count_set_t           delta;
-    logic [COUNT_N-1:0]   carry_low;
-    logic [COUNT_N-1:0]   carry_mid;
+    logic                     own_borrow;
+    logic [SEQ_LOW_W-1:0]     own_low;
+    logic                     adv_borrow;
+    logic [SEQ_LOW_W-1:0]     adv_low;
+    logic                     keep_borrow;
+    logic [SEQ_LOW_W-1:0]     keep_low;
+    seq_class_e               cls;
+    logic [SEQ_W-1:0]         lost_added;
+    count_set_t               delta;
+    logic [COUNT_N-1:0]       carry_low;
+    logic [COUNT_N-1:0]       carry_mid;
   } seq_op_t;
 
-  localparam int STATE_W = $bits(seq_state_t);
+  typedef seq_state_t [GROUPS-1:0] seq_groups_t;
 
   // Record or host read as registered ahead of stage 0
   typedef struct packed {
-    logic                 rec;
     logic                 track;
     logic                 read;
     logic [SIG_SID_W-1:0] stream;
@@ -134,6 +134,19 @@ package vt_seq_an_pkg;
     endcase
     return mask;
   endfunction
+
+  function automatic seq_groups_t group_fields();
+    seq_groups_t fields;
+    for (int group = 0; group < GROUPS; group++) begin
+      fields[group] = group_mask(group);
+    end
+    return fields;
+  endfunction
+
+  // Forwarding masks of stages 0 and 1
+  localparam seq_state_t COUNT_START = count_mask('0, 1'b0);
+  localparam seq_state_t COUNT_KEEP = count_mask('1, 1'b0) ^ COUNT_START;
+  localparam seq_groups_t GROUP_FIELDS = group_fields();
 
   // X after an op in stage 3
   // verilator lint_off UNUSEDSIGNAL

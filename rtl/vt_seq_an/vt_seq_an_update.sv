@@ -195,12 +195,6 @@ module vt_seq_an_update
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  for (genvar stage = ST_DIFF; stage < WB; stage++) begin : g_stage_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_op[stage].track |-> !(i_op[stage].next_keep && i_op[stage].next_clear))
-    else $error("vt_seq_an_update: stage %0d keeps and clears the update ahead", stage);
-  end
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_op[ST_WINDOW].track |-> (o_op[ST_WINDOW].cls inside {
       SEQ_IN_ORDER, SEQ_DUPLICATE, SEQ_REORDERED, SEQ_LATE}))
