@@ -399,17 +399,21 @@ Top-level tests
        idle when the commit sets its ENABLE, and starts at START_KEY when the
        commit clears it. Every start against the model, and
        ``STREAM_RUNNING`` 300 cycles after the commit. It passes on the
-       design. It was not run on a copy with the planted fault of the
-       ``order_race`` unit case, so it is not shown to reach the race
+       design. On a copy of the RTL whose starts read ENABLE, MODE and
+       START_AT from the cached configuration instead of the snapshot taken
+       at the commit (the planted fault of the ``order_race`` unit case, a
+       deliberate test bug, not kept) it fails in its first trial with the
+       low stream running, so it reaches the race
    * - ``sched_reset_start_race``
      - 28 trials of a START and a STREAM_COMMIT that flips the stream's
        ENABLE, written back to back 0 to 400 cycles after the write that
        clears TX_RESET, on streams from 0 to 255, with the reset in the
        traffic of another stream. The start reads the bank active before the
        commit: a stream enabled only in the old bank starts at START_KEY, one
-       enabled only in the new bank stays idle. It fails (listed): the
-       starts written 3 to 80 cycles after the reset on streams 17 to 255
-       are dropped, as in the unit testbench ``sched_order_reset``
+       enabled only in the new bank stays idle. Before COMMIT_BUSY covered
+       the scheduler's first table pass after a transmit reset, the starts
+       written 3 to 80 cycles after the reset on streams 17 to 255 were
+       dropped, as in the unit testbench ``sched_order_reset``. It passes
    * - ``line_rate_mix``
      - Two, four and eight fixed-gap streams of 64-byte frames share the port
        at the 12-byte gap, each keyed on its own column phase of the 84-byte

@@ -275,16 +275,6 @@ reset (`make pnr PNR_STEPS=gate`, last release).
   tree delay that the neighbouring units' registers also see; giving the
   ports that latency changes every unit's row and was not tried (see the
   layout section).
-- The write order of stream commands and commits is shown to be reached
-  only in the scheduler's unit test: its `order_race` case (a start queued
-  behind a start of every stream while a commit flips the stream's ENABLE)
-  fails on a copy of the RTL whose queued starts ignore the bank active at
-  the commit, and passes on the design. The top-level tests
-  `top_sched_cmd_order.1`, `top_sched_cmd_race.1` and
-  `top_sched_cmd_bank_race.1` pass on that copy too, so they do not reach
-  the race. The host can reach it (a start of every stream, a start of a
-  low-numbered stream and a STREAM_COMMIT written back to back while a
-  stream runs with ENABLE clear), and no top-level test does that yet.
 - `make all` takes 21,447 s of CPU (the tests 15,706), which is about 45
   minutes on 8 free cores and 179 minutes on 2, over the half hour that the
   requirements aim at and over the 120-minute limit of CI on a 2-core
