@@ -54,20 +54,55 @@ module vt_sched_cmd
   end
 
   // QUEUE
+  // The head of the queue is held in a register of its own, filled straight
+  // from the arrival stage when the queue behind it is empty. The command
+  // execution then starts from flip-flops rather than the queue's read
+  // multiplexer, without adding a cycle.
+  logic                         head_valid_r;
+  cmd_t                         head_r;
+  logic                         head_load;
+  logic                         rest_valid;
+  logic                         rest_take;
+  logic                         rest_push;
+  cmd_t                         rest_data;
+  logic [$clog2(DEPTH + 1)-1:0] rest_fill;
+
+  assign head_load = !head_valid_r || i_ready;
+  assign rest_take = head_load && rest_valid;
+  assign rest_push = in_valid_r && !(head_load && !rest_valid);
+
   vt_fifo #(
       .WIDTH($bits(cmd_t)),
       .DEPTH(DEPTH)
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(in_valid_r),
+      .i_valid(rest_push),
       .o_ready(fifo_ready),
       .i_data (push),
-      .o_valid(o_valid),
-      .i_ready(i_ready),
-      .o_data (o_cmd),
-      .o_count(fill)
+      .o_valid(rest_valid),
+      .i_ready(rest_take),
+      .o_data (rest_data),
+      .o_count(rest_fill)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else if (head_load) begin
+      head_valid_r <= rest_valid || in_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_load) begin
+      head_r <= rest_valid ? rest_data : push;
+    end
+  end
+
+  assign o_valid = head_valid_r;
+  assign o_cmd   = head_r;
+  assign fill    = rest_fill + $bits(fill)'(head_valid_r);
 
   // The host port holds a STREAM_CMD write while this is low. Two commands can
   // still be on their way here when it falls, so it falls two entries early.
@@ -77,8 +112,10 @@ module vt_sched_cmd
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> fifo_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rest_push |-> fifo_ready)
   else $error("vt_sched_cmd: stream command queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rest_valid |-> head_valid_r)
+  else $error("vt_sched_cmd: queue holds commands behind an empty head");
 `endif
 
 endmodule
