@@ -7,6 +7,7 @@ module sched_queue_check
     input logic                i_rst_n,
     input entry_t              i_cand,
     input logic                i_ins_valid,
+    input logic                i_ins_bank,
     input logic                i_pop,
     input logic                i_kill_valid,
     input logic                i_kill_all,
@@ -27,6 +28,7 @@ module sched_queue_check
   entry_t cand_r;
   logic   o_head_valid;
   entry_t o_head;
+  logic   o_head_bank;
 
   vt_sched_queue u_queue (
       .i_clk          (i_clk),
@@ -34,13 +36,15 @@ module sched_queue_check
       .i_cand         (i_cand),
       .i_ins_valid    (i_ins_valid),
       .i_ins          (cand_r),
+      .i_ins_bank     (i_ins_bank),
       .i_pop          (i_pop),
       .i_kill_valid   (i_kill_valid),
       .i_kill_all     (i_kill_all),
       .i_kill_stream  (i_kill_stream),
       .i_kill_absolute(i_kill_absolute),
       .o_head_valid   (o_head_valid),
-      .o_head         (o_head)
+      .o_head         (o_head),
+      .o_head_bank    (o_head_bank)
   );
 
   // RESET IN THE FIRST CYCLE

@@ -238,20 +238,25 @@ module vt_sched
   logic   pop;
   logic   head_valid;
   entry_t head;
+  logic   head_bank;
+  logic   ins_bank;
+  logic   pend_write;
 
   vt_sched_queue u_queue (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cand         (queue_cand),
-      .i_ins_valid    (ins_apply),
+      .i_ins_valid    (pend_write),
       .i_ins          (ins_entry_r),
+      .i_ins_bank     (ins_bank),
       .i_pop          (pop),
       .i_kill_valid   (kill_valid),
       .i_kill_all     (kill_all),
       .i_kill_stream  (kill_stream),
       .i_kill_absolute(abs_flush),
       .o_head_valid   (head_valid),
-      .o_head         (head)
+      .o_head         (head),
+      .o_head_bank    (head_bank)
   );
 
   // GENERATOR STAGES
@@ -283,12 +288,10 @@ module vt_sched
   // into the release.
   assign release_hold = cmd_hold || timed_hit || abs_placing || timed_hold;
 
-  // The pending data of an insert is written even when a kill drops the
-  // insert, so that the kill stays off the RAM's bank choice. The slot was
-  // free, and every entry of the killed stream goes with it.
-  logic pend_write;
-
-  assign pend_write = i_rst_n && ins_valid_r;
+  // An insert goes into the queue and its pending data into the RAM even
+  // when a kill meets it, so that the kill stays off the queue's shift and
+  // the RAM's bank choice. The queue marks such an entry killed.
+  assign pend_write   = i_rst_n && ins_valid_r;
 
   vt_sched_release u_release (
       .i_clk          (i_clk),
@@ -308,10 +311,12 @@ module vt_sched
       .o_blocking     (release_blocking),
       .i_head_valid   (head_valid),
       .i_head         (head),
+      .i_head_bank    (head_bank),
       .i_ins_valid    (ins_valid_r),
       .i_ins_apply    (pend_write),
       .i_ins_entry    (ins_entry_r),
       .i_ins_pend     (ins_pend_r),
+      .o_ins_bank     (ins_bank),
       .i_hold         (release_hold),
       .i_hold_absolute(i_jump_wait),
       .o_pop          (pop),

@@ -104,6 +104,7 @@ package vt_sched_pkg;
     logic   killed;
     logic   ins_first;   // this cycle's insert goes before the entry
     logic   cand_first;  // this cycle's candidate goes before the entry
+    logic   bank;        // pending-frame bank that holds the entry's row
     entry_t entry;
   } queue_slot_t;
 

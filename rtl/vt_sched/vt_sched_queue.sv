@@ -8,13 +8,15 @@ module vt_sched_queue
     input  entry_t                i_cand,
     input  logic                  i_ins_valid,
     input  entry_t                i_ins,
+    input  logic                  i_ins_bank,
     input  logic                  i_pop,
     input  logic                  i_kill_valid,
     input  logic                  i_kill_all,
     input  logic   [TX_SID_W-1:0] i_kill_stream,
     input  logic                  i_kill_absolute,
     output logic                  o_head_valid,
-    output entry_t                o_head
+    output entry_t                o_head,
+    output logic                  o_head_bank
 );
 
   localparam int DEPTH = QUEUE_DEPTH;
@@ -27,6 +29,8 @@ module vt_sched_queue
   logic   [DEPTH-1:0] killed_nxt;
   logic   [DEPTH-1:0] before_r;  // the entry inserted next cycle goes before this one
   logic   [DEPTH-1:0] before_nxt;
+  logic   [DEPTH-1:0] bank_r;
+  logic   [DEPTH-1:0] bank_nxt;
   entry_t             entry_r                                                         [DEPTH];
   entry_t             entry_nxt                                                       [DEPTH];
 
@@ -37,6 +41,7 @@ module vt_sched_queue
   logic   [DEPTH-1:0] cand_before;
   logic               cand_before_ins;
   logic   [DEPTH-1:0] killed_mark;
+  logic               ins_killed;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -47,6 +52,12 @@ module vt_sched_queue
           (i_kill_absolute && valid_r[i] && entry_r[i].absolute);
     end
     cand_before_ins = entry_before(i_cand.key, i_cand.stream, i_ins.key, i_ins.stream);
+
+    // An insert that meets a kill of its stream is still placed, marked
+    // killed, and leaves by the compaction. This keeps the kill, which comes
+    // late from the command decision, off the select of every position.
+    ins_killed = (i_kill_valid && (i_kill_all || (i_ins.stream == i_kill_stream))) ||
+        (i_kill_absolute && i_ins.absolute);
   end
 
   // REMOVAL MASK
@@ -89,6 +100,7 @@ module vt_sched_queue
       current[i].killed = killed_mark[i];
       current[i].ins_first = before_r[i];
       current[i].cand_first = cand_before[i];
+      current[i].bank = bank_r[i];
       current[i].entry = entry_r[i];
     end
 
@@ -117,18 +129,21 @@ module vt_sched_queue
       ins_here  = i_ins_valid && popped[i].ins_first && !ins_above;
       if (ins_here) begin
         valid_nxt[i]  = 1'b1;
-        killed_nxt[i] = 1'b0;
+        killed_nxt[i] = ins_killed;
         before_nxt[i] = cand_before_ins;
+        bank_nxt[i]   = i_ins_bank;
         entry_nxt[i]  = i_ins;
       end else if (i_ins_valid && ins_above) begin
         valid_nxt[i]  = popped[(i+DEPTH-1)%DEPTH].valid;
         killed_nxt[i] = popped[(i+DEPTH-1)%DEPTH].killed;
         before_nxt[i] = popped[(i+DEPTH-1)%DEPTH].cand_first;
+        bank_nxt[i]   = popped[(i+DEPTH-1)%DEPTH].bank;
         entry_nxt[i]  = popped[(i+DEPTH-1)%DEPTH].entry;
       end else begin
         valid_nxt[i]  = popped[i].valid;
         killed_nxt[i] = popped[i].killed;
         before_nxt[i] = popped[i].cand_first;
+        bank_nxt[i]   = popped[i].bank;
         entry_nxt[i]  = popped[i].entry;
       end
     end
@@ -151,11 +166,13 @@ module vt_sched_queue
 
   always_ff @(posedge i_clk) begin
     before_r <= before_nxt;
+    bank_r   <= bank_nxt;
     entry_r  <= entry_nxt;
   end
 
   assign o_head_valid = valid_r[0] && !killed_r[0];
   assign o_head       = entry_r[0];
+  assign o_head_bank  = bank_r[0];
 
   // ASSERTIONS
 `ifndef SYNTHESIS

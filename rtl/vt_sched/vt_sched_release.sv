@@ -20,10 +20,12 @@ module vt_sched_release
     output logic [TX_STREAMS-1:0] o_blocking,  // streams that held the head in the last cycle
     input logic i_head_valid,
     input entry_t i_head,
+    input logic i_head_bank,
     input logic i_ins_valid,
     input logic i_ins_apply,
     input entry_t i_ins_entry,
     input pend_t i_ins_pend,
+    output logic o_ins_bank,  // pending-frame bank of this cycle's insert
     input logic i_hold,
     input logic i_hold_absolute,  // a SET or STEP waits
     output logic o_pop,
@@ -175,19 +177,55 @@ module vt_sched_release
     rel_desc.tod_key  = rel_pend.tod_key;
   end
 
-  vt_ram_1r1w #(
-      .WIDTH($bits(pend_t)),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_pend_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (i_ins_apply),
-      .i_waddr({i_ins_entry.stream, i_ins_entry.slot}),
-      .i_wdata(i_ins_pend),
-      .i_re   (i_rst_n && i_head_valid),
-      .i_raddr({i_head.stream, i_head.slot}),
-      .o_rdata(pend_rdata)
-  );
+  // PENDING-FRAME BANKS
+  // Two one-port banks hold the pending frames. The insert writes the bank
+  // that the head's read leaves free, and the queue keeps that bank beside
+  // the entry. The read then takes its bank from a register, and no live-value
+  // table sits between the head and the macro pins.
+  localparam int PEND_W = $bits(pend_t);
+
+  logic [QUEUE_IDX_W-1:0] pend_waddr;
+  logic [QUEUE_IDX_W-1:0] pend_raddr;
+  logic                   pend_read;
+  logic                   pend_write_bank;
+  logic                   pend_bank_r;
+  logic [     PEND_W-1:0] pend_bank_rdata [2];
+
+  assign pend_waddr      = {i_ins_entry.stream, i_ins_entry.slot};
+  assign pend_raddr      = {i_head.stream, i_head.slot};
+  assign pend_read       = i_rst_n && i_head_valid;
+  assign pend_write_bank = pend_read && !i_head_bank;
+  assign o_ins_bank      = pend_write_bank;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_pend_bank
+    logic read_here;
+    logic write_here;
+
+    assign read_here  = pend_read && (i_head_bank == 1'(bank));
+    assign write_here = i_ins_apply && (pend_write_bank == 1'(bank));
+
+    vt_ram_1p #(
+        .WIDTH(PEND_W),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_bank (
+        .i_clk  (i_clk),
+        .i_en   (read_here || write_here),
+        .i_we   (write_here),
+        .i_addr (write_here ? pend_waddr : pend_raddr),
+        .i_wdata(i_ins_pend),
+        .o_rdata(pend_bank_rdata[bank])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_bank_r <= 1'b0;
+    end else if (pend_read) begin
+      pend_bank_r <= i_head_bank;
+    end
+  end
+
+  assign pend_rdata = pend_bank_rdata[pend_bank_r];
 
   assign o_rel_valid  = rel_valid_r;
   assign o_rel_bank   = rel_bank_r;
@@ -242,6 +280,23 @@ module vt_sched_release
   else $error("vt_sched: descriptor changed while stalled");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_valid_r |-> out_ready)
   else $error("vt_sched: descriptor queue overflow");
+
+  // The row read for a released head is the one last written for its stream
+  // and slot.
+  pend_t pend_model[QUEUE_DEPTH];
+  pend_t pend_expect_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_ins_apply) begin
+      pend_model[pend_waddr] <= i_ins_pend;
+    end
+    if (pend_read) begin
+      pend_expect_r <= pend_model[pend_raddr];
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_valid_r |-> (rel_pend == pend_expect_r))
+  else $error("vt_sched: pending row differs from the one written");
 `endif
 
 endmodule
