@@ -51,7 +51,9 @@ module sched_queue_check
   logic started_r = 1'b0;
 
   // The scheduler inserts nothing in the first cycle after a reset or a kill
-  // of every entry, because the compare bits of that cycle are stale.
+  // of every entry, because the compare bits of that cycle are stale, and
+  // drops a candidate that a kill met. A kill in the cycle of the insert
+  // itself is allowed, and the entry goes in marked killed.
   logic no_insert_r;
   logic fresh_r;  // all entries cleared in the cycle before
 
@@ -91,7 +93,7 @@ module sched_queue_check
       assume (!u_queue.valid_r[DEPTH-1]);
     end
     if (i_ins_valid) begin
-      assume (!kills(cand_r) && !no_insert_r);
+      assume (!no_insert_r);
     end
     if (i_ins_valid && (track_r != IDLE)) begin
       assume (cand_r != tracked_r);
@@ -134,7 +136,7 @@ module sched_queue_check
       case (track_r)
         IDLE: begin
           if (i_ins_valid && i_pick) begin
-            track_r   <= (i_kill_valid && i_kill_all) ? GONE : LIVE;
+            track_r   <= (i_kill_valid && i_kill_all) ? GONE : (kills(cand_r) ? KILLED : LIVE);
             tracked_r <= cand_r;
           end
         end
