@@ -278,6 +278,23 @@ and fixed.
        removes still reads.
      - ``make synth_units`` (figures in the README), ``unit_sched``,
        ``unit_sched_pick``
+   * - The scheduler alone, before the synthesis tool's repair: a 55-cell
+       path from the read pointer of the stream command queue through the
+       stale and startable lookups and the kill of an insert into the launch
+       queue's insert compare missed by 560.6 ps, and paths from the launch
+       queue head through the live-value table of the pending-frame RAM into
+       its address missed by 533.9 ps.
+     - Medium
+     - The command queue's head sits in a register of its own, filled
+       straight from the arrival stage when nothing waits behind it, so a
+       command reaches the head in the same cycle as before. An insert that a
+       kill meets is placed, marked killed, and leaves by the compaction, so
+       the kill drives only the kill marks. The pending-frame data sits in two
+       one-port banks, and each queue entry carries the bank that holds its
+       row, so the head's read takes its bank from a register. An assertion
+       checks every released row against the one last written.
+     - ``make synth_units`` (figures in the README), ``sched_queue``
+       (``make formal``), ``unit_sched``, ``unit_sched_pick``
    * - Per-stream values kept in flip-flops behind 256-way multiplexers,
        where a cycle reads them for one or two streams only.
      - Low

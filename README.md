@@ -162,7 +162,7 @@ every test and leaves the logs in `build/logs/`.
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
 | Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +13.7 ps beyond the allowance, 1,079,654 cells, 203,833 registers and 607 RAM macros, on the tree of the last release (with its scheduler and time-of-day changes), before this release's scheduler, analyzer and register changes; a run on the final tree was stopped unfinished. Before the tool's repair a 46-cell path from the scheduler's command queue into the pending-frame RAM enable missed by 834.3 ps there; this release moved that RAM's read off the release decision (see vt_sched below) | `make synth` |
-| Every unit alone, with the same allowance | vt_sched met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros) on the final tree, on a 52-cell path from a launch queue entry into the address of the absolute-time key RAM; it missed by 18.1 ps (674,619 cells, 97,588 registers) before this release, whose reload bounds added about 60,000 cells. vt_lat +55.1 ps (85,357 cells) after the register at its record input. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_seq_an +40.9, vt_fbld +76.1, vt_pstat +34.1, vt_regs +472.2, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
+| Every unit alone, with the same allowance | vt_sched met with +27.1 ps (736,797 cells, 102,175 registers, 128 macros) on the final tree, on a 38-cell path from the table response port into the refresh stage. Before the last change to its command queue head and launch queue it met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros), on a 52-cell path from a launch queue entry into the address of the absolute-time key RAM, and before this release's reload bounds, which added about 60,000 cells, it missed by 18.1 ps (674,619 cells, 97,588 registers). vt_lat +55.1 ps (85,357 cells) after the register at its record input. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_seq_an +40.9, vt_fbld +76.1, vt_pstat +34.1, vt_regs +472.2, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
 spare slack for area, so a figure near zero beyond the allowance is the
@@ -260,15 +260,22 @@ reset (`make pnr PNR_STEPS=gate`, last release).
   every entry would leave a hole; the scheduler never inserts then, and an
   assertion holds it to that.
 - Before the synthesis tool's repair, vt_sched still has paths that miss by
-  more than the 256 ps allowance (`make synth_units`, final tree): a 55-cell
+  more than the 256 ps allowance (`make synth_units`, final tree): a 44-cell
+  path from the absolute-time engine's per-stream state into the address of
+  its configuration RAM by 592.7 ps, paths from the generator's second stage
+  into the write data of the generation-state RAM by 570.1 ps, and paths
+  from the timed unit's SET and STEP wait register into the configuration
+  cache address by 355.6 ps. The first two were not among the 200 worst
+  endpoints before the last change to the command queue head and the launch
+  queue, the last of which missed by 414.7 ps. That change cut the 55-cell
   path from the command queue's read pointer into the launch queue's insert
-  compare by 560.6 ps, and paths from the launch queue head into the
-  pending-frame RAM address by 533.9 ps. This release cut the earlier
-  command-queue path into the pending-frame RAM (695.1 ps) and the path from
-  the queue head through the pick into the generation-state RAM, and vt_sched
-  meets the clock with the allowance after repair (+2.5 ps). These are
-  estimates before layout. The whole engine was synthesized (`make synth`)
-  on the tree of the last release, not on this release's final tree.
+  compare (560.6 ps) and the paths from the launch queue head into the
+  pending-frame RAM address (533.9 ps), neither of which is now among the
+  200 worst endpoints, and it took the total negative slack before repair
+  from 9,179,273 ps to 1,162,397 ps. vt_sched meets the clock with the
+  allowance after repair (+27.1 ps). These are estimates before layout. The
+  whole engine was synthesized (`make synth`) on the tree of the last
+  release, not on this release's final tree.
 - The per-stream snapshot doubles the analyzers' RAM, and capture's queue of
   28 held records took vt_cap from 28,399 to 56,567 cells (`make
   synth_units`).
