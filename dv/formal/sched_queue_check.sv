@@ -29,6 +29,8 @@ module sched_queue_check
   logic   o_head_valid;
   entry_t o_head;
   logic   o_head_bank;
+  logic   o_next_valid;
+  logic [TX_SID_W-1:0] o_next_stream;
 
   vt_sched_queue u_queue (
       .i_clk          (i_clk),
@@ -44,7 +46,9 @@ module sched_queue_check
       .i_kill_absolute(i_kill_absolute),
       .o_head_valid   (o_head_valid),
       .o_head         (o_head),
-      .o_head_bank    (o_head_bank)
+      .o_head_bank    (o_head_bank),
+      .o_next_valid   (o_next_valid),
+      .o_next_stream  (o_next_stream)
   );
 
   // RESET IN THE FIRST CYCLE

@@ -230,17 +230,21 @@ module vt_sched
   );
 
   // LAUNCH QUEUE
-  entry_t queue_cand;
-  logic   ins_valid_r;
-  entry_t ins_entry_r;
-  pend_t  ins_pend_r;
-  logic   ins_apply;
-  logic   pop;
-  logic   head_valid;
-  entry_t head;
-  logic   head_bank;
-  logic   ins_bank;
-  logic   pend_write;
+  entry_t                queue_cand;
+  logic                  ins_valid_r;
+  entry_t                ins_entry_r;
+  pend_t                 ins_pend_r;
+  logic                  ins_apply;
+  logic                  pop;
+  logic                  head_valid;
+  entry_t                head;
+  logic                  head_bank;
+  logic                  ins_bank;
+  logic                  pend_write;
+
+  // Stream of the head after a release in this cycle, for reads a cycle ahead
+  logic                  next_valid;
+  logic   [TX_SID_W-1:0] next_stream;
 
   vt_sched_queue u_queue (
       .i_clk          (i_clk),
@@ -256,7 +260,9 @@ module vt_sched
       .i_kill_absolute(abs_flush),
       .o_head_valid   (head_valid),
       .o_head         (head),
-      .o_head_bank    (head_bank)
+      .o_head_bank    (head_bank),
+      .o_next_valid   (next_valid),
+      .o_next_stream  (next_stream)
   );
 
   // GENERATOR STAGES
@@ -396,6 +402,8 @@ module vt_sched
       .i_head_valid   (head_valid),
       .i_head_key     (head.key),
       .i_head_stream  (head.stream),
+      .i_next_valid   (next_valid),
+      .i_next_stream  (next_stream),
       .o_parked       (parked_r),
       .o_place        (place),
       .o_place_stream (place_stream),

@@ -16,7 +16,9 @@ module vt_sched_queue
     input  logic                  i_kill_absolute,
     output logic                  o_head_valid,
     output entry_t                o_head,
-    output logic                  o_head_bank
+    output logic                  o_head_bank,
+    output logic                  o_next_valid,
+    output logic   [TX_SID_W-1:0] o_next_stream     // head after a release in this cycle
 );
 
   localparam int DEPTH = QUEUE_DEPTH;
@@ -170,9 +172,16 @@ module vt_sched_queue
     entry_r  <= entry_nxt;
   end
 
-  assign o_head_valid = valid_r[0] && !killed_r[0];
-  assign o_head       = entry_r[0];
-  assign o_head_bank  = bank_r[0];
+  assign o_head_valid  = valid_r[0] && !killed_r[0];
+  assign o_head        = entry_r[0];
+  assign o_head_bank   = bank_r[0];
+
+  // NEXT HEAD
+  // This cycle's insert becomes the head after a release if it goes before
+  // the second entry, and the second entry does otherwise. A removal of
+  // killed entries at the top is not foreseen.
+  assign o_next_valid  = (i_ins_valid && before_r[1]) || valid_r[1];
+  assign o_next_stream = (i_ins_valid && before_r[1]) ? i_ins.stream : entry_r[1].stream;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -41,6 +41,8 @@ module vt_sched_timed
     input logic i_head_valid,
     input stime_t i_head_key,
     input logic [TX_SID_W-1:0] i_head_stream,
+    input logic i_next_valid,
+    input logic [TX_SID_W-1:0] i_next_stream,  // head after a release in this cycle
     output logic [TX_STREAMS-1:0] o_parked,
     output logic o_place,
     output logic [TX_SID_W-1:0] o_place_stream,
@@ -61,8 +63,6 @@ module vt_sched_timed
   logic [TX_STREAMS-1:0] stop_valid_nxt;
   logic [TX_STREAMS-1:0] stop_retake_r;  // a commit came after the stop key was taken
   logic [TX_STREAMS-1:0] stop_retake_nxt;
-  stime_t stop_key_r[TX_STREAMS];  // first column at or after the stop time
-  stime_t stop_key_nxt[TX_STREAMS];
 
   // CONVERTERS
   tod_t start_time;
@@ -149,17 +149,97 @@ module vt_sched_timed
 
   assign o_place_stream = start_row;
 
+  // STOP KEYS
+  // The stop keys (first column at or after the stop time) are kept in RAM
+  // and read a cycle ahead: for the head while its key is not at hand, and
+  // otherwise for the stream that the queue names as the next head. The
+  // head's key is then held in a register while it stays the head. A key
+  // written in the cycle of its read is forwarded, because the RAM returns
+  // the old one then.
+  logic                  stop_write;
+  logic                  fetch_read;
+  logic   [TX_SID_W-1:0] fetch_stream;
+  logic   [ STIME_W-1:0] fetch_rdata;
+  logic                  fetch_valid_r;
+  logic   [TX_SID_W-1:0] fetch_stream_r;
+  logic                  fetch_forward_r;
+  stime_t                fetch_forward_key_r;
+  stime_t                fetch_key;
+  logic                  held_valid_r;
+  logic   [TX_SID_W-1:0] held_stream_r;
+  stime_t                held_key_r;
+  logic                  held_hit;
+  logic                  fetch_hit;
+  logic                  head_known;
+  stime_t                head_stop_key;
+
+  // The key is taken once after a start or a commit. A later visit must not
+  // move it, because once STOP has passed the converter returns the visited
+  // column, which would let frames keyed after STOP through.
+  assign stop_write = stop_conv_valid && i_running[stop_row] &&
+      (!stop_valid_r[stop_row] || stop_retake_r[stop_row]);
+
+  assign held_hit = held_valid_r && (held_stream_r == i_head_stream);
+  assign fetch_hit = fetch_valid_r && (fetch_stream_r == i_head_stream);
+  assign head_known = held_hit || fetch_hit;
+  assign fetch_key = fetch_forward_r ? fetch_forward_key_r : stime_t'(fetch_rdata);
+  assign head_stop_key = held_hit ? held_key_r : fetch_key;
+
+  always_comb begin
+    if (i_head_valid && !head_known) begin
+      fetch_read   = 1'b1;
+      fetch_stream = i_head_stream;
+    end else begin
+      fetch_read   = i_next_valid;
+      fetch_stream = i_next_stream;
+    end
+  end
+
+  vt_ram_1r1w #(
+      .WIDTH(STIME_W),
+      .DEPTH(TX_STREAMS)
+  ) u_stop_ram (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_we   (i_rst_n && stop_write),
+      .i_waddr(stop_row),
+      .i_wdata(stop_conv_key),
+      .i_re   (i_rst_n && fetch_read),
+      .i_raddr(fetch_stream),
+      .o_rdata(fetch_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_valid_r <= 1'b0;
+      held_valid_r  <= 1'b0;
+    end else begin
+      fetch_valid_r <= fetch_read;
+      held_valid_r  <= i_head_valid && head_known;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fetch_stream_r <= fetch_stream;
+    fetch_forward_r <= stop_write && (stop_row == fetch_stream);
+    fetch_forward_key_r <= stop_conv_key;
+    held_stream_r <= i_head_stream;
+    held_key_r <= (stop_write && (stop_row == i_head_stream)) ? stop_conv_key : head_stop_key;
+  end
+
   // STOP
   // A head at or after its stream's stop key ends the stream instead of
-  // leaving. Commands and commits go first and the head waits for them.
+  // leaving. Commands and commits go first and the head waits for them, and
+  // it also waits for its key when that was not read ahead.
   // An absolute-time stream compares STOP in time of day instead.
+  logic stop_armed;
   logic stop_hit;
+  logic stop_wait;
   logic repark_hit;
 
-  assign stop_hit = i_head_valid && stop_valid_r[i_head_stream] && !i_absolute[i_head_stream] &&
-      !key_earlier(
-      i_head_key, stop_key_r[i_head_stream]
-  );
+  assign stop_armed = i_head_valid && stop_valid_r[i_head_stream] && !i_absolute[i_head_stream];
+  assign stop_hit = stop_armed && head_known && !key_earlier(i_head_key, head_stop_key);
+  assign stop_wait = stop_armed && !head_known;
   assign o_stop = stop_hit && !i_hold;
   assign o_stop_stream = i_head_stream;
 
@@ -226,7 +306,7 @@ module vt_sched_timed
   assign o_repark = repark_hit && !i_hold && !o_stop;
   assign o_hold_hit = stop_hit || repark_hit;
   assign o_repark_stream = walk_stream_r;
-  assign o_release_hold = i_jump_wait && i_head_valid && i_placed[i_head_stream];
+  assign o_release_hold = (i_jump_wait && i_head_valid && i_placed[i_head_stream]) || stop_wait;
 
   // Gated frames are numbered in release order, which is also their launch
   // order. The command may apply once every released one has started. At the
@@ -279,7 +359,6 @@ module vt_sched_timed
   always_comb begin
     parked_nxt      = parked_r;
     stop_valid_nxt  = stop_valid_r;
-    stop_key_nxt    = stop_key_r;
     stop_retake_nxt = stop_retake_r;
 
     if (o_place) begin
@@ -290,13 +369,8 @@ module vt_sched_timed
       parked_nxt[o_repark_stream] = 1'b1;
     end
 
-    // The key is taken once after a start or a commit. A later visit must not
-    // move it, because once STOP has passed the converter returns the visited
-    // column, which would let frames keyed after STOP through.
-    if (stop_conv_valid && i_running[stop_row] &&
-        (!stop_valid_r[stop_row] || stop_retake_r[stop_row])) begin
+    if (stop_write) begin
       stop_valid_nxt[stop_row]  = stop_at && stop_near;
-      stop_key_nxt[stop_row]    = stop_conv_key;
       stop_retake_nxt[stop_row] = 1'b0;
     end
 
@@ -332,10 +406,6 @@ module vt_sched_timed
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    stop_key_r <= stop_key_nxt;
-  end
-
   assign o_parked = parked_r;
 
   // ASSERTIONS
@@ -353,6 +423,19 @@ module vt_sched_timed
   else $error("vt_sched_timed: frame 0 placed for a stream that is not parked");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_repark |-> !parked_r[o_repark_stream])
   else $error("vt_sched_timed: stream parked again while parked");
+
+  // The stop key used for the head is the one last written for its stream.
+  stime_t stop_key_model[TX_STREAMS];
+
+  always_ff @(posedge i_clk) begin
+    if (stop_write) begin
+      stop_key_model[stop_row] <= stop_conv_key;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stop_armed && head_known |-> (head_stop_key == stop_key_model[i_head_stream]))
+  else $error("vt_sched_timed: stop key of the head differs from the one written");
 `endif
 
 endmodule
