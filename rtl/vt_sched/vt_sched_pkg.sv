@@ -246,12 +246,33 @@ package vt_sched_pkg;
   endfunction
 
   // Length generator: 16 steps of the recurrence with the taps of
-  // x^32 + x^22 + x^2 + x + 1, the new bits shifted in at bit 0.
+  // x^32 + x^22 + x^2 + x + 1, the new bits shifted in at bit 0. The steps
+  // are folded into one mask per bit over the state before them, so that
+  // each bit is a single XOR tree rather than the end of a 16-step chain.
+  typedef logic [LFSR_W-1:0][LFSR_W-1:0] lfsr_mat_t;  // row j: state bits feeding bit j
+
+  function automatic lfsr_mat_t lfsr_step_matrix();
+    lfsr_mat_t              rows;
+    logic      [LFSR_W-1:0] feedback;
+    for (int row = 0; row < LFSR_W; row++) begin
+      rows[row] = LFSR_W'(1) << row;
+    end
+    for (int step = 0; step < DRAW_W; step++) begin
+      feedback = rows[31] ^ rows[21] ^ rows[1] ^ rows[0];
+      for (int row = LFSR_W - 1; row > 0; row--) begin
+        rows[row] = rows[row-1];
+      end
+      rows[0] = feedback;
+    end
+    return rows;
+  endfunction
+
+  localparam lfsr_mat_t LFSR_STEP = lfsr_step_matrix();
+
   function automatic logic [LFSR_W-1:0] lfsr_step(input logic [LFSR_W-1:0] state);
     logic [LFSR_W-1:0] next;
-    next = state;
-    for (int step = 0; step < DRAW_W; step++) begin
-      next = {next[LFSR_W-2:0], next[31] ^ next[21] ^ next[1] ^ next[0]};
+    for (int row = 0; row < LFSR_W; row++) begin
+      next[row] = ^(state & LFSR_STEP[row]);
     end
     return next;
   endfunction
