@@ -295,47 +295,63 @@ and fixed.
        checks every released row against the one last written.
      - ``make synth_units`` (figures in the README), ``sched_queue``
        (``make formal``), ``unit_sched``, ``unit_sched_pick``
+   * - The scheduler alone, before the synthesis tool's repair and after the
+       cut above: paths from the generator's second stage into the write
+       data of the generation-state RAM missed by 570.1 ps, because the 16
+       steps of the length generator were built as a chain of three-input
+       XORs.
+     - Low
+     - Each bit of the 16 steps is one XOR tree over a constant mask of the
+       state before them, computed at elaboration.
+     - ``unit_sched`` (random and mixed lengths against the model's own
+       generator), ``top_mix_traffic.1``, ``make synth_units``
+   * - The stop keys of timed stop (256 x 48 bits) sat in flip-flops behind
+       a 256-way multiplexer, although only the head's stream reads them,
+       because the stop is decided in the cycle a head appears.
+     - Low
+     - The stop keys are in RAM, read a cycle ahead. The launch queue names
+       the stream that becomes the head if the head leaves (this cycle's
+       insert if it goes before the second entry, otherwise the second
+       entry), and that stream's key is read. The head's key is then held in
+       a register while it stays the head, and a key written in the cycle of
+       its read is forwarded. A head whose key was not read ahead, such as
+       one that moves up when killed entries leave the top, waits one cycle
+       for it, and only when its stream has a stop key taken. An assertion
+       compares the key used with the one last written.
+     - ``unit_sched`` (timed stop), ``top_sched_timed_start.1``, ``make
+       synth_units`` (figures in the README)
    * - Per-stream values kept in flip-flops behind 256-way multiplexers,
        where a cycle reads them for one or two streams only.
      - Low
      - The configuration cache, the generation state, the committed state,
-       the pending-frame data and the absolute-time next keys are in RAM.
-       What stays in flip-flops is what a cycle compares or writes for every
-       stream: the next and last released keys (the release's floor), the
-       free and queued slot counts (the pick and the release), the running,
-       stale, done, fresh, parked and placed bits (commands and commits of
-       every stream), the live-bank table of the generation state and the
-       refill slots. The stop keys of timed stop (256 x 48 bits) are read for
-       the head's stream only and are not moved yet, because the head's
-       stream would have to be known a cycle earlier and the next head comes
-       out of the release decision (see the README's known issues).
+       the pending-frame data, the stop keys and the absolute-time next keys
+       are in RAM. What stays in flip-flops is what a cycle compares or
+       writes for every stream:
+
+       - the next key and the last released key (256 x 48 bits each), which
+         the release compares with the head for every stream with nothing
+         queued, and which a start of every stream writes together;
+       - the free and queued slot counts (256 x 2 bits each), which the pick
+         and the release look at for every stream;
+       - the running, stale, startable, done, fresh, parked, placed and
+         released bits and the stop-key-taken and retake bits, which a
+         commit, a SET or STEP, or a start or stop of every stream sets or
+         clears together;
+       - the start flags captured at a commit (startable, absolute, timed),
+         taken for every stream in one cycle;
+       - the streams that held the head in the last cycle, set by the
+         release for every stream;
+       - the absolute-time kind, key state and flags (16 bits a stream) and
+         the flags that clear a skip count or mark the skipped key, which the
+         operation pick looks at for every stream.
+
+       Two small tables stay in flip-flops although no cycle compares them
+       across all streams. The live-bank table of the generation state (256
+       x 2 bits) has a lookup for each of the four pick sources and two
+       writes in a cycle, which no RAM of the PDK offers, and the pick's four
+       refill slots hold stream numbers. The sorted launch queue keeps its
+       structure.
      - ``make synth_units``
-
-Scheduler state kept in flip-flops
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The scheduler keeps a per-stream value in RAM where a cycle reads it for one
-or two streams. This holds for the configuration cache, the generation state
-(three one-port banks), the committed state and the pending-frame data of the
-launch queue. The following stay in flip-flops, because a cycle reads or
-writes them for every stream:
-
-- The next key and the last released key (256 x 48 bits each). In every cycle
-  the release compares the floor key of each stream with nothing queued
-  against the head, and a start of every stream writes all of them at once.
-- The free and queued slot counts, which the pick and the release look at for
-  every stream in each cycle.
-- The running, stale, done, fresh, parked and placed bits, which a commit, a
-  start or a stop of every stream sets or clears together.
-- The live-bank table of the generation state (256 x 2 bits), with one read
-  and two writes in a cycle.
-- The pick's four refill slots.
-
-The absolute-time key engine keeps its next keys in RAM (see the row above).
-The sorted launch queue keeps its structure. The stop keys of timed start and
-stop (256 x 48 bits) are read for the head's stream only but are still held
-in flip-flops, in the timed start and stop unit, because the stop is decided
-in the cycle a head appears.
 
 Header modifiers and IPv4 correction
 ------------------------------------
