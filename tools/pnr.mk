@@ -49,7 +49,7 @@ pnr_equiv = rm -rf $(2)/equiv && mkdir -p $(2)/equiv/in && \
   gatesyn ref --top $(1) -D VT_ASAP7_MACROS $(addprefix -D ,$(call pnr_defines,$(1))) -o $(2)/equiv/in/ref.v --findings $(2)/equiv/in/findings.txt \
     $(foreach lib,$(PNR_EQUIV_LIBS),--lib $(lib)) $(call synth_unit_files,$(1)) > $(2)/equiv/ref.log 2>&1 && \
   cp -r $(2)/syn/stages $(2)/equiv/in/stages && \
-  EQUIV_RESETS="$(PNR_EQUIV_RESETS_$(1))" EQUIV_GOLDEN_X="$(PNR_EQUIV_X_$(1))" tools/pnr_equiv_job $(1) $(PNR_EQUIV_LIBS) > $(2)/equiv/job.yaml && \
+  EQUIV_RESETS="$(PNR_EQUIV_RESETS_$(1))" EQUIV_GOLDEN_X="$(PNR_EQUIV_X_$(1))" EQUIV_THREADS=$(PNR_CORES) tools/pnr_equiv_job $(1) $(PNR_EQUIV_LIBS) > $(2)/equiv/job.yaml && \
   ( cd $$(realpath $(2)/equiv) && eqcheck --config job.yaml > check.log 2>&1 ); \
   echo $$? > $(2)/equiv/status
 
