@@ -24,10 +24,37 @@ set output_delay_min -10
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-set_input_delay -max $input_delay_max -clock core_clk $data_inputs
-set_input_delay -min $input_delay_min -clock core_clk $data_inputs
-set_output_delay -max $output_delay_max -clock core_clk $data_outputs
-set_output_delay -min $output_delay_min -clock core_clk $data_outputs
+# CLOCK TREE AT THE PORTS
+# The neighbours' registers sit on the same clock tree as the unit's own, so
+# the port delays are measured from the clock's arrival at one of the unit's
+# flip-flops (the first by name). Before the clock tree that arrival is the
+# ideal zero; after it, every port moves with the tree's insertion delay at
+# each corner, and an input's minimum delay no longer falls short of the
+# clock latency of the registers it reaches. A virtual clock would not do:
+# its latency is dropped once the clocks are propagated, and one latency
+# figure can't fit both corners. Where no flip-flop is found (as in synthesis,
+# whose clock is ideal), the ports keep the plain clock edge.
+set port_reference {}
+if {[catch {
+  set flop_clock_pins {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      lappend flop_clock_pins [list [get_full_name $pin] $pin]
+    }
+  }
+  if {[llength $flop_clock_pins] > 0} {
+    set first_flop [lindex [lsort -index 0 $flop_clock_pins] 0]
+    set port_reference [list -reference_pin [lindex $first_flop 1]]
+  }
+} message]} {
+  puts "port delays taken from the clock edge: $message"
+  set port_reference {}
+}
+
+set_input_delay -max $input_delay_max -clock core_clk {*}$port_reference $data_inputs
+set_input_delay -min $input_delay_min -clock core_clk {*}$port_reference $data_inputs
+set_output_delay -max $output_delay_max -clock core_clk {*}$port_reference $data_outputs
+set_output_delay -min $output_delay_min -clock core_clk {*}$port_reference $data_outputs
 
 # PORT LOADS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
