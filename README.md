@@ -173,45 +173,49 @@ normal result of a path that meets it.
 `make pnr` lays the engine out unit by unit at 2.56 ns from `syn/config.mk`
 and `syn/vt_engine.sdc`, at the slow (WC) and fast (BC) corners with minimum
 and maximum delays on every port, then proves each routed netlist equal to
-its unit's RTL. The sizes of a reduced build are in `syn/sizes.mk`. Every
-unit below was laid out at full size. The layout does not pass yet.
+its unit's RTL. The sizes of a reduced build are in `syn/sizes.mk`. vt_sched
+is laid out at 32 streams (`VT_TX_STREAMS=32`, `VT_TX_SID_W=5`: a launch
+queue of 64 entries and RAMs of 32 and 64 rows), and every other unit at
+full size. Fewer than 32 streams do not build, because the SET and STEP walk
+and the absolute-time pick work in groups of 16 streams. vt_fbld is laid out
+at full size, because a build with fewer streams is larger (its modifier
+state leaves its RAM).
 
-| Unit | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|
-| vt_tod | 17,884 | 0 | 436.1 | 37.1 | 1,516.6 | 8.0 | 0 | 0 | proved |
-| vt_regs | 47,011 | 128 | 63.1 | 13.5 | 825.4 | 16.6 | 0 | 0 | proved |
-| vt_pstat | 22,620 | 0 | 892.0 | 53.9 | 1,503.9 | 15.6 | 0 | 0 | proved |
-| vt_rx_dec | 46,019 | 0 | 1,069.2 | 37.2 | 1,669.0 | 7.0 | 0 | 0 | proved |
-| vt_sig_ins | 6,576 | 0 | 1,214.5 | 20.3 | 1,428.4 | 12.2 | 0 | 0 | proved |
-| vt_tx_enc | 91,983 | 6 | 560.0 | 37.3 | 1,225.0 | 0.7 | 0 | 0 | proved |
-| vt_seq_an | 83,326 | 176 | 165.3 | 36.8 | 1,118.7 | 6.7 | 0 | 0 | proved |
-| vt_cap | 77,985 | 65 | 275.3 | 36.9 | 1,229.0 | 12.7 | 0 | 0 | proved |
-| vt_lat | 130,290 | 80 | 325.0 | 33.7 | 1,269.0 | 9.0 | 0 | 0 | proved |
-| vt_fbld | 119,860 | 24 | -60.4 | -350.7 | 1,041.8 | -250.1 | 0 | 0 | proved |
+A unit's neighbours hang on the same clock tree as its own registers, so the
+port delays are measured from the clock's arrival at one of the unit's own
+flip-flops rather than from the clock port. Before the clock tree that
+arrival is ideal, and after it every port moves with the tree's insertion
+delay at each corner. In the routed vt_fbld of `make pnr`, read with the
+timer, the reference flip-flop's clock arrives 666 ps after the clock port
+at WC and 411 ps at BC, while the unit's clock pins span 409 to 771 ps at WC
+and 261 to 455 ps at BC, so no single latency figure would fit both
+corners.
 
-Slacks are in ps, cells are counted after layout, and every figure is from
-`make pnr`. The rows of vt_cap, vt_lat and vt_fbld are from this release,
-with the hold repair's margin of 10 ps; the others are from the last release
-and were not run again. vt_lat was laid out with the first of this release's
-two changes to its record input (a register at the input); the second, which
-moves the borrow select a stage later, was synthesized (`make synth_units`)
-but not laid out. vt_cap's equivalence proof now takes the reference's
-unknown values as don't-care, because its 28-entry queues read past their
-end only as x. vt_fbld is laid out at full size, because a build with fewer
-streams is larger (its modifier state leaves its RAM). It misses hold on
-about 12,600 paths from its input ports at both corners and setup by 60.4 ps
-at WC on a 70-cell path from the table response, 29 cells of which are hold
-buffers (one attempt): the clock tree delay of 550 to 862 ps is not in the
-input ports' minimum delays, and the hold repair stopped at its buffer
-limit. vt_sched at 32 streams (`VT_TX_STREAMS=32`, `VT_TX_SID_W=5`: a launch
-queue of 64 entries and RAMs of 32 and 64 rows) is 192,826 cells after
-synthesis. Its run was stopped at global route, with the same hold miss on
-input ports after the clock tree (-481.3 ps at WC, 2,047 paths) and setup
-+43.4 ps at WC. Fewer than 32 streams do not build, because the SET and STEP
-walk and the absolute-time pick work in groups of 16 streams. The whole
-engine, synthesized at medium effort, ran `top_loopback.1` as a netlist from
-unknown values with every control output known from the end of the first
-reset (`make pnr PNR_STEPS=gate`, last release).
+| Unit | Cells | Macros | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|
+| vt_tod | 16,691 | 0 | 2,369.1 | 449.6 | 38.4 | 1,520.7 | 12.0 | 0 | 0 | proved |
+| vt_regs | 47,011 | 128 | not taken | 63.1 | 13.5 | 825.4 | 16.6 | 0 | 0 | proved |
+| vt_pstat | 22,620 | 0 | not taken | 892.0 | 53.9 | 1,503.9 | 15.6 | 0 | 0 | proved |
+| vt_rx_dec | 46,019 | 0 | not taken | 1,069.2 | 37.2 | 1,669.0 | 7.0 | 0 | 0 | proved |
+| vt_sig_ins | 5,137 | 0 | 627.0 | 1,150.7 | 41.2 | 1,421.4 | 29.8 | 0 | 0 | proved |
+| vt_tx_enc | 91,983 | 6 | not taken | 560.0 | 37.3 | 1,225.0 | 0.7 | 0 | 0 | proved |
+| vt_seq_an | 83,326 | 176 | not taken | 165.3 | 36.8 | 1,118.7 | 6.7 | 0 | 0 | proved |
+| vt_cap | 64,156 | 65 | 35,761.7 | 876.7 | 14.3 | 1,454.9 | 12.0 | 0 | 0 | proved |
+| vt_lat | 105,569 | 80 | 237,798.0 | 612.7 | 14.8 | 1,500.4 | 6.9 | 0 | 0 | proved |
+| vt_fbld | 86,767 | 24 | 69,277.5 | 358.5 | 11.8 | 1,201.3 | 11.2 | 0 | 0 | proved |
+| vt_sched | 224,573 | 107 | 38,904.2 | 221.2 | 22.4 | 1,131.3 | 11.4 | 0 | 0 | proved |
+
+Slacks are in ps, cells are counted after layout, the area is that of the
+cells and macros, and every figure is from `make pnr`. The rows of vt_regs, vt_pstat, vt_rx_dec, vt_tx_enc and vt_seq_an are from the last release, laid out before the port delays carried the clock tree and not run again, and that run took no area.
+Before the port delays carried the clock tree, vt_fbld missed hold on about
+12,600 paths from its input ports (-350.7 ps at WC, -250.1 ps at BC) and
+setup by 60.4 ps at WC, with 33,000 more cells, most of them hold buffers,
+and vt_sched stopped at global route with the same miss. vt_cap's
+equivalence proof takes the reference's unknown values as don't-care,
+because its 28-entry queues read past their end only as x. The whole engine,
+synthesized at medium effort, ran `top_loopback.1` as a netlist from unknown
+values with every control output known from the end of the first reset
+(`make pnr PNR_STEPS=gate`, last release, not run again).
 
 ## Known issues
 
