@@ -25,15 +25,14 @@ set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
 # CLOCK TREE AT THE PORTS
-# The neighbours' registers sit on the same clock tree as the unit's own, so
-# the port delays are measured from the clock's arrival at one of the unit's
-# flip-flops (the first by name). Before the clock tree that arrival is the
-# ideal zero; after it, every port moves with the tree's insertion delay at
-# each corner, and an input's minimum delay no longer falls short of the
-# clock latency of the registers it reaches. A virtual clock would not do:
-# its latency is dropped once the clocks are propagated, and one latency
-# figure can't fit both corners. Where no flip-flop is found (as in synthesis,
-# whose clock is ideal), the ports keep the plain clock edge.
+# The neighbours' registers hang on the same clock tree as the unit's own, so
+# the port delays are taken from the clock at the unit's first flip-flop by
+# name. After the clock tree every port then carries the tree's insertion
+# delay at each corner, and an input's minimum delay covers the clock latency
+# of the registers it reaches. A virtual clock would not do, because its
+# latency is dropped once the clocks are propagated and one figure can't fit
+# both corners. Synthesis finds no flip-flop here and keeps the plain clock
+# edge, which is the same under its ideal clock.
 set port_reference {}
 if {[catch {
   set flop_clock_pins {}
