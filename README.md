@@ -194,23 +194,26 @@ corners.
 | Unit | Cells | Macros | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
 | vt_tod | 16,691 | 0 | 2,369.1 | 449.6 | 38.4 | 1,520.7 | 12.0 | 0 | 0 | proved |
-| vt_regs | 47,011 | 128 | not taken | 63.1 | 13.5 | 825.4 | 16.6 | 0 | 0 | proved |
-| vt_pstat | 22,620 | 0 | not taken | 892.0 | 53.9 | 1,503.9 | 15.6 | 0 | 0 | proved |
-| vt_rx_dec | 46,019 | 0 | not taken | 1,069.2 | 37.2 | 1,669.0 | 7.0 | 0 | 0 | proved |
+| vt_regs | 45,369 | 128 | 49,935.1 | 718.8 | 40.0 | 1,143.1 | 13.9 | 0 | 0 | proved |
+| vt_pstat | 22,091 | 0 | 3,365.5 | 860.3 | 40.7 | 1,466.3 | 16.2 | 0 | 0 | proved |
+| vt_rx_dec | 41,140 | 0 | 6,133.8 | 1,255.0 | 22.9 | 1,655.5 | 11.7 | 0 | 0 | proved |
 | vt_sig_ins | 5,137 | 0 | 627.0 | 1,150.7 | 41.2 | 1,421.4 | 29.8 | 0 | 0 | proved |
-| vt_tx_enc | 91,983 | 6 | not taken | 560.0 | 37.3 | 1,225.0 | 0.7 | 0 | 0 | proved |
-| vt_seq_an | 83,326 | 176 | not taken | 165.3 | 36.8 | 1,118.7 | 6.7 | 0 | 0 | proved |
+| vt_tx_enc | 79,553 | 6 | 28,052.7 | 609.8 | 38.0 | 1,334.8 | 3.9 | 0 | 0 | proved |
+| vt_seq_an | 63,789 | 176 | 70,284.1 | 767.0 | 24.5 | 1,436.8 | 9.8 | 0 | 0 | proved |
 | vt_cap | 64,156 | 65 | 35,761.7 | 876.7 | 14.3 | 1,454.9 | 12.0 | 0 | 0 | proved |
 | vt_lat | 105,569 | 80 | 237,798.0 | 612.7 | 14.8 | 1,500.4 | 6.9 | 0 | 0 | proved |
 | vt_fbld | 86,767 | 24 | 69,277.5 | 358.5 | 11.8 | 1,201.3 | 11.2 | 0 | 0 | proved |
 | vt_sched | 224,573 | 107 | 38,904.2 | 221.2 | 22.4 | 1,131.3 | 11.4 | 0 | 0 | proved |
 
-Slacks are in ps, cells are counted after layout, the area is that of the
-cells and macros, and every figure is from `make pnr`. The rows of vt_regs, vt_pstat, vt_rx_dec, vt_tx_enc and vt_seq_an are from the last release, laid out before the port delays carried the clock tree and not run again, and that run took no area.
-Before the port delays carried the clock tree, vt_fbld missed hold on about
-12,600 paths from its input ports (-350.7 ps at WC, -250.1 ps at BC) and
-setup by 60.4 ps at WC, with 33,000 more cells, most of them hold buffers,
-and vt_sched stopped at global route with the same miss. vt_cap's
+Slacks are in ps, cells are counted after layout and the area is that of
+the cells and macros. Every figure is from `make pnr` on this release's
+tree, and every unit passes. Before the port delays carried the clock tree,
+vt_fbld missed hold on about 12,600 paths from its input ports (-350.7 ps at
+WC, -250.1 ps at BC) and setup by 60.4 ps at WC, with 33,000 more cells,
+most of them hold buffers, and vt_sched stopped at global route with the
+same miss.
+
+vt_cap's
 equivalence proof takes the reference's unknown values as don't-care,
 because its 28-entry queues read past their end only as x. The whole engine,
 synthesized at medium effort, ran `top_loopback.1` as a netlist from unknown
@@ -286,13 +289,11 @@ values with every control output known from the end of the first reset
   candidate and is not seen as late; only the frames' order shows it. A
   commit that lands at the release of a stream it changes is tested for one
   stream at a time, not in dense mixed traffic.
-- The layout does not pass (`make pnr`): vt_fbld misses hold on its input
-  ports at both corners (-350.7 ps WC, -250.1 ps BC) and setup by 60.4 ps at
-  WC, and vt_sched at 32 streams shows the same input hold miss after the
-  clock tree and was not routed. The port constraints leave out the clock
-  tree delay that the neighbouring units' registers also see; giving the
-  ports that latency changes every unit's row and was not tried (see the
-  layout section).
+- The gate-level run of `make pnr` (`PNR_STEPS=gate`) is from the last
+  release and was not run on this tree. The port delays of the layout follow
+  one flip-flop's clock, so a unit's ports carry that flip-flop's place in
+  its tree (in vt_fbld its rising clock arrives 74 ps before the latest at
+  WC).
 - The write order of stream commands and commits is shown to be reached
   only in the scheduler's unit test: its `order_race` case (a start queued
   behind a start of every stream while a commit flips the stream's ENABLE)
