@@ -10,7 +10,14 @@ include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
 
-UNIT_DIRS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/*.f)))))
+# Unit testbenches have a folder each. A selection runs cases of another
+# unit's testbench with its plusargs and shares that testbench's build.
+UNIT_BENCHES := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/*.f)))))
+UNIT_SELECT := dv/unit/selections.list
+UNIT_SELECTIONS := $(shell test -f $(UNIT_SELECT) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1 ":" $$2}' $(UNIT_SELECT))
+UNIT_NAMES := $(UNIT_BENCHES) $(foreach pair,$(UNIT_SELECTIONS),$(firstword $(subst :, ,$(pair))))
+unit_bench = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(UNIT_SELECTIONS))),$(1))
+unit_args = $$(awk -v n=$(1) '$$1 == n {for (i = 3; i <= NF; i++) printf "%s ", $$i}' $(UNIT_SELECT))
 TOP_LIST := dv/tests/tests.list
 TOP_TESTS := $(shell test -f $(TOP_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "." $$2}' $(TOP_LIST))
 KNOWN_FAIL := $(shell test -f dv/tests/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/tests/known_failures.list)
@@ -18,7 +25,7 @@ TOP_C := $(wildcard dv/tb/*.c)
 
 # Unit testbenches whose faults can depend on the seed also run on seeds 2 and 3.
 UNIT_SEEDS := abs_search sched sched_pick tod tx_enc
-UNIT_RUNS := $(addprefix unit_,$(UNIT_DIRS)) $(foreach unit,$(UNIT_SEEDS),unit_$(unit).2 unit_$(unit).3)
+UNIT_RUNS := $(addprefix unit_,$(UNIT_NAMES)) $(foreach unit,$(UNIT_SEEDS),unit_$(unit).2 unit_$(unit).3)
 
 PCAP_TEST := all_streams.1 fbld_streams.1 fbld_streams.2 sched_mixed.1 sched_mixed.2 \
   mix_traffic.1 mix_traffic.2 mix_traffic.3 mix_traffic.4 mix_traffic.5 mix_traffic.6
@@ -95,10 +102,10 @@ tests_run: $(RESULTS)
 $(BUILD)/results/unit_%:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs $(BUILD)/run/unit_$*
 	@echo "run unit_$*"
-	@name=$(basename $*); seed=$(or $(patsubst .%,%,$(suffix $*)),1); \
+	@bench=$(call unit_bench,$(basename $*)); seed=$(or $(patsubst .%,%,$(suffix $*)),1); \
 	  dv/bin/run_test $@ $(BUILD)/logs/unit_$*.log \
-	    $(SIM) -f dv/unit/$$name/$$name.f $$(ls dv/unit/$$name/*.c 2> /dev/null) $(SIM_DPI_LIBS) \
-	    $(SIM_TOP) tb_$$name $(SIM_SEED) $$seed +OUTDIR=$(BUILD)/run/unit_$*
+	    $(SIM) -f dv/unit/$$bench/$$bench.f $$(ls dv/unit/$$bench/*.c 2> /dev/null) $(SIM_DPI_LIBS) \
+	    $(SIM_TOP) tb_$$bench $(SIM_SEED) $$seed +OUTDIR=$(BUILD)/run/unit_$* $(call unit_args,$(basename $*))
 
 $(BUILD)/results/top_%:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs $(BUILD)/run/top_$*
@@ -137,10 +144,13 @@ COV := $(BUILD)/coverage
 COV_LIST := dv/coverage/tests.list
 COV_EXCLUDE := dv/coverage/exclusions.txt
 COV_KNOWN_FAIL := $(shell test -f dv/coverage/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/coverage/known_failures.list)
+COV_UNIT_LIST := dv/coverage/units.list
 COV_TOP_TESTS := $(shell test -f $(COV_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "." $$2}' $(COV_LIST))
+COV_UNITS := $(shell test -f $(COV_UNIT_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' $(COV_UNIT_LIST))
+COV_BENCHES := $(sort $(foreach unit,$(COV_UNITS),$(call unit_bench,$(unit))))
 COV_RTL := $(shell find rtl -type f)
 COV_RESULTS := $(addprefix $(COV)/results/,$(shell dv/bin/longest_first $(RUN_SECONDS) \
-  $(addprefix unit_,$(UNIT_DIRS)) $(addprefix top_,$(COV_TOP_TESTS))))
+  $(addprefix unit_,$(COV_UNITS)) $(addprefix top_,$(COV_TOP_TESTS))))
 # The C++ of the per-cycle code is compiled at -O1. The code that runs once at
 # start (constructors, coverage set-up, the first settle) is left unoptimized,
 # because in the top-level build it is large and its -O1 compile took minutes.
@@ -167,7 +177,7 @@ coverage_run: $(COV_RESULTS)
 # Every coverage testbench, built ahead of the runs by make all.
 coverage_build:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(COV)/top/Vtb_top \
-	  $(addprefix $(COV)/unit_,$(addsuffix /Vtb,$(UNIT_DIRS)))
+	  $(addprefix $(COV)/unit_,$(addsuffix /Vtb,$(COV_BENCHES)))
 
 $(COV)/top/Vtb_top: $(COV_RTL) $(wildcard dv/tb/*)
 	@mkdir -p $(COV)/top
@@ -181,11 +191,12 @@ $(COV)/unit_%/Vtb: $(COV_RTL) $(wildcard dv/unit/*/*)
 	@$(VERILATOR_COV) -j $(COV_UNIT_BUILD_JOBS) --top-module tb_$* -Mdir $(COV)/unit_$* -o Vtb \
 	  -f dv/unit/$*/$*.f $(wildcard dv/unit/$*/*.c) > $(COV)/unit_$*/build.log 2>&1 || { tail -40 $(COV)/unit_$*/build.log; exit 1; }
 
-$(COV)/results/unit_%: $(COV)/unit_%/Vtb
+.SECONDEXPANSION:
+$(COV)/results/unit_%: $(COV)/unit_$$(call unit_bench,$$*)/Vtb
 	@mkdir -p $(COV)/results $(COV)/logs $(COV)/dat $(COV)/run/unit_$*
 	@echo "run coverage unit_$*"
-	@dv/bin/run_test $@ $(COV)/logs/unit_$*.log $(COV)/unit_$*/Vtb +verilator+seed+1 \
-	  +verilator+coverage+file+$(COV)/dat/unit_$*.dat +OUTDIR=$(COV)/run/unit_$*
+	@dv/bin/run_test $@ $(COV)/logs/unit_$*.log $< +verilator+seed+1 \
+	  +verilator+coverage+file+$(COV)/dat/unit_$*.dat +OUTDIR=$(COV)/run/unit_$* $(call unit_args,$*)
 
 $(COV)/results/top_%: $(COV)/top/Vtb_top
 	@mkdir -p $(COV)/results $(COV)/logs $(COV)/dat $(COV)/run/top_$*

@@ -1,8 +1,5 @@
 // Unit testbench of the stream scheduler against a model of the key sequence.
-module tb_sched #(
-    parameter string   TEST          = "all",  // test when no +test= is given
-    parameter longint  WRAP_START_KEY = 84     // stream 0's start key in the wrap test
-);
+module tb_sched;
   import vt_pkg::*;
 
   // The model computes in 64-bit integers and masks to the field widths.
@@ -925,7 +922,8 @@ module tb_sched #(
   int unsigned     first_desc;
   real             interval;
   longint unsigned frames_before;
-  string           test_name;
+  string           test_name;  // +test=, all by default
+  longint unsigned wrap_start_key;  // +wrap_start_key=, stream 0's start key in the wrap test
 
   task automatic clear_cfg();
     for (int s = 0; s < STREAMS; s++) shadow_cfg[s] = idle_cfg();
@@ -1283,7 +1281,7 @@ module tb_sched #(
     frames_before   = sb.frames;
     sb.check_margin = 1;
     sb.min_margin   = 64'hFFFF_FFFF;
-    send_cmd(SCMD_START, 0, 0, WRAP_START_KEY);
+    send_cmd(SCMD_START, 0, 0, wrap_start_key);
     send_cmd(SCMD_START, 0, 7, (stime + 64'd120_000) & KEY_MASK);
     send_cmd(SCMD_START, 0, 200, (stime - 1000) & KEY_MASK);
     wait_cycles(9000);
@@ -2192,7 +2190,8 @@ module tb_sched #(
   initial begin
     sb = new();
     trace = $test$plusargs("trace");
-    if (!$value$plusargs("test=%s", test_name)) test_name = TEST;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("wrap_start_key=%d", wrap_start_key)) wrap_start_key = 84;
     cycle = 0;
     stime_count = 0;
     ready_percent = 100;

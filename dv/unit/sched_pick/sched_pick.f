@@ -1,2 +1,0 @@
--f dv/unit/sched/sched.f
-dv/unit/sched_pick/tb_sched_pick.sv

@@ -1,2 +1,0 @@
--f dv/unit/sched/sched.f
-dv/unit/sched_reload/tb_sched_reload.sv
