@@ -38,33 +38,33 @@ RUN_SECONDS := dv/tests/run_seconds.list
 RUNS := $(UNIT_RUNS) $(addprefix top_,$(TOP_TESTS)) $(addprefix pcap_,$(PCAP_TEST)) templates
 RESULTS := $(addprefix $(BUILD)/results/,$(shell dv/bin/longest_first $(RUN_SECONDS) $(RUNS)))
 
-CHECKS := lint elab test coverage formal mutants
+CHECKS := lint elab coverage_build formal mutants test coverage
 TIMES := $(BUILD)/times.txt
-SIDE_JOBS := $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
+# Jobs of a check's own make, or none where it shares the slots of make all.
+# Scripts that run their tasks side by side take one slot there.
+SHARED := $(filter --jobserver%,$(MAKEFLAGS))
+PAR = $(if $(SHARED),,-j$(JOBS))
+CHECK_JOBS = $(if $(SHARED),1,$(JOBS))
 
-.PHONY: all clean tests_run synth synth_units pnr coverage_run coverage_build run_seconds \
-  $(CHECKS) $(CHECKS:%=%_check)
+.PHONY: all clean tests_run synth synth_units pnr coverage_run run_seconds \
+  $(CHECKS) $(CHECKS:%=%_check) $(CHECKS:%=all_%)
 
-# Every check runs even when an earlier one fails, and the table of their
-# wall and CPU seconds closes the run. The coverage builds run beside the
-# tests, and the proofs and mutation runs beside the coverage runs, each side
-# job on half the jobs, so that no check's long tail leaves cores idle.
+# Every check runs even when another fails, and the table of their wall and
+# CPU seconds closes the run. All checks share make's JOBS slots: each holds
+# one, and the test runs and the coverage builds and runs take the slots that
+# are free, so no core idles while work waits and no two jobs share a core.
+# Checks start in the order of CHECKS, so the proofs and mutation rows start
+# early enough not to end last.
 all:
 	@rm -f $(TIMES)
 	@mkdir -p $(BUILD)
-	@status=0; \
-	  $(MAKE) --no-print-directory lint || status=1; \
-	  $(MAKE) --no-print-directory elab || status=1; \
-	  dv/bin/timed $(TIMES) coverage_build $(MAKE) --no-print-directory JOBS=$(SIDE_JOBS) \
-	    coverage_build > $(BUILD)/coverage_build.log 2>&1 & build=$$!; \
-	  $(MAKE) --no-print-directory test || status=1; \
-	  wait $$build; cat $(BUILD)/coverage_build.log; \
-	  $(MAKE) --no-print-directory JOBS=$(SIDE_JOBS) formal > $(BUILD)/formal.log 2>&1 & formal=$$!; \
-	  $(MAKE) --no-print-directory JOBS=$(SIDE_JOBS) mutants > $(BUILD)/mutants.log 2>&1 & mutants=$$!; \
-	  $(MAKE) --no-print-directory coverage || status=1; \
-	  wait $$formal || status=1; cat $(BUILD)/formal.log; \
-	  wait $$mutants || status=1; cat $(BUILD)/mutants.log; \
-	  dv/bin/time_table $(TIMES) $(NPROC) $(JOBS); exit $$status
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=recurse $(CHECKS:%=all_%); \
+	  dv/bin/time_table $(TIMES) $(NPROC) $(JOBS) $(CHECKS)
+
+$(CHECKS:%=all_%): all_%:
+	-@dv/bin/timed $(TIMES) $* $(MAKE) --no-print-directory $*_check
+
+all_coverage: all_coverage_build
 
 $(CHECKS):
 	@dv/bin/timed $(TIMES) $@ $(MAKE) --no-print-directory $@_check
@@ -93,7 +93,7 @@ elab_check:
 # TESTS
 test_check:
 	@rm -rf $(BUILD)/results
-	@$(MAKE) --no-print-directory -k -j$(JOBS) tests_run || true
+	@$(MAKE) --no-print-directory -k $(PAR) tests_run || true
 	@dv/bin/summarize $(BUILD)/results "$(KNOWN_FAIL)" $(RESULTS)
 
 tests_run: $(RESULTS)
@@ -134,7 +134,7 @@ $(BUILD)/results/templates:
 # FORMAL
 # SymbiYosys proofs at small sizes from dv/formal, run in parallel.
 formal_check:
-	dv/formal/run_formal $(BUILD)/formal $(JOBS)
+	dv/formal/run_formal $(BUILD)/formal $(CHECK_JOBS)
 
 # COVERAGE
 # Line and branch coverage of rtl/ and the test plan's cover points, from the
@@ -154,20 +154,16 @@ COV_RESULTS := $(addprefix $(COV)/results/,$(shell dv/bin/longest_first $(RUN_SE
 # The C++ of the per-cycle code is compiled at -O1. The code that runs once at
 # start (constructors, coverage set-up, the first settle) is left unoptimized,
 # because in the top-level build it is large and its -O1 compile took minutes.
-VERILATOR_COV := verilator --binary --timing --assert --coverage-line --coverage-user \
-  -O1 --x-assign fast --x-initial fast -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
-  -MAKEFLAGS OPT_FAST=-O1 -LDFLAGS -lz
-
-# The top-level build takes every job, because all its runs wait for it. Unit
-# builds run side by side on one job each, so the C++ compiles stay within the
-# cores and their memory.
-COV_TOP_BUILD_JOBS := $(JOBS)
-COV_UNIT_BUILD_JOBS := 1
+# Verilator writes the C++ and its makefile, and the compile runs as a
+# sub-make, so that its jobs take make's free slots like the runs do.
+VERILATOR_COV := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
+  -O1 --x-assign fast --x-initial fast -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -LDFLAGS -lz
+COV_CXX := OPT_FAST=-O1
 
 # A run is repeated when its testbench is rebuilt or when it did not pass.
 coverage_check:
 	@for result in $(wildcard $(COV)/results/*); do grep -qx pass $$result || rm -f $$result; done
-	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage_run || true
+	@$(MAKE) --no-print-directory -k $(PAR) coverage_run || true
 	@dv/bin/summarize $(COV)/results "$(COV_KNOWN_FAIL)" $(COV_RESULTS); runs=$$?; \
 	  dv/bin/coverage_report $(COV) $(COV_EXCLUDE) $(COV_RESULTS:$(COV)/results/%=$(COV)/dat/%.dat) && \
 	  [ $$runs -eq 0 ] || { echo "coverage: FAILED"; exit 1; }
@@ -175,21 +171,24 @@ coverage_check:
 coverage_run: $(COV_RESULTS)
 
 # Every coverage testbench, built ahead of the runs by make all.
-coverage_build:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(COV)/top/Vtb_top \
+coverage_build_check:
+	@$(MAKE) --no-print-directory -k $(PAR) $(COV)/top/Vtb_top \
 	  $(addprefix $(COV)/unit_,$(addsuffix /Vtb,$(COV_BENCHES)))
 
 $(COV)/top/Vtb_top: $(COV_RTL) $(wildcard dv/tb/*)
 	@mkdir -p $(COV)/top
 	@echo "build coverage top"
-	@$(VERILATOR_COV) -j $(COV_TOP_BUILD_JOBS) --top-module tb_top -Mdir $(COV)/top \
-	  -f dv/tb/tb_top.f $(TOP_C) > $(COV)/top/build.log 2>&1 || { tail -40 $(COV)/top/build.log; exit 1; }
+	@{ $(VERILATOR_COV) --top-module tb_top -Mdir $(COV)/top -f dv/tb/tb_top.f $(TOP_C) && \
+	  $(MAKE) --no-print-directory -C $(COV)/top -f Vtb_top.mk $(COV_CXX); } \
+	  > $(COV)/top/build.log 2>&1 || { tail -40 $(COV)/top/build.log; exit 1; }
 
 $(COV)/unit_%/Vtb: $(COV_RTL) $(wildcard dv/unit/*/*)
 	@mkdir -p $(COV)/unit_$*
 	@echo "build coverage unit_$*"
-	@$(VERILATOR_COV) -j $(COV_UNIT_BUILD_JOBS) --top-module tb_$* -Mdir $(COV)/unit_$* -o Vtb \
-	  -f dv/unit/$*/$*.f $(wildcard dv/unit/$*/*.c) > $(COV)/unit_$*/build.log 2>&1 || { tail -40 $(COV)/unit_$*/build.log; exit 1; }
+	@{ $(VERILATOR_COV) --top-module tb_$* -Mdir $(COV)/unit_$* -o Vtb \
+	  -f dv/unit/$*/$*.f $(wildcard dv/unit/$*/*.c) && \
+	  $(MAKE) --no-print-directory -C $(COV)/unit_$* -f Vtb_$*.mk $(COV_CXX); } \
+	  > $(COV)/unit_$*/build.log 2>&1 || { tail -40 $(COV)/unit_$*/build.log; exit 1; }
 
 .SECONDEXPANSION:
 $(COV)/results/unit_%: $(COV)/unit_$$(call unit_bench,$$*)/Vtb
@@ -222,7 +221,7 @@ mutants_check:
 	dv/mutants/proofs/equiv $(MUTANT_PROOF_ROWS)
 	@mkdir -p $(BUILD)/proofs
 	@dv/mutants/proofs/cut_equiv $(MUTANT_CUT_ROWS) > $(BUILD)/proofs/cut_equiv.log 2>&1 & proof=$$!; \
-	  dv/bin/run_mutants $(MUTANT_TABLE) $(BUILD)/mutants $(JOBS); rows=$$?; \
+	  dv/bin/run_mutants $(MUTANT_TABLE) $(BUILD)/mutants $(CHECK_JOBS); rows=$$?; \
 	  wait $$proof; cut=$$?; cat $(BUILD)/proofs/cut_equiv.log; \
 	  [ $$rows -eq 0 ] && [ $$cut -eq 0 ] || { echo "mutants: FAILED"; exit 1; }
 
