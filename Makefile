@@ -24,8 +24,12 @@ KNOWN_FAIL := $(shell test -f dv/tests/known_failures.list && awk '!/^[[:space:]
 TOP_C := $(wildcard dv/tb/*.c)
 
 # Unit testbenches whose faults can depend on the seed also run on seeds 2 and 3.
-UNIT_SEEDS := abs_search sched sched_pick tod tx_enc
-UNIT_RUNS := $(addprefix unit_,$(UNIT_NAMES)) $(foreach unit,$(UNIT_SEEDS),unit_$(unit).2 unit_$(unit).3)
+# Those of the scheduler take about 1,000 s of CPU on them, so they run in make
+# unit_seeds and not in make test.
+UNIT_SEEDS := abs_search tod tx_enc
+UNIT_SEEDS_APART := sched sched_pick
+seed_runs = $(foreach unit,$(1),unit_$(unit).2 unit_$(unit).3)
+UNIT_RUNS := $(addprefix unit_,$(UNIT_NAMES)) $(call seed_runs,$(UNIT_SEEDS))
 
 PCAP_TEST := all_streams.1 fbld_streams.1 fbld_streams.2 sched_mixed.1 sched_mixed.2 \
   mix_traffic.1 mix_traffic.2 mix_traffic.3 mix_traffic.4 mix_traffic.5 mix_traffic.6
@@ -46,7 +50,7 @@ SHARED := $(filter --jobserver%,$(MAKEFLAGS))
 PAR = $(if $(SHARED),,-j$(JOBS))
 CHECK_JOBS = $(if $(SHARED),1,$(JOBS))
 
-.PHONY: all clean tests_run synth synth_units pnr coverage_run run_seconds \
+.PHONY: all clean tests_run unit_seeds synth synth_units pnr coverage_run run_seconds \
   $(CHECKS) $(CHECKS:%=%_check) $(CHECKS:%=all_%)
 
 # Every check runs even when another fails, and the table of their wall and
@@ -97,6 +101,12 @@ test_check:
 	@dv/bin/summarize $(BUILD)/results "$(KNOWN_FAIL)" $(RESULTS)
 
 tests_run: $(RESULTS)
+
+SEED_RESULTS := $(addprefix $(BUILD)/results/,$(call seed_runs,$(UNIT_SEEDS_APART)))
+unit_seeds:
+	@rm -f $(SEED_RESULTS)
+	@$(MAKE) --no-print-directory -k $(PAR) $(SEED_RESULTS) || true
+	@dv/bin/summarize $(BUILD)/results "$(KNOWN_FAIL)" $(SEED_RESULTS)
 
 # A unit run without a seed in its name runs seed 1.
 $(BUILD)/results/unit_%:
