@@ -249,9 +249,9 @@ synth_units:
 pnr:
 	$(PNR_RUN)
 
-# Refresh the start order from the last make test.
+# Refresh the start order with the figures of the runs in $(BUILD)/results.
 run_seconds:
-	dv/bin/run_seconds $(BUILD)/results > $(RUN_SECONDS)
+	dv/bin/run_seconds $(BUILD)/results $(RUN_SECONDS) > $(RUN_SECONDS).new && mv $(RUN_SECONDS).new $(RUN_SECONDS)
 
 clean:
 	rm -rf $(BUILD)
