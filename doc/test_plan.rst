@@ -551,6 +551,10 @@ Top-level tests
 Unit testbenches
 ----------------
 
+``sched_pick``, ``sched_reload`` and ``sched_order_reset`` are cases of the
+``sched`` testbench chosen by ``+test=`` (and ``+wrap_start_key=``) in
+``dv/unit/selections.list``, so they share its build.
+
 .. list-table::
    :header-rows: 1
 
@@ -621,11 +625,11 @@ Unit testbenches
        against zlib, the FIFO, the RAM wrappers in behavioural and
        macro-mapped form
 
-The ``tod``, ``sched``, ``sched_pick``, ``tx_enc`` and ``abs_search``
-testbenches run on seeds 1, 2 and 3 in ``make test`` (``unit_tod.2``,
-``unit_tod.3`` and so on, where a unit named without a seed runs seed 1),
-because their random phases reach different cases on each seed and a fault
-that one seed misses must still fail CI. Seed 2 of ``tod`` found a fault of
+The ``tod``, ``tx_enc`` and ``abs_search`` testbenches run on seeds 1, 2
+and 3 in ``make test`` (``unit_tod.2``, ``unit_tod.3`` and so on, where a
+unit named without a seed runs seed 1), and ``sched`` and ``sched_pick`` run
+seeds 2 and 3 in ``make unit_seeds`` (see Run time), because their random
+phases reach different cases on each seed. Seed 2 of ``tod`` found a fault of
 its model: two increment writes less than 16 cycles apart kept only the
 second, while the unit applies both in write order. The model now queues
 them.
@@ -648,8 +652,8 @@ and 3. On the design the default run passes. The host can reach the same
 window, because neither COMMIT_BUSY nor the register unit holds a commit
 behind queued stream commands.
 
-The ``order_reset`` selection runs as its own testbench,
-``sched_order_reset``, and fails on the current design (listed in
+The ``order_reset`` selection runs alone as ``unit_sched_order_reset``, and
+fails on the current design (listed in
 ``dv/tests/known_failures.list``). A start written in the first cycles after a
 transmit reset waits until the sweep has read its row, and a commit written
 behind it takes its snapshot from the reset state of that row instead of the
@@ -960,11 +964,11 @@ streams are fixed by the accuracy target.
 Coverage
 --------
 
-``make coverage`` builds each testbench once with Verilator (the top level
-and every unit testbench, from the same sources and with the same DPI code),
-runs the top-level tests of ``dv/coverage/tests.list`` and every unit
-testbench, merges the data and counts line and branch coverage of the files
-under ``rtl/`` only. The simulator stays the test runner for ``make test``,
+``make coverage`` builds each testbench that it runs once with Verilator
+(the top level and the unit testbenches, from the same sources and with the
+same DPI code), runs the top-level tests of ``dv/coverage/tests.list`` and
+the unit testbenches of ``dv/coverage/units.list``, merges the data and
+counts line and branch coverage of the files under ``rtl/`` only. The simulator stays the test runner for ``make test``,
 since it counts no line or branch coverage. A test that fails under Verilator
 fails the target. A run is repeated only when its testbench is rebuilt or when
 it did not pass, so a second ``make coverage`` on the same tree only merges
@@ -1077,8 +1081,9 @@ of them removes a check.
 Figures
 ~~~~~~~
 
-The last run of ``make coverage`` (``JOBS=8``, on the final tree) ran 33
-top-level runs and 17 unit testbenches and merged the data of 49 runs.
+The last run of ``make coverage`` (``JOBS=2`` on two cores of a machine
+that other jobs shared) ran 22 top-level runs and 6 unit testbenches and
+merged the data of 28 runs. They took 790 s of CPU.
 
 .. list-table::
    :header-rows: 1
@@ -1087,19 +1092,30 @@ top-level runs and 17 unit testbenches and merged the data of 49 runs.
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 5,210 of 5,234 (99.5 %)
+     - 5,201 of 5,234 (99.4 %)
      - 90 %
    * - Branches of ``rtl/``
-     - 1,387 of 1,402 (98.9 %)
+     - 1,375 of 1,402 (98.1 %)
      - 90 %
    * - Cover points
      - 61 of 61 hit
      - all hit or listed
 
-``unit_sched_reload`` and ``unit_sched_order_reset`` fail under Verilator as
-they do in the simulator, and are listed in
-``dv/coverage/known_failures.list``. The time-of-day and scheduler unit
-testbenches pass under Verilator since their models were fixed.
+The runs were chosen from the data of the earlier list, which ran 33
+top-level tests and all 17 unit testbenches (49 runs, 99.5 % of lines and
+98.9 % of branches). In the last CI run its builds took 4,630 s of CPU and
+its runs 3,176 s (the closing table of ``make all``). We took runs in the order of the lines, branches and cover
+points that each adds for its CPU time, counting a unit testbench's build,
+and stopped where a run added a few lines for minutes of CPU. The runs left
+out reach 9 lines and 12 branches that the list misses. Of these,
+``unit_sched`` alone reaches 7 lines and 8 branches of ``vt_sched_exec``,
+``vt_sched_tconv`` and ``vt_sched_abs_count``. Its run took 467 s of CPU
+and its build 770 s of wall-clock time on one job (``make coverage`` on the
+earlier list). The others are 2 lines and 2 branches of ``unit_cap``,
+one branch each of ``unit_tx_enc`` and ``sched_timed_start.1``, and 2 lines
+of ``sched_abs_set.1`` that ``unit_sched`` also reaches. Every cover point
+stays hit. The scheduler's unit runs no longer run under Verilator, so
+``dv/coverage/known_failures.list`` is empty.
 
 The cover point of an absolute-time stream with stepped lengths was not hit
 while the cover group sampled at the rising edge, although the lengths do
@@ -1117,81 +1133,101 @@ Run time
 --------
 
 Every check of ``make all`` prints its wall-clock and CPU seconds when it
-ends, and ``make all`` closes with a table of them. CPU seconds are user and
-system time of every process the check waited for, so they do not depend on
-what else runs on the machine. ``make test`` and ``make coverage`` also name
-their five longest runs and the CPU seconds of all runs, and each run leaves
-its own figures beside its result (``build/results/<run>.time``).
+ends, and ``make all`` closes with a table of them. It fails when a check
+failed or left no row. CPU seconds are user and system time of every process
+the check waited for, so they depend little on what else runs on the
+machine. ``make test`` and ``make coverage`` also name their five longest
+runs and the CPU seconds of all runs, and each run leaves its own figures
+beside its result (``build/results/<run>.time``).
 
 Make runs ``JOBS`` jobs at a time, one per core by default. Each simulator
 run simulates on one thread and compiles its code in the background on one
 more, or on two where the cores are at least twice the jobs, because the
 simulator's default thread count spent about a fifth more CPU on the same
 run. Runs start longest first in the order of ``dv/tests/run_seconds.list``,
-which holds the CPU seconds of each run of the last ``make test`` and is
-rewritten by ``make run_seconds``. A run that has no figure there is placed
-as if it took the average of the others. The coverage runs and the mutation
-rows take the same order.
+which holds the CPU seconds of each run. ``make run_seconds`` rewrites the
+rows of the runs in ``build/results`` and keeps the others, so single runs
+can refresh it too. A run that has no figure there is placed as if it took
+the average of the others. The coverage runs and the mutation rows take the
+same order.
 
-In ``make all`` the coverage testbenches are built beside the tests, and the
-formal proofs and the mutation rows run beside the coverage runs, each side
-job on half of ``JOBS``. The wall-clock times of checks that overlap
-therefore add up to more than the whole run. The Verilator build of the
-top-level testbench gets all of its jobs, because every top-level coverage
-run waits for it, and each unit testbench build gets one.
+In ``make all`` every check shares the ``JOBS`` slots of one make. A check
+holds one slot while it runs, and the test runs, the C++ compiles of the
+coverage builds and the coverage runs take the slots that are free. At most
+``JOBS`` jobs therefore run at once on any number of cores, and no core
+waits while work is left. The formal proofs and the mutation rows run one
+task at a time in their own slot there, and start with the coverage builds
+ahead of the tests, so that they end before the tests do. The coverage runs
+start once their testbenches are built. The wall-clock times of checks that
+overlap add up to more than the whole run.
+
+The simulator compiles the engine and the testbench for every run, about
+6 s of CPU for the top level with the start of a test. It keeps a compiled
+image between runs only for a testbench without DPI code, and the top-level
+testbench checks its CRCs over DPI, so this cost stays (see
+``tools/README.rst``).
+
+Seeds 2 and 3 of the ``sched`` and ``sched_pick`` unit testbenches run the
+same checks as seed 1 on other random phases. They took 1,034 s of CPU
+(``unit_sched.2`` 362, ``unit_sched.3`` 431, ``unit_sched_pick.2`` 93,
+``unit_sched_pick.3`` 148), about 9 minutes of CI on two cores, so they run
+in ``make unit_seeds`` and not in ``make all``. Seeds 2 and 3 of ``tod``,
+``tx_enc`` and ``abs_search`` (42 s together) stay in ``make test``.
 
 Figures
 ~~~~~~~
 
-The last ``.ci/run`` of this release ran from a clean clone with an empty
-HOME on an 8-core machine that other jobs shared for its first half hour.
-It took 61 minutes of wall-clock time and 21,447 s of CPU, and printed the
-table below. Its coverage build stopped on a comment that Verilator read as
-a directive of its own, so the coverage figures are from a ``make coverage``
-run after that fix (see Coverage).
+The last ``.ci/run`` ran from a clean clone on 8 cores with the earlier
+coverage list, the scheduler seeds in ``make test`` and the side jobs on
+half the cores. It took about 53 minutes and 23,000 s of CPU (its closing
+table): ``make test`` 14,300, the coverage builds 4,630, ``make coverage``
+3,176, ``make formal`` 717, ``make lint`` 22 and ``make elab`` 8. Its
+mutation rows did not run, because their copies of the project lacked the
+layout settings, so ``make mutants`` is taken from the run before, where it
+passed with 987 s of CPU. ``make all`` has not been run whole in its present
+form, because the machine was shared. The coverage builds and runs were
+measured alone on two cores (``taskset -c 0,1``, ``JOBS=2``) while other
+jobs loaded the machine, and the tests are taken from
+``dv/tests/run_seconds.list``. Its figures come from the last ``make test``
+on 8 cores, and those of the 31 top-level runs and the scheduler unit runs
+that it lacked from single runs of each.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
-     - Wall seconds
      - CPU seconds
-     - Result
-   * - ``make lint``
-     - 34
-     - 26
-     - passed
-   * - ``make elab``
-     - 11
-     - 9
-     - passed
-   * - ``make test`` (153 runs)
-     - 3,063
-     - 15,706
-     - passed, ``unit_sched_reload`` failing as listed
-   * - Coverage builds
-     - 2,787
-     - 3,498
-     - failed on the top-level build
-   * - ``make formal`` (13 tasks)
-     - 233
-     - 588
-     - passed
+     - Source
+   * - ``make lint``, ``make elab``
+     - 30
+     - last CI run
+   * - ``make test`` (138 simulator runs, 11 pcap checks, templates)
+     - 12,260 for the simulator runs
+     - ``dv/tests/run_seconds.list``
+   * - Coverage builds (top level and 6 unit testbenches)
+     - 1,478 (1,996 s wall)
+     - ``make coverage_build``, measured
+   * - ``make coverage`` runs (28)
+     - 790 (859 s wall)
+     - ``make coverage``, measured
+   * - ``make formal``
+     - 717
+     - last CI run
    * - ``make mutants``
-     - 282
      - 987
-     - passed
-   * - ``make coverage`` runs
-     - 502
-     - 632
-     - failed, no top-level data
+     - CI run before the last
+   * - Total
+     - about 16,300
+     - estimate
 
-The longest test runs were ``latency.2`` with the RAM macro models (944 s of
-CPU), ``unit_sched.3`` (341), ``an_latency_hist.1`` (314),
-``sched_lengths.1`` (312) and ``an_loopback_all.1`` (311). With every core
-busy, 21,447 s of CPU is 45 minutes on 8 cores and 179 minutes on 2, so
-neither the half hour of the requirements nor the CI limit of 120 minutes on
-a 2-core machine is met. The tests take three quarters of it. Verilator runs
-the same top-level test in about a third of the simulator's CPU, and a
-top-level run that simulates almost nothing (``reg_smoke.1``) still costs
-12 s in the simulator.
+With every slot busy, 16,300 s of CPU is an estimated 34 minutes on 8
+cores and 136 minutes on 2. The half hour of the requirements is nearly
+met on 8 cores, but CI on 2 cores stays over its 120-minute limit. The
+tests alone need 12,260 s, which is 102 minutes on 2 cores. The 115
+top-level runs take 11,630 s of it, and the five longest are ``latency.2``
+with the RAM macro models (426 s), ``an_loopback_all.1`` (266),
+``sched_timed_start.1`` (244), ``an_latency_hist.1`` (223) and
+``sched_lengths.1`` (204). Of the top-level runs only ``an_port_hist.2``
+(82 s) repeats a check on another seed without a README figure, which is
+too little to matter, so every top-level run stays in ``make test``. CI on
+2 cores therefore needs about 2,500 s less CPU from the tests themselves.

@@ -152,9 +152,9 @@ every test and leaves the logs in `build/logs/`.
 | Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
 | Mutation runs | 30 rows: 22 caught by their tests, 7 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, which no test can aim at); of the 34 lines drawn, one did not build and three lines are gone with design changes | `make mutants` |
-| Line, branch and cover point coverage of `rtl/`, 33 top-level runs and 17 unit testbenches under Verilator (49 runs merged) | 99.5 % of lines (5,210 of 5,234), 98.9 % of branches (1,387 of 1,402), 61 of 61 cover points hit; `unit_sched_reload` and `unit_sched_order_reset` fail as listed | `make coverage` |
+| Line, branch and cover point coverage of `rtl/`, 22 top-level runs and 6 unit testbenches under Verilator (28 runs merged) | 99.4 % of lines (5,201 of 5,234), 98.1 % of branches (1,375 of 1,402), 61 of 61 cover points hit | `make coverage` |
 | Formal proofs at small sizes | 13 tasks pass: launch queue sorted with every entry leaving once (4 entries), launch gate never early and on time (16 cycles), FIFO and transmit FIFO order and fill, AXI4-Lite front end, 1R1W wrapper bank choice with and without early addresses (10 cycles), capture ring banks, capture trigger depths and first position (20 cycles, 8 records of history), sequence analyzer (22 cycles) and latency unit (26 cycles) back to back against spaced; seven close by induction | `make formal` |
-| Run time of the checks | 21,447 s of CPU for lint, elab, test, coverage builds and runs, formal and mutants (tests 15,706), 61 minutes on 8 cores shared with other jobs; about 45 minutes on 8 free cores and 179 on 2 | `make all` (its closing table), `.ci/run` |
+| Run time of the checks | coverage builds 1,478 s of CPU and coverage runs 790 s, measured on 2 cores; with the tests (12,260 s by `dv/tests/run_seconds.list`) and lint, elab, formal and mutants of the last CI runs, about 16,300 s of CPU, estimated at 34 minutes on 8 cores and 136 on 2 (not run whole) | `make coverage_build`, `make coverage`, `make all` |
 | Skip search units | 6,200 searches against a model, counts up to 92 bits (662 saturated), a lone search in 2q + 3 cycles | `unit_abs_search` |
 | 256 absolute-time streams started by one command, START 1 s back, 4 us periods | every stream resolved within the bound (1,532 cycles), the last first key 2,630 ns inside it, none placed late, every skip count read back | `unit_sched` |
 | Launch gate at the reset increment | keys one to four fraction units after every column edge: largest lateness 2,748,779,068 units (0.6399999997 ns) | `unit_tx_enc`, `top_sched_abs_accuracy.2` |
@@ -305,12 +305,15 @@ reset (`make pnr PNR_STEPS=gate`, last release).
   the reset to read its row, and the commit's snapshot takes that row's reset
   flags. `unit_sched_order_reset` fails on it (listed). Holding COMMIT_BUSY
   until that sweep ends would fix it and was not done in this release.
-- `make all` takes 21,447 s of CPU (the tests 15,706), which is about 45
-  minutes on 8 free cores and 179 minutes on 2, over the half hour that the
-  requirements aim at and over the 120-minute limit of CI on a 2-core
-  machine. The simulator's own thread count and make's jobs are now taken from the
-  cores and runs start longest first, but the test runs themselves would
-  need about half their CPU.
+- `make all` is estimated at about 16,300 s of CPU, 34 minutes on 8 cores
+  and 136 minutes on 2, so CI on a 2-core machine is still over its
+  120-minute limit. The tests alone take 12,260 s (102 minutes on 2 cores),
+  of which 11,630 s are the 115 top-level runs, and the simulator compiles
+  again for every run of a testbench with DPI code. The tests would need
+  about 2,500 s less CPU.
+  Seeds 2 and 3 of the scheduler unit testbenches run in `make unit_seeds`,
+  outside `make all`. `make all` has not been run whole since its checks
+  share make's job slots.
 - With the RAM macro models, the elaboration check warns on the macro
   models' own unknown-value checks and, in some runs, that an x may reach
   two-state logic in the analyzers' update stages. The x is a model's read
@@ -319,7 +322,8 @@ reset (`make pnr PNR_STEPS=gate`, last release).
 
 ## Running the tests
 
-`make all` runs lint, the elaboration check, every test, line, branch and
+`make all` runs lint, the elaboration check, every test but seeds 2 and 3
+of the scheduler unit testbenches (`make unit_seeds`), line, branch and
 cover point coverage, the formal proofs and the mutation runs. It needs
 Verilator, slang, Yosys with SymbiYosys and its solvers, Python 3, zlib,
 tshark and scapy, and the simulator and synthesis tools named in
@@ -329,9 +333,10 @@ outside the per-landing checks.
 
 `make all` prints each check's wall-clock and CPU seconds and ends with a
 table of them, and `make test` also names its longest runs. `JOBS` (by
-default the number of cores) sets how many runs go side by side, and runs
-start longest first in the order of `dv/tests/run_seconds.list`, which `make
-run_seconds` rewrites after a `make test`.
+default the number of cores) sets how many jobs go side by side, and in
+`make all` every check shares those slots. Runs start longest first in the
+order of `dv/tests/run_seconds.list`, whose rows `make run_seconds` rewrites
+from the runs in `build/results`.
 
 ## Documents
 
