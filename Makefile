@@ -45,8 +45,9 @@ RESULTS := $(addprefix $(BUILD)/results/,$(shell dv/bin/longest_first $(RUN_SECO
 CHECKS := lint elab coverage_build formal mutants test coverage
 TIMES := $(BUILD)/times.txt
 # Jobs of a check's own make, or none where it shares the slots of make all.
-# Scripts that run their tasks side by side take one slot there.
-SHARED := $(filter --jobserver%,$(MAKEFLAGS))
+# Scripts that run their tasks side by side run one at a time there, in the
+# slot of their check.
+SHARED = $(filter --jobserver%,$(MAKEFLAGS))
 PAR = $(if $(SHARED),,-j$(JOBS))
 CHECK_JOBS = $(if $(SHARED),1,$(JOBS))
 
@@ -231,8 +232,9 @@ mutants_check:
 	dv/mutants/proofs/equiv $(MUTANT_PROOF_ROWS)
 	@mkdir -p $(BUILD)/proofs
 	@dv/mutants/proofs/cut_equiv $(MUTANT_CUT_ROWS) > $(BUILD)/proofs/cut_equiv.log 2>&1 & proof=$$!; \
+	  $(if $(SHARED),wait $$proof; cut=$$?;) \
 	  dv/bin/run_mutants $(MUTANT_TABLE) $(BUILD)/mutants $(CHECK_JOBS); rows=$$?; \
-	  wait $$proof; cut=$$?; cat $(BUILD)/proofs/cut_equiv.log; \
+	  $(if $(SHARED),,wait $$proof; cut=$$?;) cat $(BUILD)/proofs/cut_equiv.log; \
 	  [ $$rows -eq 0 ] && [ $$cut -eq 0 ] || { echo "mutants: FAILED"; exit 1; }
 
 # SYNTHESIS
