@@ -29,23 +29,23 @@ Ports
      - 1
      - Whole-block reset, synchronous, active low
    * - ``i_axil_awvalid``, ``o_axil_awready``, ``i_axil_awaddr``, ``i_axil_awprot``
-     - 
+     - in, out, in, in
      - 1, 1, 20, 3
      - Write address channel. ``awprot`` is ignored.
    * - ``i_axil_wvalid``, ``o_axil_wready``, ``i_axil_wdata``, ``i_axil_wstrb``
-     - 
+     - in, out, in, in
      - 1, 1, 32, 4
      - Write data channel
    * - ``o_axil_bvalid``, ``i_axil_bready``, ``o_axil_bresp``
-     - 
+     - out, in, out
      - 1, 1, 2
      - Write response, OKAY (0) or SLVERR (2)
    * - ``i_axil_arvalid``, ``o_axil_arready``, ``i_axil_araddr``, ``i_axil_arprot``
-     - 
+     - in, out, in, in
      - 1, 1, 20, 3
      - Read address channel. ``arprot`` is ignored.
    * - ``o_axil_rvalid``, ``i_axil_rready``, ``o_axil_rdata``, ``o_axil_rresp``
-     - 
+     - out, in, out, out
      - 1, 1, 32, 2
      - Read data channel, OKAY or SLVERR
    * - ``i_pps``
@@ -1452,12 +1452,13 @@ SLVERR and changes nothing. A read with SLVERR returns 0.
 A read of a write-only location returns 0 with OKAY. An error reported by the unit behind a window is returned as SLVERR.
 A STREAM_CMD with OP 0 or 3 is answered OKAY and does nothing.
 
-The port handles one write and one read at a time. ``o_axil_awready`` and
-``o_axil_wready`` are low from the acceptance of a write's address or data
-until the write's response is accepted, and ``o_axil_arready`` likewise for a
-read. Address and data of a write may come in either order or together. All
-accesses are performed in the order of acceptance. A read accepted in the same
-cycle as the last half of a write is performed after the write.
+The port handles one write and one read at a time. ``o_axil_awready`` is low
+from the acceptance of a write's address and ``o_axil_wready`` from the
+acceptance of its data, each until the write's response is accepted, and
+``o_axil_arready`` likewise for a read. Address and data of a write may come in
+either order or together. All accesses are performed in the order of
+acceptance. A read accepted in the same cycle as the last half of a write is
+performed after the write.
 
 Accesses to a memory window wait for the unit behind it, for at most the
 bound given with the window. While the transmit path is held in reset, the
@@ -1512,7 +1513,7 @@ Control and status
      - VERSION
      - RO
      - 0x00010000
-     -
+     - [31:16] major and [15:0] minor release number (1.0)
    * - 0x008
      - CTRL
      - RW
@@ -1742,6 +1743,16 @@ the old configuration and the new active bank has been copied into the new
 shadow. While it is set, accesses to the stream table and a further
 STREAM_COMMIT wait. The wait is bounded by the time for released frames to
 leave the builder plus 1,024 cycles.
+
+``COMMIT_BUSY`` is also set after a reset of the transmit path, until the
+scheduler has read every row of the active bank. The read ends no later than
+400 cycles after the write response of the CTRL write that clears
+``TX_RESET``, and starts again when a SET or STEP takes effect before it
+ends. A start written in that time waits for the read of its own row, and a
+STREAM_COMMIT written behind it waits for the whole read, so the start still
+looks at the bank that was active before the commit. After the whole-block
+reset ``COMMIT_BUSY`` stays clear, because the active bank holds no defined
+row until the first commit.
 
 Every word of the table stores all 32 bits as written, whatever fields it
 defines. The contents are undefined after the whole-block reset until

@@ -3,8 +3,8 @@ Test plan
 
 Verification is class-based SystemVerilog with one transaction-level reference
 model of the engine and a scoreboard, written from the specification
-(``doc/interface.rst``) without reading the RTL. The hardest units have a
-testbench of their own, each with its own model written from the same
+(*Vetch-TGA port engine interface*) without reading the RTL. The hardest units
+have a testbench of their own, each with its own model written from the same
 specification. Every test is self-checking, runs on a fixed seed with
 assertions on, ends with a cycle watchdog, and passes only if it prints
 ``RESULT: PASS`` and exits cleanly. ``make test`` runs all of them and prints
@@ -99,11 +99,13 @@ Top-level tests
    * - ``loopback``
      - Transmit through the channel into receive with drops, duplicates,
        reorders and corrupted frames: per-stream results and port counters
-       against the model (seed 5 from a random start state)
+       against the model (seed 5 from a random start state, seed 9 with the
+       RAM wrappers mapped to the macros)
    * - ``latency``
      - Fixed-delay channel, 2,048 frames over all 1,024 receive streams, a
        seconds rollover between the stamps: every latency equals the channel
-       delay within 0.64 ns
+       delay within 0.64 ns (seed 2 with the RAM wrappers mapped to the
+       macros)
    * - ``rx_errors``, ``rx_clear``
      - Runts, code errors, FCS errors, oversize frames, latencies out of
        range, untracked streams; the counter clear that keeps the window
@@ -114,7 +116,7 @@ Top-level tests
        start key behind the lead
    * - ``dr1_gap_per_stream``, ``dr6_release_order``, ``dr_commit``,
        ``dr_state_clear``, ``dr_tod_step``
-     - The design-review cases at the top (see ``doc/design_review.rst``)
+     - The design-review cases at the top (see *Design review*)
    * - ``reset_tx``, ``reset_rx``, ``reset_whole``
      - Each reset alone in mid-traffic, with an access in the first cycle
        after it ends
@@ -352,6 +354,14 @@ Top-level tests
      - Starts queued behind stop commands (one to every stream), written just
        before or just after a STREAM_COMMIT that flips ``ENABLE``: each start
        reads the bank of its place in the write order (R1-13)
+   * - ``sched_cmd_order_reset``
+     - A start of stream 250 written right after ``TX_RESET`` clears, while
+       the scheduler still reads the table, and a STREAM_COMMIT written
+       behind it that clears ``ENABLE``: COMMIT_BUSY reads 1 before the
+       commit, and the stream sends its 20 frames against the model
+       (R3-19). On a copy of the RTL without the hold of the commit (a
+       deliberate test bug, not kept) the start was dropped and the test
+       failed
    * - ``sched_cmd_race``
      - 24 trials, each with a start and a STREAM_COMMIT written back to back
        with no idle cycle between the writes, behind up to five stops of
@@ -581,11 +591,11 @@ Unit testbenches
        that halves their period, at 4 us beside stream 0 every 200 ns and at
        10 us beside stream 0 at line rate: the least lead of stream 0 at
        release over 12 us after each event against the builder lead of
-       8,192 bytes, and every absolute-time key against the skip rule (the
-       200 ns case fails, listed)
+       8,192 bytes, and every absolute-time key against the skip rule
    * - ``sched_order_reset``
      - A START written just after a transmit reset with a STREAM_COMMIT
-       behind it acts on the bank active before the commit (fails, listed)
+       behind it acts on the bank active before the commit, with the commit
+       held while the scheduler reads the table after the reset
    * - ``abs_search``
      - The sixteen skip search units against a model in fraction units:
        periods from one fraction unit to days, distances up to 2^31 s, counts
@@ -619,7 +629,8 @@ Unit testbenches
        clears in the pipeline, sequence wrap, window reads during traffic
    * - ``regs``
      - AXI ordering and backpressure, every register, commit and bank copy,
-       path resets
+       path resets, a commit held during the scheduler's first table pass
+       after a transmit reset and not after the block reset
    * - ``tod``, ``pstat``, ``crc32``, ``fifo``, ``ram``, ``ram_macros``
      - Time of day and its views, port counters and snapshot, the CRC engine
        against zlib, the FIFO, the RAM wrappers in behavioural and
@@ -652,14 +663,15 @@ and 3. On the design the default run passes. The host can reach the same
 window, because neither COMMIT_BUSY nor the register unit holds a commit
 behind queued stream commands.
 
-The ``order_reset`` selection runs alone as ``unit_sched_order_reset``, and
-fails on the current design (listed in
-``dv/tests/known_failures.list``). A start written in the first cycles after a
-transmit reset waits until the sweep has read its row, and a commit written
-behind it takes its snapshot from the reset state of that row instead of the
-active bank, so the start is dropped. We ran it alone on seeds 1 and 2, and
-both runs failed. The host can write this sequence too, since no commit is
-busy after a path reset.
+The ``order_reset`` selection runs alone as ``unit_sched_order_reset``. A
+start written in the first cycles after a transmit reset waits until the
+sweep has read its row. A commit written behind it used to take its snapshot
+from the reset state of that row instead of the active bank, so the start
+was dropped, and runs alone on seeds 1 and 2 failed. COMMIT_BUSY now stays
+set until that read ends, and the testbench holds its commit while the
+scheduler reports the read, as the register unit does. The case passes when
+the stream runs, or has already sent its six frames, 600 cycles after the
+commit was asked for.
 
 Formal proofs
 -------------
