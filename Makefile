@@ -166,7 +166,9 @@ COV_RESULTS := $(addprefix $(COV)/results/,$(shell dv/bin/longest_first $(RUN_SE
 # start (constructors, coverage set-up, the first settle) is left unoptimized,
 # because in the top-level build it is large and its -O1 compile took minutes.
 # Verilator writes the C++ and its makefile, and the compile runs as a
-# sub-make, so that its jobs take make's free slots like the runs do.
+# sub-make, so that its jobs take make's free slots like the runs do. Verilator
+# keeps the files whose text is unchanged, so a testbench that does not read
+# the changed RTL is not compiled again, and its binary is only touched.
 VERILATOR_COV := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
   -O1 --x-assign fast --x-initial fast -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -LDFLAGS -lz
 COV_CXX := OPT_FAST=-O1
@@ -192,6 +194,7 @@ $(COV)/top/Vtb_top: $(COV_RTL) $(wildcard dv/tb/*)
 	@{ $(VERILATOR_COV) --top-module tb_top -Mdir $(COV)/top -f dv/tb/tb_top.f $(TOP_C) && \
 	  $(MAKE) --no-print-directory -C $(COV)/top -f Vtb_top.mk $(COV_CXX); } \
 	  > $(COV)/top/build.log 2>&1 || { tail -40 $(COV)/top/build.log; exit 1; }
+	@touch $@
 
 $(COV)/unit_%/Vtb: $(COV_RTL) $(wildcard dv/unit/*/*)
 	@mkdir -p $(COV)/unit_$*
@@ -200,6 +203,7 @@ $(COV)/unit_%/Vtb: $(COV_RTL) $(wildcard dv/unit/*/*)
 	  -f dv/unit/$*/$*.f $(wildcard dv/unit/$*/*.c) && \
 	  $(MAKE) --no-print-directory -C $(COV)/unit_$* -f Vtb_$*.mk $(COV_CXX); } \
 	  > $(COV)/unit_$*/build.log 2>&1 || { tail -40 $(COV)/unit_$*/build.log; exit 1; }
+	@touch $@
 
 .SECONDEXPANSION:
 $(COV)/results/unit_%: $(COV)/unit_$$(call unit_bench,$$*)/Vtb
