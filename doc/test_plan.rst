@@ -1093,9 +1093,9 @@ of them removes a check.
 Figures
 ~~~~~~~
 
-The last run of ``make coverage`` (``JOBS=2`` on two cores of a machine
-that other jobs shared) ran 22 top-level runs and 6 unit testbenches and
-merged the data of 28 runs. They took 790 s of CPU.
+The last run of ``make coverage`` (``JOBS=3``, on the final tree, on a
+machine that other jobs shared) ran 22 top-level runs and 6 unit testbenches
+and merged the data of 28 runs. They took 842 s of CPU.
 
 .. list-table::
    :header-rows: 1
@@ -1104,28 +1104,30 @@ merged the data of 28 runs. They took 790 s of CPU.
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 5,201 of 5,234 (99.4 %)
+     - 5,210 of 5,243 (99.4 %)
      - 90 %
    * - Branches of ``rtl/``
-     - 1,375 of 1,402 (98.1 %)
+     - 1,377 of 1,404 (98.1 %)
      - 90 %
    * - Cover points
      - 61 of 61 hit
      - all hit or listed
 
-The runs were chosen from the data of the earlier list, which ran 33
-top-level tests and all 17 unit testbenches (49 runs, 99.5 % of lines and
-98.9 % of branches). In the last CI run its builds took 4,630 s of CPU and
-its runs 3,176 s (the closing table of ``make all``). We took runs in the order of the lines, branches and cover
-points that each adds for its CPU time, counting a unit testbench's build,
-and stopped where a run added a few lines for minutes of CPU. The runs left
-out reach 9 lines and 12 branches that the list misses. Of these,
+The runs were chosen from the data of the earlier list on the tree before
+the last scheduler changes, where it ran 33 top-level tests and all 17 unit
+testbenches (49 runs, 99.5 % of lines and 98.9 % of branches) and the new
+list reached 5,201 of 5,234 lines and 1,375 of 1,402 branches. In the last
+CI run its builds took 4,630 s of CPU and its runs 3,176 s (the closing
+table of ``make all``). We took runs in the order of the lines, branches and
+cover points that each adds for its CPU time, counting a unit testbench's
+build, and stopped where a run added a few lines for minutes of CPU. The
+runs left out reach 9 lines and 12 branches that the list misses. Of these,
 ``unit_sched`` alone reaches 7 lines and 8 branches of ``vt_sched_exec``,
-``vt_sched_tconv`` and ``vt_sched_abs_count``. Its run took 467 s of CPU
-and its build 770 s of wall-clock time on one job (``make coverage`` on the
-earlier list). The others are 2 lines and 2 branches of ``unit_cap``,
-one branch each of ``unit_tx_enc`` and ``sched_timed_start.1``, and 2 lines
-of ``sched_abs_set.1`` that ``unit_sched`` also reaches. Every cover point
+``vt_sched_tconv`` and ``vt_sched_abs_count``. Its run took 467 s of CPU and
+its build 770 s of wall-clock time on one job (``make coverage`` on the
+earlier list). The others are 2 lines and 2 branches of ``unit_cap``, one
+branch each of ``unit_tx_enc`` and ``sched_timed_start.1``, and 2 lines of
+``sched_abs_set.1`` that ``unit_sched`` also reaches. Every cover point
 stays hit. The scheduler's unit runs no longer run under Verilator, so
 ``dv/coverage/known_failures.list`` is empty.
 
@@ -1197,12 +1199,12 @@ table): ``make test`` 14,300, the coverage builds 4,630, ``make coverage``
 mutation rows did not run, because their copies of the project lacked the
 layout settings, so ``make mutants`` is taken from the run before, where it
 passed with 987 s of CPU. ``make all`` has not been run whole in its present
-form, because the machine was shared. The coverage builds and runs were
-measured alone on two cores (``taskset -c 0,1``, ``JOBS=2``) while other
-jobs loaded the machine, and the tests are taken from
-``dv/tests/run_seconds.list``. Its figures come from the last ``make test``
-on 8 cores, and those of the 31 top-level runs and the scheduler unit runs
-that it lacked from single runs of each.
+form, because the machine was shared. The coverage builds were measured
+alone on two cores (``taskset -c 0,1``, ``JOBS=2``) and the coverage runs
+with ``JOBS=3``, both while other jobs loaded the machine, and the tests are
+taken from ``dv/tests/run_seconds.list``. Its figures come from the last
+``make test`` on 8 cores, and those of the 31 top-level runs and the
+scheduler unit runs that it lacked from single runs of each.
 
 .. list-table::
    :header-rows: 1
@@ -1217,11 +1219,11 @@ that it lacked from single runs of each.
      - 12,260 for the simulator runs
      - ``dv/tests/run_seconds.list``
    * - Coverage builds (top level and 6 unit testbenches)
-     - 1,478 (1,996 s wall)
-     - ``make coverage_build``, measured
+     - 1,478 (1,996 s wall on 2 cores)
+     - ``make coverage_build``, measured before the last scheduler changes
    * - ``make coverage`` runs (28)
-     - 790 (859 s wall)
-     - ``make coverage``, measured
+     - 842 (480 s wall with ``JOBS=3``)
+     - ``make coverage``, measured on the final tree
    * - ``make formal``
      - 717
      - last CI run
