@@ -1215,8 +1215,8 @@ scheduler unit runs that it lacked from single runs of each.
    * - ``make lint``, ``make elab``
      - 30
      - last CI run
-   * - ``make test`` (138 simulator runs, 11 pcap checks, templates)
-     - 12,260 for the simulator runs
+   * - ``make test`` (139 simulator runs, 11 pcap checks, templates)
+     - 12,280 for the simulator runs
      - ``dv/tests/run_seconds.list``
    * - Coverage builds (top level and 6 unit testbenches)
      - 1,478 (1,996 s wall on 2 cores)
@@ -1231,14 +1231,14 @@ scheduler unit runs that it lacked from single runs of each.
      - 987
      - CI run before the last
    * - Total
-     - about 16,300
+     - about 16,400
      - estimate
 
-With every slot busy, 16,300 s of CPU is an estimated 34 minutes on 8
-cores and 136 minutes on 2. The half hour of the requirements is nearly
+With every slot busy, 16,400 s of CPU is an estimated 34 minutes on 8
+cores and 137 minutes on 2. The half hour of the requirements is nearly
 met on 8 cores, but CI on 2 cores stays over its 120-minute limit. The
-tests alone need 12,260 s, which is 102 minutes on 2 cores. The 115
-top-level runs take 11,630 s of it, and the five longest are ``latency.2``
+tests alone need 12,280 s, which is 102 minutes on 2 cores. The 116
+top-level runs take 11,660 s of it, and the five longest are ``latency.2``
 with the RAM macro models (426 s), ``an_loopback_all.1`` (266),
 ``sched_timed_start.1`` (244), ``an_latency_hist.1`` (223) and
 ``sched_lengths.1`` (204). Of the top-level runs only ``an_port_hist.2``
