@@ -1197,14 +1197,14 @@ half the cores. It took about 53 minutes and 23,000 s of CPU (its closing
 table): ``make test`` 14,300, the coverage builds 4,630, ``make coverage``
 3,176, ``make formal`` 717, ``make lint`` 22 and ``make elab`` 8. Its
 mutation rows did not run, because their copies of the project lacked the
-layout settings, so ``make mutants`` is taken from the run before, where it
-passed with 987 s of CPU. ``make all`` has not been run whole in its present
-form, because the machine was shared. The coverage builds were measured
-alone on two cores (``taskset -c 0,1``, ``JOBS=2``) and the coverage runs
-with ``JOBS=3``, both while other jobs loaded the machine, and the tests are
-taken from ``dv/tests/run_seconds.list``. Its figures come from the last
-``make test`` on 8 cores, and those of the 31 top-level runs and the
-scheduler unit runs that it lacked from single runs of each.
+layout settings. ``make all`` has not been run whole in its present form,
+because the machine was shared. The coverage builds were measured alone on
+two cores (``taskset -c 0,1``, ``JOBS=2``) and the coverage runs and
+mutation rows with ``JOBS=3`` and ``JOBS=2``, all while other jobs loaded
+the machine, and the tests are taken from ``dv/tests/run_seconds.list``. Its
+figures come from the last ``make test`` on 8 cores, and those of the 32
+top-level runs and the scheduler unit runs that it lacked from single runs
+of each.
 
 .. list-table::
    :header-rows: 1
@@ -1228,14 +1228,14 @@ scheduler unit runs that it lacked from single runs of each.
      - 717
      - last CI run
    * - ``make mutants``
-     - 987
-     - CI run before the last
+     - 1,053 (354 s wall with ``JOBS=2``)
+     - ``make mutants``, measured on the final tree
    * - Total
-     - about 16,400
+     - about 16,500
      - estimate
 
-With every slot busy, 16,400 s of CPU is an estimated 34 minutes on 8
-cores and 137 minutes on 2. The half hour of the requirements is nearly
+With every slot busy, 16,500 s of CPU is an estimated 34 minutes on 8
+cores and 138 minutes on 2. The half hour of the requirements is nearly
 met on 8 cores, but CI on 2 cores stays over its 120-minute limit. The
 tests alone need 12,280 s, which is 102 minutes on 2 cores. The 116
 top-level runs take 11,660 s of it, and the five longest are ``latency.2``
