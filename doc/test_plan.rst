@@ -1199,12 +1199,12 @@ table): ``make test`` 14,300, the coverage builds 4,630, ``make coverage``
 mutation rows did not run, because their copies of the project lacked the
 layout settings. ``make all`` has not been run whole in its present form,
 because the machine was shared. The coverage builds were measured alone on
-two cores (``taskset -c 0,1``, ``JOBS=2``) and the coverage runs and
-mutation rows with ``JOBS=3`` and ``JOBS=2``, all while other jobs loaded
-the machine, and the tests are taken from ``dv/tests/run_seconds.list``. Its
-figures come from the last ``make test`` on 8 cores, and those of the 32
-top-level runs and the scheduler unit runs that it lacked from single runs
-of each.
+two cores (``taskset -c 0,1``, ``JOBS=2``) and the coverage runs, mutation
+rows and proofs with the jobs given in the table, all while other jobs
+loaded the machine, and the tests are taken from
+``dv/tests/run_seconds.list``. Its figures come from the last ``make test``
+on 8 cores, and those of the 32 top-level runs and the scheduler unit runs
+that it lacked from single runs of each.
 
 .. list-table::
    :header-rows: 1
@@ -1225,17 +1225,17 @@ of each.
      - 842 (480 s wall with ``JOBS=3``)
      - ``make coverage``, measured on the final tree
    * - ``make formal``
-     - 717
-     - last CI run
+     - 570 (205 s wall with ``JOBS=3``)
+     - ``make formal``, measured on the final tree
    * - ``make mutants``
      - 1,053 (354 s wall with ``JOBS=2``)
      - ``make mutants``, measured on the final tree
    * - Total
-     - about 16,500
+     - about 16,300
      - estimate
 
-With every slot busy, 16,500 s of CPU is an estimated 34 minutes on 8
-cores and 138 minutes on 2. The half hour of the requirements is nearly
+With every slot busy, 16,300 s of CPU is an estimated 34 minutes on 8
+cores and 136 minutes on 2. The half hour of the requirements is nearly
 met on 8 cores, but CI on 2 cores stays over its 120-minute limit. The
 tests alone need 12,280 s, which is 102 minutes on 2 cores. The 116
 top-level runs take 11,660 s of it, and the five longest are ``latency.2``
