@@ -1178,8 +1178,7 @@ overlap add up to more than the whole run.
 The simulator compiles the engine and the testbench for every run, about
 6 s of CPU for the top level with the start of a test. It keeps a compiled
 image between runs only for a testbench without DPI code, and the top-level
-testbench checks its CRCs over DPI, so this cost stays (see
-``tools/README.rst``).
+testbench checks its CRCs over DPI, so this cost stays.
 
 Seeds 2 and 3 of the ``sched`` and ``sched_pick`` unit testbenches run the
 same checks as seed 1 on other random phases. They took 1,034 s of CPU
