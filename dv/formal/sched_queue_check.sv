@@ -7,6 +7,7 @@ module sched_queue_check
     input logic                i_rst_n,
     input entry_t              i_cand,
     input logic                i_ins_valid,
+    input logic                i_ins_bank,
     input logic                i_pop,
     input logic                i_kill_valid,
     input logic                i_kill_all,
@@ -27,6 +28,9 @@ module sched_queue_check
   entry_t cand_r;
   logic   o_head_valid;
   entry_t o_head;
+  logic   o_head_bank;
+  logic   o_next_valid;
+  logic [TX_SID_W-1:0] o_next_stream;
 
   vt_sched_queue u_queue (
       .i_clk          (i_clk),
@@ -34,20 +38,26 @@ module sched_queue_check
       .i_cand         (i_cand),
       .i_ins_valid    (i_ins_valid),
       .i_ins          (cand_r),
+      .i_ins_bank     (i_ins_bank),
       .i_pop          (i_pop),
       .i_kill_valid   (i_kill_valid),
       .i_kill_all     (i_kill_all),
       .i_kill_stream  (i_kill_stream),
       .i_kill_absolute(i_kill_absolute),
       .o_head_valid   (o_head_valid),
-      .o_head         (o_head)
+      .o_head         (o_head),
+      .o_head_bank    (o_head_bank),
+      .o_next_valid   (o_next_valid),
+      .o_next_stream  (o_next_stream)
   );
 
   // RESET IN THE FIRST CYCLE
   logic started_r = 1'b0;
 
   // The scheduler inserts nothing in the first cycle after a reset or a kill
-  // of every entry, because the compare bits of that cycle are stale.
+  // of every entry, because the compare bits of that cycle are stale, and
+  // drops a candidate that a kill met. A kill in the cycle of the insert
+  // itself is allowed, and the entry goes in marked killed.
   logic no_insert_r;
   logic fresh_r;  // all entries cleared in the cycle before
 
@@ -87,7 +97,7 @@ module sched_queue_check
       assume (!u_queue.valid_r[DEPTH-1]);
     end
     if (i_ins_valid) begin
-      assume (!kills(cand_r) && !no_insert_r);
+      assume (!no_insert_r);
     end
     if (i_ins_valid && (track_r != IDLE)) begin
       assume (cand_r != tracked_r);
@@ -130,7 +140,7 @@ module sched_queue_check
       case (track_r)
         IDLE: begin
           if (i_ins_valid && i_pick) begin
-            track_r   <= (i_kill_valid && i_kill_all) ? GONE : LIVE;
+            track_r   <= (i_kill_valid && i_kill_all) ? GONE : (kills(cand_r) ? KILLED : LIVE);
             tracked_r <= cand_r;
           end
         end

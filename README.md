@@ -162,7 +162,7 @@ every test and leaves the logs in `build/logs/`.
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
 | Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +13.7 ps beyond the allowance, 1,079,654 cells, 203,833 registers and 607 RAM macros, on the tree of the last release (with its scheduler and time-of-day changes), before this release's scheduler, analyzer and register changes; a run on the final tree was stopped unfinished. Before the tool's repair a 46-cell path from the scheduler's command queue into the pending-frame RAM enable missed by 834.3 ps there; this release moved that RAM's read off the release decision (see vt_sched below) | `make synth` |
-| Every unit alone, with the same allowance | vt_sched met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros) on the final tree, on a 52-cell path from a launch queue entry into the address of the absolute-time key RAM; it missed by 18.1 ps (674,619 cells, 97,588 registers) before this release, whose reload bounds added about 60,000 cells. vt_lat +55.1 ps (85,357 cells) after the register at its record input. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_seq_an +40.9, vt_fbld +76.1, vt_pstat +34.1, vt_regs +472.2, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
+| Every unit alone, with the same allowance | vt_sched met with +38.8 ps (698,358 cells, 90,257 registers, 132 macros) on the final tree, on a 52-cell path from the timed unit's SET and STEP wait register into the address of the absolute-time key RAM. Moving the stop keys of timed stop into RAM took it from 736,797 cells, 102,175 registers and 128 macros (+27.1 ps) to 697,526 cells, 90,271 registers and 132 macros (+20.9 ps). Before the last change to its command queue head and launch queue it met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros), and before this release's reload bounds, which added about 60,000 cells, it missed by 18.1 ps (674,619 cells, 97,588 registers). vt_lat +55.1 ps (85,357 cells) after the register at its record input. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_seq_an +40.9, vt_fbld +76.1, vt_pstat +34.1, vt_regs +472.2, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
 spare slack for area, so a figure near zero beyond the allowance is the
@@ -215,10 +215,6 @@ reset (`make pnr PNR_STEPS=gate`, last release).
 
 ## Known issues
 
-- The stop keys of timed stop (256 x 48 bits) are still held in flip-flops
-  behind a 256-way multiplexer, although only the head's stream reads them,
-  because the stop is decided in the cycle a head appears. Moving them to RAM
-  needs the head's stream a cycle earlier.
 - The pick's four refill slots replace a single refill register whose fault
   (a second stream needing a refill at the same moment fell back to one
   release every four cycles) was found by reading. The new shared line-rate
@@ -251,15 +247,25 @@ reset (`make pnr PNR_STEPS=gate`, last release).
   every entry would leave a hole; the scheduler never inserts then, and an
   assertion holds it to that.
 - Before the synthesis tool's repair, vt_sched still has paths that miss by
-  more than the 256 ps allowance (`make synth_units`, final tree): a 55-cell
-  path from the command queue's read pointer into the launch queue's insert
-  compare by 560.6 ps, and paths from the launch queue head into the
-  pending-frame RAM address by 533.9 ps. This release cut the earlier
-  command-queue path into the pending-frame RAM (695.1 ps) and the path from
-  the queue head through the pick into the generation-state RAM, and vt_sched
-  meets the clock with the allowance after repair (+2.5 ps). These are
-  estimates before layout. The whole engine was synthesized (`make synth`)
-  on the tree of the last release, not on this release's final tree.
+  more than the 256 ps allowance (`make synth_units`, final tree), both from
+  the absolute-time engine: a 29-cell path from its operation pick into the
+  address of its configuration RAM by 645.4 ps, and paths from its
+  per-stream state into the configuration cache address by 496.9 ps. Three
+  changes of this release cut the scheduler's own paths. The command queue
+  head register and the launch queue's bank bits and killed inserts removed
+  the 55-cell path from the command queue's read pointer into the launch
+  queue's insert compare (560.6 ps) and the paths from the launch queue head
+  into the pending-frame RAM address (533.9 ps). The length generator's
+  steps folded into one XOR tree per bit removed the paths from the
+  generator's second stage into the generation-state RAM write data (613.0
+  ps), which had come to the top after the first change. None of these is
+  now among the 200 worst endpoints, the last of which misses by 346.5 ps,
+  and the total negative slack before repair fell from 9,179,273 ps to
+  719,696 ps. With no change to the absolute-time engine, its worst path
+  missed by between 414.7 and 645.4 ps in the four runs. vt_sched meets the
+  clock with the allowance after repair (+38.8 ps). These are estimates
+  before layout. The whole engine was synthesized (`make synth`) on the tree
+  of the last release, not on this release's final tree.
 - The per-stream snapshot doubles the analyzers' RAM, and capture's queue of
   28 held records took vt_cap from 28,399 to 56,567 cells (`make
   synth_units`).
@@ -268,11 +274,6 @@ reset (`make pnr PNR_STEPS=gate`, last release).
   invalid.
 - Near a second tick the last-second receive counters are checked against a
   range, because a record is counted up to 64 cycles after its frame ends.
-- The top-level scoreboard checks each start against the port rule, so a
-  frame whose key is late while the port is busy starts at the rule's
-  candidate and is not seen as late; only the frames' order shows it. A
-  commit that lands at the release of a stream it changes is tested for one
-  stream at a time, not in dense mixed traffic.
 - The layout does not pass (`make pnr`): vt_fbld misses hold on its input
   ports at both corners (-350.7 ps WC, -250.1 ps BC) and setup by 60.4 ps at
   WC, and vt_sched at 32 streams shows the same input hold miss after the
@@ -280,16 +281,6 @@ reset (`make pnr PNR_STEPS=gate`, last release).
   tree delay that the neighbouring units' registers also see; giving the
   ports that latency changes every unit's row and was not tried (see the
   layout section).
-- The write order of stream commands and commits is shown to be reached
-  only in the scheduler's unit test: its `order_race` case (a start queued
-  behind a start of every stream while a commit flips the stream's ENABLE)
-  fails on a copy of the RTL whose queued starts ignore the bank active at
-  the commit, and passes on the design. The top-level tests
-  `top_sched_cmd_order.1`, `top_sched_cmd_race.1` and
-  `top_sched_cmd_bank_race.1` pass on that copy too, so they do not reach
-  the race. The host can reach it (a start of every stream, a start of a
-  low-numbered stream and a STREAM_COMMIT written back to back while a
-  stream runs with ENABLE clear), and no top-level test does that yet.
 - `make all` is estimated at about 16,300 s of CPU, 34 minutes on 8 cores
   and 136 minutes on 2, so CI on a 2-core machine is still over its
   120-minute limit. The tests alone take 12,280 s (102 minutes on 2 cores),
