@@ -1239,7 +1239,10 @@ rows and proofs with the jobs given in the table, all while other jobs
 loaded the machine, and the tests are taken from
 ``dv/tests/run_seconds.list``. Its figures come from the last ``make test``
 on 8 cores, and those of the 32 top-level runs and the scheduler unit runs
-that it lacked from single runs of each.
+that it lacked from single runs of each. The three top-level runs added last
+(``sched_all_start_race.1``, ``sched_reset_start_race.1`` and
+``mix_commit_launch.3``) have no figure yet and are counted at the average
+of the others, 93 s each.
 
 .. list-table::
    :header-rows: 1
@@ -1250,9 +1253,9 @@ that it lacked from single runs of each.
    * - ``make lint``, ``make elab``
      - 30
      - last CI run
-   * - ``make test`` (139 simulator runs, 11 pcap checks, templates)
-     - 12,280 for the simulator runs
-     - ``dv/tests/run_seconds.list``
+   * - ``make test`` (142 simulator runs, 11 pcap checks, templates)
+     - 12,560 for the simulator runs
+     - ``dv/tests/run_seconds.list``, three runs estimated
    * - Coverage builds (top level and 6 unit testbenches)
      - 1,478 (1,996 s wall on 2 cores)
      - ``make coverage_build``, measured before the last scheduler changes
@@ -1266,14 +1269,14 @@ that it lacked from single runs of each.
      - 1,053 (354 s wall with ``JOBS=2``)
      - ``make mutants``, measured on the final tree
    * - Total
-     - about 16,300
+     - about 16,600
      - estimate
 
-With every slot busy, 16,300 s of CPU is an estimated 34 minutes on 8
-cores and 136 minutes on 2. The half hour of the requirements is nearly
+With every slot busy, 16,600 s of CPU is an estimated 35 minutes on 8
+cores and 138 minutes on 2. The half hour of the requirements is nearly
 met on 8 cores, but CI on 2 cores stays over its 120-minute limit. The
-tests alone need 12,280 s, which is 102 minutes on 2 cores. The 116
-top-level runs take 11,660 s of it, and the five longest are ``latency.2``
+tests alone need 12,560 s, which is 105 minutes on 2 cores. The 119
+top-level runs take about 11,940 s of it, and the five longest are ``latency.2``
 with the RAM macro models (426 s), ``an_loopback_all.1`` (266),
 ``sched_timed_start.1`` (244), ``an_latency_hist.1`` (223) and
 ``sched_lengths.1`` (204). Of the top-level runs only ``an_port_hist.2``
