@@ -1131,7 +1131,7 @@ Figures
 
 The last run of ``make coverage`` (``JOBS=3``, on the final tree, on a
 machine that other jobs shared) ran 22 top-level runs and 6 unit testbenches
-and merged the data of 28 runs. They took 842 s of CPU.
+and merged the data of 28 runs. They took 696 s of CPU.
 
 .. list-table::
    :header-rows: 1
@@ -1140,10 +1140,10 @@ and merged the data of 28 runs. They took 842 s of CPU.
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 5,210 of 5,243 (99.4 %)
+     - 5,185 of 5,220 (99.3 %)
      - 90 %
    * - Branches of ``rtl/``
-     - 1,377 of 1,404 (98.1 %)
+     - 1,393 of 1,424 (97.8 %)
      - 90 %
    * - Cover points
      - 61 of 61 hit
@@ -1260,7 +1260,7 @@ of the others, 93 s each.
      - 1,478 (1,996 s wall on 2 cores)
      - ``make coverage_build``, measured before the last scheduler changes
    * - ``make coverage`` runs (28)
-     - 842 (480 s wall with ``JOBS=3``)
+     - 696 (with ``JOBS=3``)
      - ``make coverage``, measured on the final tree
    * - ``make formal``
      - 570 (205 s wall with ``JOBS=3``)
@@ -1269,11 +1269,11 @@ of the others, 93 s each.
      - 1,053 (354 s wall with ``JOBS=2``)
      - ``make mutants``, measured on the final tree
    * - Total
-     - about 16,600
+     - about 16,400
      - estimate
 
-With every slot busy, 16,600 s of CPU is an estimated 35 minutes on 8
-cores and 138 minutes on 2. The half hour of the requirements is nearly
+With every slot busy, 16,400 s of CPU is an estimated 34 minutes on 8
+cores and 137 minutes on 2. The half hour of the requirements is nearly
 met on 8 cores, but CI on 2 cores stays over its 120-minute limit. The
 tests alone need 12,560 s, which is 105 minutes on 2 cores. The 119
 top-level runs take about 11,940 s of it, and the five longest are ``latency.2``
