@@ -10,15 +10,26 @@ include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
 
-UNIT_DIRS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/*.f)))))
+# Unit testbenches have a folder each. A selection runs cases of another
+# unit's testbench with its plusargs and shares that testbench's build.
+UNIT_BENCHES := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/*.f)))))
+UNIT_SELECT := dv/unit/selections.list
+UNIT_SELECTIONS := $(shell test -f $(UNIT_SELECT) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1 ":" $$2}' $(UNIT_SELECT))
+UNIT_NAMES := $(UNIT_BENCHES) $(foreach pair,$(UNIT_SELECTIONS),$(firstword $(subst :, ,$(pair))))
+unit_bench = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(UNIT_SELECTIONS))),$(1))
+unit_args = $$(awk -v n=$(1) '$$1 == n {for (i = 3; i <= NF; i++) printf "%s ", $$i}' $(UNIT_SELECT))
 TOP_LIST := dv/tests/tests.list
 TOP_TESTS := $(shell test -f $(TOP_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "." $$2}' $(TOP_LIST))
 KNOWN_FAIL := $(shell test -f dv/tests/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/tests/known_failures.list)
 TOP_C := $(wildcard dv/tb/*.c)
 
 # Unit testbenches whose faults can depend on the seed also run on seeds 2 and 3.
-UNIT_SEEDS := abs_search sched sched_pick tod tx_enc
-UNIT_RUNS := $(addprefix unit_,$(UNIT_DIRS)) $(foreach unit,$(UNIT_SEEDS),unit_$(unit).2 unit_$(unit).3)
+# Those of the scheduler take about 1,000 s of CPU on them, so they run in make
+# unit_seeds and not in make test.
+UNIT_SEEDS := abs_search tod tx_enc
+UNIT_SEEDS_APART := sched sched_pick
+seed_runs = $(foreach unit,$(1),unit_$(unit).2 unit_$(unit).3)
+UNIT_RUNS := $(addprefix unit_,$(UNIT_NAMES)) $(call seed_runs,$(UNIT_SEEDS))
 
 PCAP_TEST := all_streams.1 fbld_streams.1 fbld_streams.2 sched_mixed.1 sched_mixed.2 \
   mix_traffic.1 mix_traffic.2 mix_traffic.3 mix_traffic.4 mix_traffic.5 mix_traffic.6
@@ -31,33 +42,34 @@ RUN_SECONDS := dv/tests/run_seconds.list
 RUNS := $(UNIT_RUNS) $(addprefix top_,$(TOP_TESTS)) $(addprefix pcap_,$(PCAP_TEST)) templates
 RESULTS := $(addprefix $(BUILD)/results/,$(shell dv/bin/longest_first $(RUN_SECONDS) $(RUNS)))
 
-CHECKS := lint elab test coverage formal mutants
+CHECKS := lint elab coverage_build formal mutants test coverage
 TIMES := $(BUILD)/times.txt
-SIDE_JOBS := $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
+# Jobs of a check's own make, or none where it shares the slots of make all.
+# Scripts that run their tasks side by side run one at a time there, in the
+# slot of their check.
+SHARED = $(filter --jobserver%,$(MAKEFLAGS))
+PAR = $(if $(SHARED),,-j$(JOBS))
+CHECK_JOBS = $(if $(SHARED),1,$(JOBS))
 
-.PHONY: all clean tests_run synth synth_units pnr coverage_run coverage_build run_seconds \
-  $(CHECKS) $(CHECKS:%=%_check)
+.PHONY: all clean tests_run unit_seeds synth synth_units pnr coverage_run run_seconds \
+  $(CHECKS) $(CHECKS:%=%_check) $(CHECKS:%=all_%)
 
-# Every check runs even when an earlier one fails, and the table of their
-# wall and CPU seconds closes the run. The coverage builds run beside the
-# tests, and the proofs and mutation runs beside the coverage runs, each side
-# job on half the jobs, so that no check's long tail leaves cores idle.
+# Every check runs even when another fails, and the table of their wall and
+# CPU seconds closes the run. All checks share make's JOBS slots: each holds
+# one, and the test runs and the coverage builds and runs take the slots that
+# are free, so no core idles while work waits and no two jobs share a core.
+# Checks start in the order of CHECKS, so the proofs and mutation rows start
+# early enough not to end last.
 all:
 	@rm -f $(TIMES)
 	@mkdir -p $(BUILD)
-	@status=0; \
-	  $(MAKE) --no-print-directory lint || status=1; \
-	  $(MAKE) --no-print-directory elab || status=1; \
-	  dv/bin/timed $(TIMES) coverage_build $(MAKE) --no-print-directory JOBS=$(SIDE_JOBS) \
-	    coverage_build > $(BUILD)/coverage_build.log 2>&1 & build=$$!; \
-	  $(MAKE) --no-print-directory test || status=1; \
-	  wait $$build; cat $(BUILD)/coverage_build.log; \
-	  $(MAKE) --no-print-directory JOBS=$(SIDE_JOBS) formal > $(BUILD)/formal.log 2>&1 & formal=$$!; \
-	  $(MAKE) --no-print-directory JOBS=$(SIDE_JOBS) mutants > $(BUILD)/mutants.log 2>&1 & mutants=$$!; \
-	  $(MAKE) --no-print-directory coverage || status=1; \
-	  wait $$formal || status=1; cat $(BUILD)/formal.log; \
-	  wait $$mutants || status=1; cat $(BUILD)/mutants.log; \
-	  dv/bin/time_table $(TIMES) $(NPROC) $(JOBS); exit $$status
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=recurse $(CHECKS:%=all_%); \
+	  dv/bin/time_table $(TIMES) $(NPROC) $(JOBS) $(CHECKS)
+
+$(CHECKS:%=all_%): all_%:
+	-@dv/bin/timed $(TIMES) $* $(MAKE) --no-print-directory $*_check
+
+all_coverage: all_coverage_build
 
 $(CHECKS):
 	@dv/bin/timed $(TIMES) $@ $(MAKE) --no-print-directory $@_check
@@ -86,19 +98,25 @@ elab_check:
 # TESTS
 test_check:
 	@rm -rf $(BUILD)/results
-	@$(MAKE) --no-print-directory -k -j$(JOBS) tests_run || true
+	@$(MAKE) --no-print-directory -k $(PAR) tests_run || true
 	@dv/bin/summarize $(BUILD)/results "$(KNOWN_FAIL)" $(RESULTS)
 
 tests_run: $(RESULTS)
+
+SEED_RESULTS := $(addprefix $(BUILD)/results/,$(call seed_runs,$(UNIT_SEEDS_APART)))
+unit_seeds:
+	@rm -f $(SEED_RESULTS)
+	@$(MAKE) --no-print-directory -k $(PAR) $(SEED_RESULTS) || true
+	@dv/bin/summarize $(BUILD)/results "$(KNOWN_FAIL)" $(SEED_RESULTS)
 
 # A unit run without a seed in its name runs seed 1.
 $(BUILD)/results/unit_%:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs $(BUILD)/run/unit_$*
 	@echo "run unit_$*"
-	@name=$(basename $*); seed=$(or $(patsubst .%,%,$(suffix $*)),1); \
+	@bench=$(call unit_bench,$(basename $*)); seed=$(or $(patsubst .%,%,$(suffix $*)),1); \
 	  dv/bin/run_test $@ $(BUILD)/logs/unit_$*.log \
-	    $(SIM) -f dv/unit/$$name/$$name.f $$(ls dv/unit/$$name/*.c 2> /dev/null) $(SIM_DPI_LIBS) \
-	    $(SIM_TOP) tb_$$name $(SIM_SEED) $$seed +OUTDIR=$(BUILD)/run/unit_$*
+	    $(SIM) -f dv/unit/$$bench/$$bench.f $$(ls dv/unit/$$bench/*.c 2> /dev/null) $(SIM_DPI_LIBS) \
+	    $(SIM_TOP) tb_$$bench $(SIM_SEED) $$seed +OUTDIR=$(BUILD)/run/unit_$* $(call unit_args,$(basename $*))
 
 $(BUILD)/results/top_%:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs $(BUILD)/run/top_$*
@@ -127,7 +145,7 @@ $(BUILD)/results/templates:
 # FORMAL
 # SymbiYosys proofs at small sizes from dv/formal, run in parallel.
 formal_check:
-	dv/formal/run_formal $(BUILD)/formal $(JOBS)
+	dv/formal/run_formal $(BUILD)/formal $(CHECK_JOBS)
 
 # COVERAGE
 # Line and branch coverage of rtl/ and the test plan's cover points, from the
@@ -137,27 +155,28 @@ COV := $(BUILD)/coverage
 COV_LIST := dv/coverage/tests.list
 COV_EXCLUDE := dv/coverage/exclusions.txt
 COV_KNOWN_FAIL := $(shell test -f dv/coverage/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/coverage/known_failures.list)
+COV_UNIT_LIST := dv/coverage/units.list
 COV_TOP_TESTS := $(shell test -f $(COV_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "." $$2}' $(COV_LIST))
+COV_UNITS := $(shell test -f $(COV_UNIT_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' $(COV_UNIT_LIST))
+COV_BENCHES := $(sort $(foreach unit,$(COV_UNITS),$(call unit_bench,$(unit))))
 COV_RTL := $(shell find rtl -type f)
 COV_RESULTS := $(addprefix $(COV)/results/,$(shell dv/bin/longest_first $(RUN_SECONDS) \
-  $(addprefix unit_,$(UNIT_DIRS)) $(addprefix top_,$(COV_TOP_TESTS))))
+  $(addprefix unit_,$(COV_UNITS)) $(addprefix top_,$(COV_TOP_TESTS))))
 # The C++ of the per-cycle code is compiled at -O1. The code that runs once at
 # start (constructors, coverage set-up, the first settle) is left unoptimized,
 # because in the top-level build it is large and its -O1 compile took minutes.
-VERILATOR_COV := verilator --binary --timing --assert --coverage-line --coverage-user \
-  -O1 --x-assign fast --x-initial fast -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
-  -MAKEFLAGS OPT_FAST=-O1 -LDFLAGS -lz
-
-# The top-level build takes every job, because all its runs wait for it. Unit
-# builds run side by side on one job each, so the C++ compiles stay within the
-# cores and their memory.
-COV_TOP_BUILD_JOBS := $(JOBS)
-COV_UNIT_BUILD_JOBS := 1
+# Verilator writes the C++ and its makefile, and the compile runs as a
+# sub-make, so that its jobs take make's free slots like the runs do. Verilator
+# keeps the files whose text is unchanged, so a testbench that does not read
+# the changed RTL is not compiled again, and its binary is only touched.
+VERILATOR_COV := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
+  -O1 --x-assign fast --x-initial fast -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -LDFLAGS -lz
+COV_CXX := OPT_FAST=-O1
 
 # A run is repeated when its testbench is rebuilt or when it did not pass.
 coverage_check:
 	@for result in $(wildcard $(COV)/results/*); do grep -qx pass $$result || rm -f $$result; done
-	@$(MAKE) --no-print-directory -k -j$(JOBS) coverage_run || true
+	@$(MAKE) --no-print-directory -k $(PAR) coverage_run || true
 	@dv/bin/summarize $(COV)/results "$(COV_KNOWN_FAIL)" $(COV_RESULTS); runs=$$?; \
 	  dv/bin/coverage_report $(COV) $(COV_EXCLUDE) $(COV_RESULTS:$(COV)/results/%=$(COV)/dat/%.dat) && \
 	  [ $$runs -eq 0 ] || { echo "coverage: FAILED"; exit 1; }
@@ -165,27 +184,33 @@ coverage_check:
 coverage_run: $(COV_RESULTS)
 
 # Every coverage testbench, built ahead of the runs by make all.
-coverage_build:
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(COV)/top/Vtb_top \
-	  $(addprefix $(COV)/unit_,$(addsuffix /Vtb,$(UNIT_DIRS)))
+coverage_build_check:
+	@$(MAKE) --no-print-directory -k $(PAR) $(COV)/top/Vtb_top \
+	  $(addprefix $(COV)/unit_,$(addsuffix /Vtb,$(COV_BENCHES)))
 
 $(COV)/top/Vtb_top: $(COV_RTL) $(wildcard dv/tb/*)
 	@mkdir -p $(COV)/top
 	@echo "build coverage top"
-	@$(VERILATOR_COV) -j $(COV_TOP_BUILD_JOBS) --top-module tb_top -Mdir $(COV)/top \
-	  -f dv/tb/tb_top.f $(TOP_C) > $(COV)/top/build.log 2>&1 || { tail -40 $(COV)/top/build.log; exit 1; }
+	@{ $(VERILATOR_COV) --top-module tb_top -Mdir $(COV)/top -f dv/tb/tb_top.f $(TOP_C) && \
+	  $(MAKE) --no-print-directory -C $(COV)/top -f Vtb_top.mk $(COV_CXX); } \
+	  > $(COV)/top/build.log 2>&1 || { tail -40 $(COV)/top/build.log; exit 1; }
+	@touch $@
 
 $(COV)/unit_%/Vtb: $(COV_RTL) $(wildcard dv/unit/*/*)
 	@mkdir -p $(COV)/unit_$*
 	@echo "build coverage unit_$*"
-	@$(VERILATOR_COV) -j $(COV_UNIT_BUILD_JOBS) --top-module tb_$* -Mdir $(COV)/unit_$* -o Vtb \
-	  -f dv/unit/$*/$*.f $(wildcard dv/unit/$*/*.c) > $(COV)/unit_$*/build.log 2>&1 || { tail -40 $(COV)/unit_$*/build.log; exit 1; }
+	@{ $(VERILATOR_COV) --top-module tb_$* -Mdir $(COV)/unit_$* -o Vtb \
+	  -f dv/unit/$*/$*.f $(wildcard dv/unit/$*/*.c) && \
+	  $(MAKE) --no-print-directory -C $(COV)/unit_$* -f Vtb_$*.mk $(COV_CXX); } \
+	  > $(COV)/unit_$*/build.log 2>&1 || { tail -40 $(COV)/unit_$*/build.log; exit 1; }
+	@touch $@
 
-$(COV)/results/unit_%: $(COV)/unit_%/Vtb
+.SECONDEXPANSION:
+$(COV)/results/unit_%: $(COV)/unit_$$(call unit_bench,$$*)/Vtb
 	@mkdir -p $(COV)/results $(COV)/logs $(COV)/dat $(COV)/run/unit_$*
 	@echo "run coverage unit_$*"
-	@dv/bin/run_test $@ $(COV)/logs/unit_$*.log $(COV)/unit_$*/Vtb +verilator+seed+1 \
-	  +verilator+coverage+file+$(COV)/dat/unit_$*.dat +OUTDIR=$(COV)/run/unit_$*
+	@dv/bin/run_test $@ $(COV)/logs/unit_$*.log $< +verilator+seed+1 \
+	  +verilator+coverage+file+$(COV)/dat/unit_$*.dat +OUTDIR=$(COV)/run/unit_$* $(call unit_args,$*)
 
 $(COV)/results/top_%: $(COV)/top/Vtb_top
 	@mkdir -p $(COV)/results $(COV)/logs $(COV)/dat $(COV)/run/top_$*
@@ -211,8 +236,9 @@ mutants_check:
 	dv/mutants/proofs/equiv $(MUTANT_PROOF_ROWS)
 	@mkdir -p $(BUILD)/proofs
 	@dv/mutants/proofs/cut_equiv $(MUTANT_CUT_ROWS) > $(BUILD)/proofs/cut_equiv.log 2>&1 & proof=$$!; \
-	  dv/bin/run_mutants $(MUTANT_TABLE) $(BUILD)/mutants $(JOBS); rows=$$?; \
-	  wait $$proof; cut=$$?; cat $(BUILD)/proofs/cut_equiv.log; \
+	  $(if $(SHARED),wait $$proof; cut=$$?;) \
+	  dv/bin/run_mutants $(MUTANT_TABLE) $(BUILD)/mutants $(CHECK_JOBS); rows=$$?; \
+	  $(if $(SHARED),,wait $$proof; cut=$$?;) cat $(BUILD)/proofs/cut_equiv.log; \
 	  [ $$rows -eq 0 ] && [ $$cut -eq 0 ] || { echo "mutants: FAILED"; exit 1; }
 
 # SYNTHESIS
@@ -229,9 +255,9 @@ synth_units:
 pnr:
 	$(PNR_RUN)
 
-# Refresh the start order from the last make test.
+# Refresh the start order with the figures of the runs in $(BUILD)/results.
 run_seconds:
-	dv/bin/run_seconds $(BUILD)/results > $(RUN_SECONDS)
+	dv/bin/run_seconds $(BUILD)/results $(RUN_SECONDS) > $(RUN_SECONDS).new && mv $(RUN_SECONDS).new $(RUN_SECONDS)
 
 clean:
 	rm -rf $(BUILD)
