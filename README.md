@@ -161,8 +161,8 @@ every test and leaves the logs in `build/logs/`.
 | Line rate with streams on different column phases | 2, 4 and 8 fixed-gap streams of 64-byte frames at a 12-byte gap: frames and idle bytes exactly the model's (40,000 frames and 479,984 idle bytes for 4 streams), largest DIC 4 | `top_line_rate_mix.1` to `.3` |
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
-| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +13.7 ps beyond the allowance, 1,079,654 cells, 203,833 registers and 607 RAM macros, on the tree of the last release (with its scheduler and time-of-day changes), before this release's scheduler, analyzer and register changes; a run on the final tree was stopped unfinished. Before the tool's repair a 46-cell path from the scheduler's command queue into the pending-frame RAM enable missed by 834.3 ps there; this release moved that RAM's read off the release decision (see vt_sched below) | `make synth` |
-| Every unit alone, with the same allowance | vt_sched met with +38.8 ps (698,358 cells, 90,257 registers, 132 macros) on the final tree, on a 52-cell path from the timed unit's SET and STEP wait register into the address of the absolute-time key RAM. Moving the stop keys of timed stop into RAM took it from 736,797 cells, 102,175 registers and 128 macros (+27.1 ps) to 697,526 cells, 90,271 registers and 132 macros (+20.9 ps). Before the last change to its command queue head and launch queue it met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros), and before this release's reload bounds, which added about 60,000 cells, it missed by 18.1 ps (674,619 cells, 97,588 registers). vt_lat +55.1 ps (85,357 cells) after the register at its record input. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_seq_an +40.9, vt_fbld +76.1, vt_pstat +34.1, vt_regs +472.2, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
+| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +22.1 ps beyond the allowance, 1,087,196 cells, 197,332 registers and 611 RAM macros, on the final tree, on a 46-cell path from the launch queue head into the timed unit's walk register. Before the tool's repair the worst path, a 43-cell path from the absolute-time engine's per-stream state into the address of its configuration RAM, missed by 614.9 ps (see known issues). The last release's tree met with +13.7 ps (1,079,654 cells, 203,833 registers, 607 macros) | `make synth` |
+| Every unit alone, with the same allowance | vt_sched met with +40.4 ps (694,437 cells, 90,272 registers, 132 macros) on the final tree, on a 51-cell path from the absolute-time engine's per-stream state into the address of its key RAM. Moving the stop keys of timed stop into RAM took it from 736,797 cells, 102,175 registers and 128 macros (+27.1 ps) to 697,526 cells, 90,271 registers and 132 macros (+20.9 ps). Before the last change to its command queue head and launch queue it met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros), and before this release's reload bounds, which added about 60,000 cells, it missed by 18.1 ps (674,619 cells, 97,588 registers). vt_lat +55.1 ps (85,357 cells) after the register at its record input, and the same after the analyzers' shared pipeline. vt_seq_an +33.1 ps (52,240 cells) with the shared pipeline. vt_regs +393.3 ps (22,201 cells, 128 macros) on the final tree. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_fbld +76.1, vt_pstat +34.1, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
 spare slack for area, so a figure near zero beyond the allowance is the
@@ -254,26 +254,22 @@ values with every control output known from the end of the first reset
   reset, so an insert in the first cycle after a reset or after a kill of
   every entry would leave a hole; the scheduler never inserts then, and an
   assertion holds it to that.
-- Before the synthesis tool's repair, vt_sched still has paths that miss by
-  more than the 256 ps allowance (`make synth_units`, final tree), both from
-  the absolute-time engine: a 29-cell path from its operation pick into the
-  address of its configuration RAM by 645.4 ps, and paths from its
-  per-stream state into the configuration cache address by 496.9 ps. Three
-  changes of this release cut the scheduler's own paths. The command queue
-  head register and the launch queue's bank bits and killed inserts removed
-  the 55-cell path from the command queue's read pointer into the launch
+- Before the synthesis tool's repair, the scheduler still has paths that
+  miss by more than the 256 ps allowance, all from the absolute-time
+  engine's per-stream state through its operation pick into the address of
+  its configuration RAM: by 715.0 ps on a 42-cell path in vt_sched alone
+  (`make synth_units`) and by 614.9 ps on a 43-cell path in the whole engine
+  (`make synth`), both on the final tree. Of the 200 worst endpoints of the
+  engine before repair, 194 start there and 6 at the pick's refill slots.
+  This release cut the scheduler's other paths of this kind: the command
+  queue head register and the launch queue's bank bits and killed inserts
+  removed the path from the command queue's read pointer into the launch
   queue's insert compare (560.6 ps) and the paths from the launch queue head
-  into the pending-frame RAM address (533.9 ps). The length generator's
+  into the pending-frame RAM address (533.9 ps), and the length generator's
   steps folded into one XOR tree per bit removed the paths from the
-  generator's second stage into the generation-state RAM write data (613.0
-  ps), which had come to the top after the first change. None of these is
-  now among the 200 worst endpoints, the last of which misses by 346.5 ps,
-  and the total negative slack before repair fell from 9,179,273 ps to
-  719,696 ps. With no change to the absolute-time engine, its worst path
-  missed by between 414.7 and 645.4 ps in the four runs. vt_sched meets the
-  clock with the allowance after repair (+38.8 ps). These are estimates
-  before layout. The whole engine was synthesized (`make synth`) on the tree
-  of the last release, not on this release's final tree.
+  generator into the generation-state RAM write data (1,395.1 ps in the
+  whole engine at the start of this release). Both builds meet the clock
+  with the allowance after repair. These are estimates before layout.
 - The per-stream snapshot doubles the analyzers' RAM, and capture's queue of
   28 held records took vt_cap from 28,399 to 56,567 cells (`make
   synth_units`).
