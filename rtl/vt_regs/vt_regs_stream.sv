@@ -5,7 +5,7 @@ module vt_regs_stream
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_tx_rst_n,
-    input  logic                    i_cache_fill,      // scheduler has not read every row since its reset
+    input  logic                    i_cache_fill,      // rows not all read since the reset
     // COMMIT
     input  logic                    i_commit,
     output logic                    o_commit,

@@ -6,6 +6,9 @@ column grid of a 256-bit MII, and measures sequence, latency and delay
 variation of received frames for up to 1,024 streams. It runs on one clock of
 390.625 MHz (2.56 ns) and targets ASAP7.
 
+This is release 1.0, and the VERSION register reads 0x00010000 (major 1,
+minor 0).
+
 ```
               AXI4-Lite (20-bit)                  i_pps
                     |                               |
