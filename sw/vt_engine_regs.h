@@ -93,7 +93,7 @@
 #define VT_TOD_STEP_SEC             0x05Cu
 #define VT_TOD_STEP_NS              0x060u
 #define VT_TOD_SLEW_FRAC            0x064u
-#define VT_TOD_SLEW_FRAC_MAX        0x10000000u  /* magnitude; a larger one answers SLVERR */
+#define VT_TOD_SLEW_FRAC_MAX        0x10000000u  /* largest magnitude accepted */
 #define VT_TOD_SLEW_CYCLES          0x068u
 
 #define VT_TOD_CMD                  0x06Cu
@@ -117,8 +117,10 @@
 #define VT_MIX_LEN(i)               (0x100u + (i) * 4u)
 #define VT_MIX_WEIGHT(i)            (0x120u + (i) * 4u)
 #define VT_MIX_ENTRIES              8u
+#define VT_MIX_LEN_MASK             0x00003FFFu
 #define VT_MIX_WEIGHT_MASK          0x000000FFu
 #define VT_ABS_SKIP_SELECT          0x140u
+#define VT_ABS_SKIP_SELECT_MASK     0x000000FFu
 #define VT_ABS_SKIP_COUNT           0x144u
 /* ABS_SKIP_COUNT saturates here until a start or a transmit reset */
 #define VT_ABS_SKIP_COUNT_MAX       0xFFFFFFFFu
@@ -268,6 +270,7 @@
 #define VT_RW_DUPLICATE             10u
 #define VT_RW_LATE                  12u
 #define VT_RW_COUNT                 16u
+#define VT_RW_COUNT_HI              17u  /* also holds RANGE_ERR */
 #define VT_RW_COUNT_HI_MASK         0x0000FFFFu
 #define VT_RW_RANGE_ERR_SHIFT       16
 #define VT_RW_RANGE_ERR_MASK        0xFFFF0000u
