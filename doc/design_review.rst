@@ -17,7 +17,8 @@ completed by linearity.
 
 Tests are named as the Makefile runs them: ``unit_<name>`` for a unit
 testbench and ``top_<test>.<seed>`` for a top-level test (see
-``dv/tests/tests.list``).
+``dv/tests/tests.list``). A top-level test named without a seed stands for
+all its seeds, and ``top_cap_*`` for every capture test.
 
 .. list-table::
    :header-rows: 1
@@ -112,7 +113,7 @@ testbench and ``top_<test>.<seed>`` for a top-level test (see
      - High
      - A state clear sets the expected number to a programmed first sequence
        with the window below it marked received. A counter clear keeps the
-       expected number and the window (``vt_seq_an_head``).
+       expected number and the window (``vt_seq_an``, ``vt_an_head``).
      - ``unit_analyzer``, ``top_dr_state_clear``
    * - DR-10
      - A -1 ms step of the time of day left fixed-gap and rate keys 1 ms ahead,
@@ -229,7 +230,7 @@ and fixed.
        encoder synthesized as serial XOR chains, near or past 2.56 ns.
      - High
      - Both are written as one balanced XOR tree per CRC bit.
-     - Synthesis of each unit alone
+     - ``make synth_units``
    * - Two streams released with one free slot each within two cycles. The
        pick's single refill register took the first, and the second fell back
        to the picker, whose request is lost in the hand-over, so that stream
@@ -257,8 +258,8 @@ and fixed.
        configuration flags (16 bits a stream), and the flags that clear a skip count or mark the skipped key
        as the later one, which are set for many streams in one cycle by a
        start command.
-     - ``make synth_units`` (the scheduler alone: 665,575 cells, 97,540
-       registers, 128 macros)
+     - ``make synth_units`` (the scheduler alone after this fix: 665,575
+       cells, 97,540 registers, 128 macros)
    * - The scheduler alone missed the clock. Before the synthesis tool's
        repair, a 44-cell path from the stream command queue through the
        stale and startable lookups and the release decision into the address
