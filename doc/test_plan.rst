@@ -822,13 +822,14 @@ one stream with its model.
        equals the records with a valid signature
      - bounded, 26 cycles
 
-The last full run of ``make formal``, before ``cap_rec.depths``,
+An earlier full run of ``make formal``, before ``cap_rec.depths``,
 ``ram_1r1w.macros_early`` and ``lat_rmw.records2`` were added, passed all ten
 tasks it had. It took 320 s of wall-clock time on 8 cores that other jobs
 were also using, with the longest tasks ``an_seq.records2`` (313 s),
 ``sched_queue.streams2`` (304 s) and ``ram_1r1w.macros`` (183 s).
 ``cap_rec.depths`` was run alone with ``sby``. It passed in 600 s on the same
-shared machine, most of it in the last four cycles.
+shared machine, most of it in the last four cycles. The time of the run
+of ``make formal`` on the final tree is given under Run time.
 
 The capture proof was checked against two planted faults, each in a copy of
 the RTL: the first record looked up one place late (caught at cycle 13) and
@@ -936,11 +937,12 @@ a start time inside that sliver around a column edge.
 
 ``make mutants`` runs every proof and every row, and is part of ``make all``.
 Of the 30 rows, 22 are caught by their tests, 7 are proved equivalent (rows
-13, 15, 16, 18, 24, 26 and 27) and one is waived (row 33). The run with
+13, 15, 16, 18, 24, 26 and 27) and one is waived (row 33). An earlier run with
 ``JOBS=4`` took 23 minutes of wall-clock time on 8 cores that other jobs were also
 using, with the time limit of one test raised to 1,800 s
 (``MUTANT_TIME_LIMIT``), because rows 6 and 9 had passed the default 900 s in
-``unit_sched`` under that load before their tests failed.
+``unit_sched`` under that load before their tests failed. The time of the
+run on the final tree is given under Run time.
 
 Requirements cases
 ------------------
@@ -1279,7 +1281,7 @@ tests alone need 12,560 s, which is 105 minutes on 2 cores. The 119
 top-level runs take about 11,940 s of it, and the five longest are ``latency.2``
 with the RAM macro models (426 s), ``an_loopback_all.1`` (266),
 ``sched_timed_start.1`` (244), ``an_latency_hist.1`` (223) and
-``sched_lengths.1`` (204). Of the top-level runs only ``an_port_hist.2``
+``line_rate_mix.1`` (208). Of the top-level runs only ``an_port_hist.2``
 (82 s) repeats a check on another seed without a README figure, which is
 too little to matter, so every top-level run stays in ``make test``. CI on
-2 cores therefore needs about 2,500 s less CPU from the tests themselves.
+2 cores therefore needs about 2,000 s less CPU from the tests themselves.
