@@ -1012,7 +1012,8 @@ one point. Events in the cycle of a SNAPSHOT are counted after it, and events
 in the cycle of a PORT_CLEAR are counted after the clear. A SNAPSHOT and a PORT_CLEAR in
 one write snapshot the values before the clear. Events in the cycle of a second
 tick count toward the new second. Only the whole-block reset and PORT_CLEAR
-clear the counters.
+clear the counters. A read of a counter or histogram bin waits 2 cycles for
+the port statistics.
 
 .. list-table::
    :header-rows: 1
