@@ -295,8 +295,8 @@ Top-level tests
        2,100 ns before a timed start leaves frame 0 on its start time, and a
        transmit reset makes a parked stream idle
    * - ``sched_abs_accuracy``
-     - Eight absolute-time streams started 10^6 and 3 x 10^6 periods after
-       their start times, on the nominal increment and a port clock 20 ppm
+     - Eight absolute-time streams started 10^6, 3 x 10^6 and 10^12 periods
+       after their start times, the last two on a port clock 20 ppm
        fast: every launch at the first column at or after its key, the
        largest error printed
    * - ``sched_abs_long_period``
