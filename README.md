@@ -154,11 +154,11 @@ every test and leaves the logs in `build/logs/`.
 | Mixed traffic, 256 streams on IPv4 templates with random and weighted lengths | each mode alone and all four mixed, about 1,000 frames a seed, every start, byte and stamp equal to the model, a STREAM_COMMIT during traffic, every frame dissected by tshark with a valid IPv4 checksum and IPv4 and UDP lengths equal to the frame's | `top_mix_traffic.1` to `.6`, `pcap_mix_traffic.*` |
 | Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
-| Mutation runs | 30 rows: 22 caught by their tests, 7 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, which no test can aim at); of the 34 lines drawn, one did not build and three lines are gone with design changes | `make mutants` |
+| Mutation runs | 30 rows: 22 caught by their tests, 7 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, and a test would have to place a start time inside that sliver by the converter's own estimate); of the 34 lines drawn, one did not build and three lines are gone with design changes | `make mutants` |
 | Line, branch and cover point coverage of `rtl/`, 22 top-level runs and 6 unit testbenches under Verilator (28 runs merged) | 99.3 % of lines (5,185 of 5,220), 97.8 % of branches (1,393 of 1,424), 61 of 61 cover points hit | `make coverage` |
-| Formal proofs at small sizes | 13 tasks pass: launch queue sorted with every entry leaving once (4 entries), launch gate never early and on time (16 cycles), FIFO and transmit FIFO order and fill, AXI4-Lite front end, 1R1W wrapper bank choice with and without early addresses (10 cycles), capture ring banks, capture trigger depths and first position (20 cycles, 8 records of history), sequence analyzer (22 cycles) and latency unit (26 cycles) back to back against spaced; seven close by induction | `make formal` |
+| Formal proofs at small sizes | 13 tasks pass: launch queue sorted with every entry leaving once (4 entries), launch gate never early and on time (16 cycles), FIFO and transmit FIFO order and fill, AXI4-Lite front end, 1R1W wrapper bank choice with and without early addresses (10 cycles), capture ring banks, capture trigger depths and first position (20 cycles, 8 records of history), sequence analyzer (22 cycles) and latency unit (26 cycles) back to back against spaced; six close by induction and seven are bounded at the depths given | `make formal` |
 | Run time of the checks | coverage builds 1,478 s of CPU (measured on 2 cores), coverage runs 696 s, mutants 1,053 s and formal 570 s; with the tests (12,560 s by `dv/tests/run_seconds.list`, three new runs estimated) and lint and elab of the last CI run, about 16,400 s of CPU, estimated at 34 minutes on 8 cores and 137 on 2 (not run whole) | `make coverage_build`, `make coverage`, `make mutants`, `make formal`, `make all` |
-| Skip search units | 6,200 searches against a model, counts up to 92 bits (662 saturated), a lone search in 2q + 3 cycles | `unit_abs_search` |
+| Skip search units | 6,200 searches against a model, counts up to 92 bits (662 saturated), a lone search in 2b + 3 cycles for a count of b bits | `unit_abs_search` |
 | 256 absolute-time streams started by one command, START 1 s back, 4 us periods | every stream resolved within the bound (1,532 cycles), the last first key 2,630 ns inside it, none placed late, every skip count read back | `unit_sched` |
 | Launch gate at the reset increment | keys one to four fraction units after every column edge: largest lateness 2,748,779,068 units (0.6399999997 ns) | `unit_tx_enc`, `top_sched_abs_accuracy.2` |
 | Line rate with streams on different column phases | 2, 4 and 8 fixed-gap streams of 64-byte frames at a 12-byte gap: frames and idle bytes exactly the model's (40,000 frames and 479,984 idle bytes for 4 streams), largest DIC 4 | `top_line_rate_mix.1` to `.3` |
@@ -241,6 +241,16 @@ values with every control output known from the end of the first reset
   `top_sched_tod_overbooked.1`, at the lowest accepted increment of 2 ns, the
   commands waited about 1,350 cycles, so the 2,560-cycle wait limit was not
   reached and no freed frame was seen.
+- With the increment 90 ppm above nominal, absolute-time frames start up to
+  0.640 ns after their keys in `top_sched_abs_order.1`, not under 0.64 ns,
+  because a column then spans more than 0.64 ns of time of day. Every start
+  is still at the first legal column at or after its key, and at the
+  nominal and the reset increment the largest error is under 0.64 ns
+  (`top_sched_abs_accuracy.*`).
+- No test starts a stream with START_KEY 0 once the schedule time has
+  passed 2^47 bytes (R3-1 in the design review). Schedule time cannot be
+  preset from the register port, and the scheduler testbench does not start
+  its schedule time that high.
 - The column prediction for start and stop times and absolute-time keys
   holds within 100 ppm of 2.56 ns. Outside it a gated frame is still never
   early, but it is late by the prediction's error or holds the frames behind
@@ -330,7 +340,6 @@ from the runs in `build/results`.
 - `doc/design_review.rst`: the review of the plan and of the RTL, and where
   each case is tested.
 - `doc/test_plan.rst`: the testbench, the tests, the requirements' cases
-  with the tests that check them, and the cases that wait for features not
-  built yet.
+  with the tests that check them.
 - `sw/vt_engine_regs.h`: register header for software.
 - `tools/README.rst`: the tools of the flow and their versions.
