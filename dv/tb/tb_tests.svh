@@ -115,9 +115,11 @@ class tb_tests;
       default: begin
         tb_tests_an analyzer_tests = new(this);
         tb_tests_rx rx_tests = new(this);
+        tb_tests_release release_tests = new(this);
         bit known;
         analyzer_tests.run(name, known);
         if (!known) rx_tests.run(name, known);
+        if (!known) release_tests.run(name, known);
         if (!known) tb_report::error($sformatf("unknown test %s", name));
       end
     endcase
