@@ -593,6 +593,73 @@ Top-level tests
        within the same second (the latched values must not change), a STEP
        back and a STEP forward of whole seconds, and a PORT_CLEAR followed by
        a SET to 5 us before a second, with traffic running through each tick
+   * - ``reg_access``
+     - Writes to the read-only locations that ``reg_smoke`` leaves out (PPS_NS,
+       PPS_FRAC, ABS_SKIP_COUNT, STREAM_RUNNING words 1 to 7, a counter's high
+       word, the last words of the result and histogram windows), TOD_SLEW_FRAC
+       at and just past -2^28 and 2^28, misaligned addresses and partial
+       strobes in the stream table, its extension, the template window and
+       three registers, each refused write leaving the old value. All 32 bits
+       of every stream word and extension word read back, ACTIVE_BANK after
+       three commits, and the shadow copied from the new active bank at each
+       commit (a word written between two commits survives the third).
+       STREAM_CMD with OP 0 and 3, alone and with ALL, starts nothing, and
+       STREAM_CMD reads answer SLVERR while TX_RESET is held
+   * - ``reset_values``
+     - Every writable register set away from its reset value, a slew running,
+       a PPS captured, two streams running (one of them absolute-time with a
+       skip count), the analyzers holding results and the capture armed with
+       records, then the whole-block reset in traffic. In the first cycle after
+       it PORT_IPG reads 12, and then every register of the map reads its
+       reset value, the results and bins of three streams read the initial
+       state and the time of day runs from 0 at the reset increment. Traffic
+       after it must run on the reset values of the active copies (3,000-byte
+       frames are not oversize, the port gap is 12, the reset mix table and
+       edges). A second whole-block reset while both path resets are held
+       leaves CTRL and STATUS at 0
+   * - ``tod_commands``
+     - SET and STEP in one write (the SET acts and the STEP is dropped, also
+       300 cycles later), a SLEW written while another runs restarts the count
+       and keeps the values of its own write while the registers are written
+       again, SLEW_ACTIVE where the first slew would have ended, a refused
+       TOD_SLEW_FRAC before a SLEW, and a PPS held high across the whole-block
+       reset, which must not be captured, before a pulse that must be
+   * - ``pps_access``
+     - PPS pulses high for 1, 2, 4 and 8 samples, each with a read or a write
+       whose valid is first sampled from 4 edges before to 12 edges after the
+       pulse's first high sample: every access completes, and every capture is
+       T of the cycle that the first high sample starts
+   * - ``an_first_seq``
+     - AN_FIRST_SEQ committed after a state clear and before a stream's first
+       record: streams without a record take the new value at their first
+       record (no loss counted), a stream with records keeps its ``X``. Then
+       both clears in one write without a snapshot, a new AN_FIRST_SEQ, and a
+       stream that starts 16 below it (duplicates of the all-ones window) under
+       reordering. The model's clear does not follow the rule, so the test
+       moves ``X`` of untouched streams itself
+   * - ``seq_edges``
+     - One stream renumbered to receive stream 1023 across the 32-bit sequence
+       wrap, through a channel with planned edits: a frame reordered within the
+       window, a duplicate, a loss of 70 frames, frames back at ``i`` = 60, 63
+       and 64 and copies at 63 and 64 (reordered, duplicate, late), latencies
+       of about 4.2 s (valid) and 4.3 s, and transmit stamps of 999,999,999 and
+       10^9 ns. Results and bins against the model, with an edge at 4 s
+   * - ``repeat_edges``
+     - Follows eight streams frame by frame: a commit that raises REPEAT of an
+       idle stream that has finished starts nothing, one that raises it during
+       rate, burst and absolute-time traffic takes each stream to the new
+       count exactly, STREAM_CMD with OP 0 and 3 leaves a running stream alone,
+       a restart of a running stream begins again at FIRST_SEQ, REPEAT 1 sends
+       one frame, and stops of a burst stream inside its bursts and of an
+       absolute-time stream send nothing after the released frames. The
+       stopped burst stream then restarts with all its bursts
+   * - ``payload_lengths``
+     - PAYLOAD 2 and 3 (incrementing bytes), stepped lengths from 8 bytes and
+       up to 12,000 bytes (limited to 64 and 9,216 after stepping), templates
+       that wrap at the end of the 128 KiB memory, PRBS from seed 0, and
+       signatures at the fit limit from the end and from the start. Every
+       frame's bytes against the model, 13 signatures that do not fit, and the
+       port counters
 
 Unit testbenches
 ----------------
@@ -965,7 +1032,8 @@ checks it.
    * - Every transmitted frame of a stream counted exactly once
      - ``loopback.1``, ``loopback.5``, ``loopback.7``, ``loopback.9`` and
        ``an_loopback_all`` (conservation per stream with drops, duplicates,
-       reorders and corruption)
+       reorders and corruption). ``seq_edges`` checks the window's
+       edges, where a frame back 64 or more sequence numbers late stays lost
    * - A launch time inside the previous frame
      - ``launch.1``, ``launch.2``, unit ``tx_enc``
    * - A seconds rollover between the transmit and receive stamps
@@ -974,7 +1042,8 @@ checks it.
      - ``loopback.1`` (such signatures are counted and must occur), units
        ``rx_dec`` and ``fbld``
    * - A 32-bit sequence wrap
-     - ``loopback.1`` (first sequence 0xFFFFFFE0), unit ``analyzer``
+     - ``loopback.1`` (first sequence 0xFFFFFFE0), ``seq_edges`` (losses,
+       duplicates and late frames near the wrap), unit ``analyzer``
    * - A shadow-table commit in the same cycle as a launch
      - ``sched_commit_launch``, ``mix_commit_launch`` (a burst and an
        absolute-time stream)
@@ -986,6 +1055,10 @@ checks it.
        ``sched_abs_order`` on absolute-time keys
    * - Latency accuracy with all 1,024 receive streams active
      - ``latency.1``, ``latency.2``, ``an_latency_hist``
+   * - Each reset alone in mid-traffic, with an access in the first cycle
+       after it ends
+     - ``reset_tx``, ``reset_rx``, ``reset_whole``, ``reset_values`` (every
+       register at its reset value after the whole-block reset in traffic)
    * - Analyzer rate, one record per cycle
      - unit ``analyzer`` (one stream back to back and all 1,024 streams),
        ``an_line_rate``
