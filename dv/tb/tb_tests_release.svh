@@ -134,6 +134,7 @@ class tb_tests_release;
       "repeat_edges": test_repeat_edges();
       "payload_lengths": test_payload_lengths();
       "pps_access": test_pps_access();
+      "an_config_commit": test_an_config_commit();
       default: known = 0;
     endcase
   endtask
@@ -673,7 +674,62 @@ class tb_tests_release;
     env.check_port_counters();
   endtask
 
-  // 6. SEQUENCE AND LATENCY EDGES
+  // 6. AN_MAX_LEN AND AN_SIG_OFFSET COMMITTED IN TRAFFIC
+  // Each AN_COMMIT is written where both wires have been idle for 8 cycles, so that every
+  // record is judged on one side of it. Stream 0 alternates 1,000 and 3,000 bytes with its
+  // signature at the end, stream 1 sends 1,500 bytes with its signature 8 bytes before the FCS.
+  task test_an_config_commit();
+    tb_stream_cfg c;
+    longint unsigned key;
+    int max_len[2] = '{2000, 1200};
+    int sig_offset[2] = '{8, 0};
+    env.channel.delay_columns = 200;
+    base.setup_traffic();
+    c = base.fixed_gap_cfg(1000, 8000, 60, 0, 0);
+    c.word[W_GEN_CTRL][5:4] = 1;
+    c.word[W_LEN_B] = 3000;
+    c.word[W_LEN_STEP] = 2000;
+    env.program_stream(0, c);
+    c = base.fixed_gap_cfg(1500, 8000, 60, 32'h100, 1);
+    c.word[W_SIG_OFFSET] = 8;
+    env.program_stream(1, c);
+    env.regs.commit_streams();
+    key = env.safe_start_key();
+    send('{0, 1}, '{key, key + 4700}, '{60, 60});
+    for (int round = 0; round < 2; round++) begin
+      int quiet = 0;
+      while (env.tx_sb.matched < 40 * (round + 1)) env.wait_cycles(10);
+      env.regs.write(REG_AN_MAX_LEN, max_len[round]);
+      env.regs.write(REG_AN_SIG_OFFSET, sig_offset[round]);
+      while (quiet < 8) begin
+        env.wait_cycles(1);
+        if (env.tx_mon.state == tb_tx_monitor::HUNT && env.channel.out_data.size() == 0 &&
+            env.channel.pending.size() == 0)
+          quiet++;
+        else quiet = 0;
+      end
+      env.regs.write(REG_CMD, CMD_AN_COMMIT, RESP_OKAY, 1);
+      env.model.an.commit();
+      env.model.an_max_len = max_len[round];
+      env.model.an_sig_offset = sig_offset[round];
+      env.channel.sig_offset = sig_offset[round];
+      $display("[an] AN_MAX_LEN %0d and AN_SIG_OFFSET %0d committed in cycle %0d after %0d frames",
+               max_len[round], sig_offset[round], env.bus.last_write_resp_cycle, env.tx_sb.matched);
+    end
+    env.drain(200000);
+    env.print_tx_summary();
+    tb_report::check(
+        env.model.counter[PC_RX_OVERSIZE] != 0 && env.model.counter[PC_RX_SIG_ERR] != 0,
+        "model: the commits changed no verdict");
+    env.regs.check_read(REG_AN_MAX_LEN, 1200, 32'h3FFF, "AN_MAX_LEN after the commits");
+    env.regs.check_read(REG_AN_SIG_OFFSET, 0, 32'h3F, "AN_SIG_OFFSET after the commits");
+    env.check_stream_results(0);
+    env.check_stream_results(1);
+    env.check_port_counters();
+    an_tests.check_port_hist(env.model.an.snap_hist, env.model.an.snap_hist, "after the commits");
+  endtask
+
+  // 7. SEQUENCE AND LATENCY EDGES
   // One stream, renumbered to receive stream 1023, across the 32-bit sequence wrap
   task test_seq_edges();
     tb_edit_channel channel = new();
@@ -733,7 +789,7 @@ class tb_tests_release;
     env.check_port_counters();
   endtask
 
-  // 7. REPEAT COUNTS, STOPS AND RESTARTS IN EVERY MODE
+  // 8. REPEAT COUNTS, STOPS AND RESTARTS IN EVERY MODE
   task test_repeat_edges();
     tb_seq_checker follower;
     tb_cfg_stream draw = new();
@@ -876,7 +932,7 @@ class tb_tests_release;
     tb_report::check(follower.unmatched == 0, "frames that follow no stream");
   endtask
 
-  // 8. PAYLOAD KINDS, LENGTH LIMITS, TEMPLATE WRAP AND SIGNATURE FIT
+  // 9. PAYLOAD KINDS, LENGTH LIMITS, TEMPLATE WRAP AND SIGNATURE FIT
   task test_payload_lengths();
     tb_stream_cfg c[8];
     int streams[$];
