@@ -637,6 +637,13 @@ Top-level tests
        stream that starts 16 below it (duplicates of the all-ones window) under
        reordering. The model's clear does not follow the rule, so the test
        moves ``X`` of untouched streams itself
+   * - ``an_config_commit``
+     - AN_MAX_LEN from 9,216 to 2,000 and then 1,200, and AN_SIG_OFFSET from 0
+       to 8 and back, each committed where both wires have been idle for 8
+       cycles, under frames of 1,000, 1,500 and 3,000 bytes with signatures at
+       offsets 0 and 8: oversize flags, size bins, signature errors, tracked
+       records and results of both streams against the model on each side of
+       the commit
    * - ``seq_edges``
      - One stream renumbered to receive stream 1023 across the 32-bit sequence
        wrap, through a channel with planned edits: a frame reordered within the
