@@ -194,32 +194,32 @@ corners.
 | Unit | Cells | Macros | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
 | vt_tod | 16,691 | 0 | 2,369.1 | 449.6 | 38.4 | 1,520.7 | 12.0 | 0 | 0 | proved |
-| vt_regs | 45,369 | 128 | 49,935.1 | 718.8 | 40.0 | 1,143.1 | 13.9 | 0 | 0 | proved |
+| vt_regs | 42,054 | 128 | 49,756.1 | 584.0 | 19.7 | 1,109.0 | 17.0 | 0 | 0 | proved |
 | vt_pstat | 22,091 | 0 | 3,365.5 | 860.3 | 40.7 | 1,466.3 | 16.2 | 0 | 0 | proved |
 | vt_rx_dec | 41,140 | 0 | 6,133.8 | 1,255.0 | 22.9 | 1,655.5 | 11.7 | 0 | 0 | proved |
 | vt_sig_ins | 5,137 | 0 | 627.0 | 1,150.7 | 41.2 | 1,421.4 | 29.8 | 0 | 0 | proved |
 | vt_tx_enc | 79,553 | 6 | 28,052.7 | 609.8 | 38.0 | 1,334.8 | 3.9 | 0 | 0 | proved |
-| vt_seq_an | 63,789 | 176 | 70,284.1 | 767.0 | 24.5 | 1,436.8 | 9.8 | 0 | 0 | proved |
+| vt_seq_an | 62,021 | 176 | 70,170.9 | 891.0 | 36.5 | 1,478.5 | 9.9 | 0 | 0 | proved |
 | vt_cap | 64,156 | 65 | 35,761.7 | 876.7 | 14.3 | 1,454.9 | 12.0 | 0 | 0 | proved |
-| vt_lat | 105,569 | 80 | 237,798.0 | 612.7 | 14.8 | 1,500.4 | 6.9 | 0 | 0 | proved |
+| vt_lat | 105,453 | 80 | 237,790.7 | 682.4 | 27.3 | 1,454.3 | 9.0 | 0 | 0 | proved |
 | vt_fbld | 86,767 | 24 | 69,277.5 | 358.5 | 11.8 | 1,201.3 | 11.2 | 0 | 0 | proved |
 | vt_sched | 224,573 | 107 | 38,904.2 | 221.2 | 22.4 | 1,131.3 | 11.4 | 0 | 0 | proved |
 
 Slacks are in ps, cells are counted after layout and the area is that of
 the cells and macros. Every figure is from `make pnr` in this release, and
-every unit passes; vt_sched, vt_regs, vt_seq_an and vt_lat were laid out
-before their last changes (see known issues). Before the port delays carried the clock tree,
-vt_fbld missed hold on about 12,600 paths from its input ports (-350.7 ps at
-WC, -250.1 ps at BC) and setup by 60.4 ps at WC, with 33,000 more cells,
-most of them hold buffers, and vt_sched stopped at global route with the
-same miss.
+every unit passes. vt_regs, vt_seq_an and vt_lat were laid out on the final
+tree, and vt_sched before its last changes (see known issues). Before the
+port delays carried the clock tree, vt_fbld missed hold on about 12,600
+paths from its input ports (-350.7 ps at WC, -250.1 ps at BC) and setup by
+60.4 ps at WC, with 33,000 more cells, most of them hold buffers, and
+vt_sched stopped at global route with the same miss.
 
-vt_cap's
-equivalence proof takes the reference's unknown values as don't-care,
-because its 28-entry queues read past their end only as x. The whole engine,
-synthesized at medium effort, ran `top_loopback.1` as a netlist from unknown
-values with every control output known from the end of the first reset
-(`make pnr PNR_STEPS=gate`, last release, not run again).
+vt_cap's equivalence proof takes the reference's unknown values as
+don't-care, because its 28-entry queues read past their end only as x. The
+whole engine, synthesized at medium effort (1,135,329 cells), ran
+`top_loopback.1` as a netlist from unknown values with every control output
+known from the end of the first reset (`make pnr PNR_STEPS=gate`, on the
+final tree).
 
 ## Known issues
 
@@ -278,16 +278,14 @@ values with every control output known from the end of the first reset
   invalid.
 - Near a second tick the last-second receive counters are checked against a
   range, because a record is counted up to 64 cycles after its frame ends.
-- The gate-level run of `make pnr` (`PNR_STEPS=gate`) is from the last
-  release and was not run on this tree. The port delays of the layout follow
-  one flip-flop's clock, so a unit's ports carry that flip-flop's place in
-  its tree (in vt_fbld its rising clock arrives 74 ps before the latest at
-  WC).
-- The layout rows of vt_sched, vt_regs, vt_seq_an and vt_lat are from the
-  tree before this release's last changes to those units (the command queue
-  head, the launch queue's banks, the stop keys in RAM, the release hold at
-  an absolute-time placement, COMMIT_BUSY after a transmit reset and the
-  analyzers' shared pipeline); they were not laid out again.
+- The port delays of the layout follow one flip-flop's clock, so a unit's
+  ports carry that flip-flop's place in its tree (in vt_fbld its rising
+  clock arrives 74 ps before the latest at WC).
+- The layout row of vt_sched is from the tree before this release's last
+  changes to it (the command queue head, the launch queue's banks, the stop
+  keys in RAM, the release hold at an absolute-time placement, the folded
+  length generator and the first table pass that holds COMMIT_BUSY after a
+  transmit reset). It was not laid out again.
 - `make all` is estimated at about 16,400 s of CPU, 34 minutes on 8 cores
   and 137 minutes on 2, so CI on a 2-core machine is still over its
   120-minute limit. The tests alone take about 12,560 s (105 minutes on 2
