@@ -219,7 +219,9 @@ vt_sched stopped at global route with the same miss.
 
 vt_cap's equivalence proof takes the reference's unknown values as
 don't-care, because its 28-entry queues read past their end only as x. The
-whole engine, synthesized at medium effort (1,135,329 cells), ran
+whole engine, synthesized at medium effort (1,135,329 cells, which that
+synthesis estimated 61 ps short of the clock with the allowance, where
+`make synth` at high effort meets it), ran
 `top_loopback.1` as a netlist from unknown values with every control output
 known from the end of the first reset (`make pnr PNR_STEPS=gate`, on the
 final tree).
