@@ -35,7 +35,7 @@ module tb_sched;
     bit              start_at;
     bit              stop_at;
     tod_t            start_time;
-    tod_t            stop_time;  // fraction ignored
+    tod_t            stop_time;     // fraction ignored
     tod_t            abs_period;
   } stream_cfg_t;
 
@@ -138,13 +138,13 @@ module tb_sched;
   // The time of day is kept as one count of 2^-32 ns, wide enough for any test.
   localparam longint unsigned NS_PER_SEC_TB = 1_000_000_000;
 
-  function automatic tod_t tod_of(longint unsigned units);
+  function automatic tod_t tod_of(longint unsigned count);
     tod_t            value;
     longint unsigned ns;
-    ns         = units >> 32;
+    ns         = count >> 32;
     value.sec  = 32'(ns / NS_PER_SEC_TB);
     value.ns   = 32'(ns % NS_PER_SEC_TB);
-    value.frac = units[31:0];
+    value.frac = count[31:0];
     return value;
   endfunction
 
@@ -155,10 +155,9 @@ module tb_sched;
   // Schedule time of the first column at or after a time, given the time and
   // schedule time of one word and the increment: column k of a word is k
   // quarter increments after it.
-  function automatic longint unsigned column_key(longint unsigned word_key,
-                                                  longint unsigned word_units,
-                                                  longint unsigned target,
-                                                  longint unsigned increment);
+  function automatic longint unsigned column_key(
+      longint unsigned word_key, longint unsigned word_units, longint unsigned target,
+      longint unsigned increment);
     longint unsigned distance;
     longint unsigned words;
     longint unsigned quarter;
@@ -167,7 +166,8 @@ module tb_sched;
     quarter  = increment >> 2;
     words    = distance / increment;
     for (int k = 0; k < 4; k++) begin
-      if (words * increment + k * quarter >= distance) return (word_key + 32 * words + 8 * k) & KEY_MASK;
+      if (words * increment + k * quarter >= distance)
+        return (word_key + 32 * words + 8 * k) & KEY_MASK;
     end
     return (word_key + 32 * (words + 1)) & KEY_MASK;
   endfunction
@@ -183,8 +183,8 @@ module tb_sched;
   endfunction
 
   // Length of a frame that draws from the given generator state
-  function automatic int unsigned draw_len(stream_cfg_t cfg, int unsigned len_raw,
-                                           bit [31:0] state, mix_t mix);
+  function automatic int unsigned draw_len(stream_cfg_t cfg, int unsigned len_raw, bit [31:0] state,
+                                           mix_t mix);
     longint unsigned draw;
     longint unsigned total;
     longint unsigned point;
@@ -218,30 +218,30 @@ module tb_sched;
   // Per stream, the frame expected next, written from the transmit rules of
   // the interface specification.
   class stream_model;
-    stream_cfg_t     cfg;
-    bit              running;
-    bit              any;
+    stream_cfg_t cfg;
+    bit running;
+    bit any;
     longint unsigned key;
-    int unsigned     len_raw;
+    int unsigned len_raw;
     longint unsigned seq;
     longint unsigned acc;
     longint unsigned released;
     longint unsigned last_key;
-    int unsigned     last_len_raw;
+    int unsigned last_len_raw;
     longint unsigned last_seq;
-    int unsigned     last_len;
-    bit [31:0]       lfsr;     // generator after the last released frame
-    int unsigned     pos;      // burst position after the last released frame
+    int unsigned last_len;
+    bit [31:0] lfsr;  // generator after the last released frame
+    int unsigned pos;  // burst position after the last released frame
     longint unsigned bursts;
-    bit              restart_pending;
+    bit restart_pending;
     longint unsigned restart_key;
     longint unsigned earlier_keys[$];  // starts overtaken by a later start
-    bit              stop_pending;
+    bit stop_pending;
     longint unsigned stop_limit;
-    bit              time_stop;     // a stop key applies
+    bit time_stop;  // a stop key applies
     longint unsigned time_stop_key;
-    stream_model     old_run;       // the run before a start that a stop overtook
-    longint unsigned old_run_end;   // first key of the run after it
+    stream_model old_run;  // the run before a start that a stop overtook
+    longint unsigned old_run_end;  // first key of the run after it
 
     function new();
       cfg = idle_cfg();
@@ -337,11 +337,11 @@ module tb_sched;
   endclass
 
   class scoreboard;
-    stream_model     streams      [STREAMS];
-    stream_cfg_t     pending_cfg  [      $] [STREAMS];
-    mix_t            pending_mix  [      $];
+    stream_model     streams      [    STREAMS];
+    stream_cfg_t     pending_cfg  [          $] [STREAMS];
+    mix_t            pending_mix  [          $];
     mix_t            mix;
-    bit              pending_bank [      $];
+    bit              pending_bank [          $];
     bit              bank;
     longint unsigned frames;
     longint unsigned lengths      [FRAME_MAX+1];
@@ -403,7 +403,7 @@ module tb_sched;
         streams[s].commit(pending_cfg[0][s]);
       end
       bank = pending_bank[0];
-      mix = pending_mix[0];
+      mix  = pending_mix[0];
       void'(pending_mix.pop_front());
       void'(pending_cfg.pop_front());
       void'(pending_bank.pop_front());
@@ -461,12 +461,12 @@ module tb_sched;
     endfunction
 
     function void on_desc(tx_desc_t desc, longint unsigned now);
-      stream_model     m;
-      longint unsigned key;
-      longint unsigned margin;
-      bit              continuation;
-      bit [31:0]       lfsr_next;
-      int unsigned     len;
+      stream_model            m;
+      longint unsigned        key;
+      longint unsigned        margin;
+      bit                     continuation;
+      bit              [31:0] lfsr_next;
+      int unsigned            len;
       m   = streams[desc.stream];
       key = desc.key;
       if (m.old_run != null) begin
@@ -485,7 +485,9 @@ module tb_sched;
              ));
       end
 
-      while ((m.earlier_keys.size() != 0) && !key_earlier(key, m.earlier_keys[0])) begin
+      while ((m.earlier_keys.size() != 0) && !key_earlier(
+          key, m.earlier_keys[0]
+      )) begin
         m.restart(m.earlier_keys.pop_front());
         order_valid = 0;
       end
@@ -498,8 +500,13 @@ module tb_sched;
       end
 
       if (m.time_stop && !key_earlier(key, m.time_stop_key)) begin
-        fail($sformatf("stream %0d seq %0d key %0d at or after its stop key %0d", desc.stream, desc.seq,
-                       key, m.time_stop_key));
+        fail($sformatf(
+             "stream %0d seq %0d key %0d at or after its stop key %0d",
+             desc.stream,
+             desc.seq,
+             key,
+             m.time_stop_key
+             ));
       end
 
       continuation = m.stop_pending && !key_earlier(m.stop_limit, key);
@@ -572,57 +579,57 @@ module tb_sched;
   endclass
 
   // DUT
-  logic                         clk;
-  logic                         rst_n;
-  stime_t                       stime;
-  stream_cmd_t                  cmd;
-  logic                         commit;
-  logic                         gen_bank;
-  logic                         cache_fill;
-  tbl_req_t                     tbl_req;
-  tbl_rsp_t                     tbl_rsp;
-  logic                         cmd_ready;
-  logic                         desc_valid;
-  tx_desc_t                     desc;
-  logic                         desc_ready;
-  logic        [TX_STREAMS-1:0] running;
-  mix_cfg_t                     mix;
-  tod_t                         tod;
-  logic        [          39:0] increment;
-  longint unsigned              tod_units;
-  logic                         jump_wait;
-  logic                         jump_go;
-  logic                         jump;
-  logic                         gate_launch;
-  logic        [  TX_SID_W-1:0] skip_sel;
-  logic        [          31:0] skip_count;
+  logic                             clk;
+  logic                             rst_n;
+  stime_t                           stime;
+  stream_cmd_t                      cmd;
+  logic                             commit;
+  logic                             gen_bank;
+  logic                             cache_fill;
+  tbl_req_t                         tbl_req;
+  tbl_rsp_t                         tbl_rsp;
+  logic                             cmd_ready;
+  logic                             desc_valid;
+  tx_desc_t                         desc;
+  logic                             desc_ready;
+  logic            [TX_STREAMS-1:0] running;
+  mix_cfg_t                         mix;
+  tod_t                             tod;
+  logic            [          39:0] increment;
+  longint unsigned                  tod_units;
+  logic                             jump_wait;
+  logic                             jump_go;
+  logic                             jump;
+  logic                             gate_launch;
+  logic            [  TX_SID_W-1:0] skip_sel;
+  logic            [          31:0] skip_count;
 
   vt_sched u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_stime     (stime),
-      .i_cmd       (cmd),
-      .o_cmd_ready (cmd_ready),
-      .i_commit    (commit),
-      .i_gen_bank  (gen_bank),
-      .o_cache_fill(cache_fill),
-      .o_tbl_req   (tbl_req),
-      .i_tbl_rsp   (tbl_rsp),
-      .o_desc_valid(desc_valid),
-      .o_desc      (desc),
-      .i_desc_ready(desc_ready),
-      .o_running   (running),
-      .i_mix       (mix),
-      .i_tod       (tod),
-      .i_inc_ns    (increment[39:32]),
-      .i_inc_frac  (increment[31:0]),
-      .i_slew_active(1'b0),
-      .i_slew_frac (32'd0),
-      .i_jump_wait (jump_wait),
-      .o_jump_go   (jump_go),
-      .i_jump      (jump),
-      .i_gate_launch(gate_launch),
-      .i_abs_skip_sel(skip_sel),
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_stime         (stime),
+      .i_cmd           (cmd),
+      .o_cmd_ready     (cmd_ready),
+      .i_commit        (commit),
+      .i_gen_bank      (gen_bank),
+      .o_cache_fill    (cache_fill),
+      .o_tbl_req       (tbl_req),
+      .i_tbl_rsp       (tbl_rsp),
+      .o_desc_valid    (desc_valid),
+      .o_desc          (desc),
+      .i_desc_ready    (desc_ready),
+      .o_running       (running),
+      .i_mix           (mix),
+      .i_tod           (tod),
+      .i_inc_ns        (increment[39:32]),
+      .i_inc_frac      (increment[31:0]),
+      .i_slew_active   (1'b0),
+      .i_slew_frac     (32'd0),
+      .i_jump_wait     (jump_wait),
+      .o_jump_go       (jump_go),
+      .i_jump          (jump),
+      .i_gate_launch   (gate_launch),
+      .i_abs_skip_sel  (skip_sel),
       .o_abs_skip_count(skip_count)
   );
 
@@ -630,33 +637,33 @@ module tb_sched;
   always #5 clk = ~clk;
 
   // TESTBENCH STATE
-  scoreboard                       sb;
-  logic            [TBL_ROW_W-1:0] table_rows        [      2] [STREAMS];
-  stream_cfg_t                     shadow_cfg        [STREAMS];
-  mix_t                            shadow_mix;
-  longint unsigned                 cycle;
-  longint unsigned                 stime_count;
-  int unsigned                     ready_percent;
-  int unsigned                     grant_percent;
-  bit                              grant_one_in_four;
-  longint unsigned                 rsp_due           [      $];
-  logic            [ TX_SID_W-1:0] rsp_row_q         [      $];
-  bit                              rsp_bank_q        [      $];
-  longint unsigned                 desc_cycles       [      $];
-  bit                              cmd_request;
-  stream_cmd_t                     cmd_next;
-  bit                              commit_request;
-  int unsigned                     quiet_cycles;
-  longint unsigned                 commit_cycle;
-  bit                              hold_reset;
-  bit                              whole_reset;
-  int unsigned                     jump_countdown;  // cycles from the apply to the new base
-  longint unsigned                 jump_step;  // added to the time of day, modulo 2^64
-  longint unsigned                 jump_go_cycle;
-  longint unsigned                 gated_due[$];  // time-of-day keys of gated frames not yet started
-  bit                              any_key_valid;
-  longint unsigned                 any_key;
-  bit                              abs_on            [STREAMS];  // checked by the absolute-time model
+  scoreboard sb;
+  logic [TBL_ROW_W-1:0] table_rows[2][STREAMS];
+  stream_cfg_t shadow_cfg[STREAMS];
+  mix_t shadow_mix;
+  longint unsigned cycle;
+  longint unsigned stime_count;
+  int unsigned ready_percent;
+  int unsigned grant_percent;
+  bit grant_one_in_four;
+  longint unsigned rsp_due[$];
+  logic [TX_SID_W-1:0] rsp_row_q[$];
+  bit rsp_bank_q[$];
+  longint unsigned desc_cycles[$];
+  bit cmd_request;
+  stream_cmd_t cmd_next;
+  bit commit_request;
+  int unsigned quiet_cycles;
+  longint unsigned commit_cycle;
+  bit hold_reset;
+  bit whole_reset;
+  int unsigned jump_countdown;  // cycles from the apply to the new base
+  longint unsigned jump_step;  // added to the time of day, modulo 2^64
+  longint unsigned jump_go_cycle;
+  longint unsigned gated_due[$];  // time-of-day keys of gated frames not yet started
+  bit any_key_valid;
+  longint unsigned any_key;
+  bit abs_on[STREAMS];  // checked by the absolute-time model
 
   // CYCLE DRIVER
   // Inputs change on the falling edge. A descriptor is counted when valid and
@@ -671,7 +678,7 @@ module tb_sched;
     end else begin
       stime_count++;
     end
-    stime  = STIME_W'(stime_count * WORD_BYTES);
+    stime = STIME_W'(stime_count * WORD_BYTES);
     if (hold_reset && whole_reset) begin
       tod_units = 0;
     end else begin
@@ -689,7 +696,7 @@ module tb_sched;
       end
     end else if (jump_wait && jump_go) begin
       jump_countdown = 14;
-      jump_go_cycle = cycle;
+      jump_go_cycle  = cycle;
     end
     tod = tod_of(tod_units);
 
@@ -761,8 +768,9 @@ module tb_sched;
         if (cmd_next.all || (cmd_next.stream == TX_SID_W'(s))) begin
           if (cmd_next.op == SCMD_START) begin
             // a start key of 0 asks for no key of its own
-            sb.on_start(s, ((cmd_next.start_key == '0) || key_earlier(cmd_next.start_key,
-                        stime + START_LEAD)) ? (stime + START_LEAD) & KEY_MASK : cmd_next.start_key);
+            sb.on_start(s, ((cmd_next.start_key == '0) || key_earlier(
+                        cmd_next.start_key, stime + START_LEAD
+                        )) ? (stime + START_LEAD) & KEY_MASK : cmd_next.start_key);
           end else if (cmd_next.op == SCMD_STOP) begin
             sb.on_stop(s, stime);
           end
@@ -1315,7 +1323,7 @@ module tb_sched;
     longint unsigned spacing;
     longint unsigned offset;
     for (int round = 0; round < 16; round++) begin
-      count  = counts[(round / 2) % 4];
+      count  = counts[(round/2)%4];
       bursts = (round % 2) == 1;
       clear_cfg();
       for (int i = 0; i < count; i++) begin
@@ -1347,15 +1355,23 @@ module tb_sched;
       wait_cycles(1500 + 3000 * 84 / WORD_BYTES);
       sb.check_margin = 0;
       interval = release_interval(first_desc + 500, first_desc + 2500);
-      $display("shared line rate, %0d %s streams: %0d frames, %0.3f cycles per release, least lead %0d bytes",
-               count, bursts ? "burst" : "rate", sb.frames - frames_before, interval, sb.min_margin);
+      $display(
+          "shared line rate, %0d %s streams: %0d frames, %0.3f cycles per release, least lead %0d bytes",
+          count, bursts ? "burst" : "rate", sb.frames - frames_before, interval, sb.min_margin);
       if (sb.min_margin + 8 * WORD_BYTES < LOOKAHEAD) begin
-        sb.fail($sformatf("shared line rate, %0d %s streams: release fell behind", count,
-                          bursts ? "burst" : "rate"));
+        sb.fail($sformatf(
+                "shared line rate, %0d %s streams: release fell behind",
+                count,
+                bursts ? "burst" : "rate"
+                ));
       end
       if (interval > 2.7) begin
-        sb.fail($sformatf("shared line rate, %0d %s streams: %0.3f cycles per release", count,
-                          bursts ? "burst" : "rate", interval));
+        sb.fail($sformatf(
+                "shared line rate, %0d %s streams: %0.3f cycles per release",
+                count,
+                bursts ? "burst" : "rate",
+                interval
+                ));
       end
       if (sb.clamps != 0) sb.fail("shared line rate: clamped keys");
       stop_all();
@@ -1366,7 +1382,7 @@ module tb_sched;
   // the reset mix table and from a written one. The model checks every length,
   // and the narrow range must come out near uniform.
   task automatic test_lengths();
-    longint unsigned prior[FRAME_MAX+1];
+    longint unsigned prior [FRAME_MAX+1];
     longint unsigned count;
     clear_cfg();
     shadow_cfg[0].enable = 1;
@@ -1385,7 +1401,8 @@ module tb_sched;
     for (int len = 64; len <= 67; len++) begin
       count = sb.lengths[len] - prior[len];
       $display("random length %0d: %0d of 4000", len, count);
-      if ((count < 850) || (count > 1150)) sb.fail($sformatf("random length %0d drawn %0d times", len, count));
+      if ((count < 850) || (count > 1150))
+        sb.fail($sformatf("random length %0d drawn %0d times", len, count));
     end
 
     clear_cfg();
@@ -1418,7 +1435,8 @@ module tb_sched;
     foreach (shadow_mix.len[i]) begin
       count = sb.lengths[shadow_mix.len[i]] - prior[shadow_mix.len[i]];
       $display("reset mix length %0d: %0d", shadow_mix.len[i], count);
-      if (count < 250) sb.fail($sformatf("reset mix length %0d drawn %0d times", shadow_mix.len[i], count));
+      if (count < 250)
+        sb.fail($sformatf("reset mix length %0d drawn %0d times", shadow_mix.len[i], count));
     end
 
     // a written table, a zero total and lengths outside the limits
@@ -1543,7 +1561,7 @@ module tb_sched;
     do_commit();
     wait_refresh();
     sb.check_margin = 1;
-    sb.min_margin = 64'hFFFF_FFFF;
+    sb.min_margin   = 64'hFFFF_FFFF;
     send_cmd(SCMD_START, 1, 0, 0);
     wait_idle(60000);
     sb.check_margin = 0;
@@ -1588,7 +1606,8 @@ module tb_sched;
     if (!running[60]) sb.fail("timed start: parked stream 60 not running");
     send_cmd(SCMD_STOP, 0, 60, 0);
     wait_cycles(30000);
-    if (running[60] || (sb.frames != frames_at)) sb.fail("timed start: a stopped parked stream sent frames");
+    if (running[60] || (sb.frames != frames_at))
+      sb.fail("timed start: a stopped parked stream sent frames");
     sb.streams[60].stop_pending = 0;
     shadow_cfg[60].start_at = 0;
     do_commit();
@@ -1607,7 +1626,7 @@ module tb_sched;
       shadow_cfg[s].stop_at = 1;
       shadow_cfg[s].stop_time = tod_after(25000 + 1000 * (s - 50), 0);
     end
-    shadow_cfg[53].start_at = 1;
+    shadow_cfg[53].start_at   = 1;
     shadow_cfg[53].start_time = tod_after(18000, 64'h1234_5678);
     do_commit();
     wait_refresh();
@@ -1618,8 +1637,12 @@ module tb_sched;
     for (int s = 50; s < 54; s++) begin
       // every frame keyed before the stop was sent
       if (key_earlier(sb.streams[s].key, sb.streams[s].time_stop_key))
-        sb.fail($sformatf("timed stop: stream %0d stopped before key %0d, stop key %0d", s,
-                          sb.streams[s].key, sb.streams[s].time_stop_key));
+        sb.fail($sformatf(
+                "timed stop: stream %0d stopped before key %0d, stop key %0d",
+                s,
+                sb.streams[s].key,
+                sb.streams[s].time_stop_key
+                ));
       sb.streams[s].running = 0;
     end
     $display("timed stop: %0d frames", sb.frames - frames_at);
@@ -1633,19 +1656,19 @@ module tb_sched;
   // A stream's first key after a start, a SET or a STEP is taken from its
   // first frame, which must lie on the key grid inside the skip limits of
   // that load.
-  bit              abs_known    [STREAMS];  // the skip of the last load is settled
-  longint unsigned abs_start    [STREAMS];
-  longint unsigned abs_period   [STREAMS];
-  longint unsigned abs_next     [STREAMS];  // key of the next index
-  longint unsigned abs_low      [STREAMS];  // skip limits of the load
-  longint unsigned abs_high     [STREAMS];
-  longint unsigned abs_near_low [STREAMS];  // limits below which the first key starts a skip
+  bit abs_known[STREAMS];  // the skip of the last load is settled
+  longint unsigned abs_start[STREAMS];
+  longint unsigned abs_period[STREAMS];
+  longint unsigned abs_next[STREAMS];  // key of the next index
+  longint unsigned abs_low[STREAMS];  // skip limits of the load
+  longint unsigned abs_high[STREAMS];
+  longint unsigned abs_near_low[STREAMS];  // limits below which the first key starts a skip
   longint unsigned abs_near_high[STREAMS];
-  longint unsigned abs_sent     [STREAMS];
-  longint unsigned abs_skips    [STREAMS];
-  bit              abs_commit_wait [STREAMS];  // a commit changes the period from the next bank on
+  longint unsigned abs_sent[STREAMS];
+  longint unsigned abs_skips[STREAMS];
+  bit abs_commit_wait[STREAMS];  // a commit changes the period from the next bank on
   longint unsigned abs_commit_period[STREAMS];
-  bit              abs_commit_bank;
+  bit abs_commit_bank;
   longint unsigned abs_commit_units;
   longint unsigned abs_frames;
   longint unsigned abs_late;
@@ -1674,12 +1697,12 @@ module tb_sched;
     // with the skip rule of a reload.
     if (abs_commit_wait[s] && (d.bank == abs_commit_bank)) begin
       abs_commit_wait[s] = 0;
-      abs_next[s]      = abs_next[s] - abs_period[s] + abs_commit_period[s];
-      abs_period[s]    = abs_commit_period[s];
-      abs_known[s]     = 0;
-      abs_low[s]       = abs_commit_units + START_SKIP_UNITS;
-      abs_high[s]      = abs_commit_units + START_SKIP_UNITS + (START_SKIP_CYCLES + 2) * increment;
-      abs_near_low[s]  = abs_commit_units + RELOAD_SKIP_UNITS;
+      abs_next[s] = abs_next[s] - abs_period[s] + abs_commit_period[s];
+      abs_period[s] = abs_commit_period[s];
+      abs_known[s] = 0;
+      abs_low[s] = abs_commit_units + START_SKIP_UNITS;
+      abs_high[s] = abs_commit_units + START_SKIP_UNITS + (START_SKIP_CYCLES + 2) * increment;
+      abs_near_low[s] = abs_commit_units + RELOAD_SKIP_UNITS;
       abs_near_high[s] = abs_commit_units + RELOAD_SKIP_UNITS + (START_SKIP_CYCLES + 2) * increment;
     end
     if (!abs_known[s]) begin
@@ -1688,23 +1711,38 @@ module tb_sched;
         sb.fail($sformatf("absolute: stream %0d first key %0d off the grid", s, key));
       end else if ((index == 0) ? (key < abs_near_low[s]) : ((key < abs_low[s]) ||
                    (key - abs_period[s] >= abs_high[s]) || (abs_next[s] >= abs_near_high[s]))) begin
-        sb.fail($sformatf("absolute: stream %0d first key index %0d outside the skip limits", s, index));
+        sb.fail($sformatf(
+                "absolute: stream %0d first key index %0d outside the skip limits", s, index));
       end
       abs_known[s] = 1;
       abs_skips[s] += index;
-      abs_next[s]  = key;
+      abs_next[s] = key;
     end
     if (key != abs_next[s]) begin
-      sb.fail($sformatf("absolute: stream %0d frame %0d key %0d expected %0d (%0d periods)", s,
-                        abs_sent[s], key, abs_next[s],
-                        (longint'(key) - longint'(abs_next[s])) / longint'(abs_period[s])));
+      sb.fail($sformatf(
+              "absolute: stream %0d frame %0d key %0d expected %0d (%0d periods)",
+              s,
+              abs_sent[s],
+              key,
+              abs_next[s],
+              (longint'(key) - longint'(abs_next[s])) / longint'(abs_period[s])
+              ));
     end
     if (d.seq != 32'(shadow_cfg[s].first_seq + abs_sent[s]))
-      sb.fail($sformatf("absolute: stream %0d seq %0d expected %0d", s, d.seq,
-                        32'(shadow_cfg[s].first_seq + abs_sent[s])));
+      sb.fail($sformatf(
+              "absolute: stream %0d seq %0d expected %0d",
+              s,
+              d.seq,
+              32'(shadow_cfg[s].first_seq + abs_sent[s])
+              ));
     if ((d.index != 32'(abs_sent[s])) || (d.first != (abs_sent[s] == 0)))
-      sb.fail($sformatf("absolute: stream %0d frame number %0d first %0d, expected %0d", s, d.index,
-                        d.first, abs_sent[s]));
+      sb.fail($sformatf(
+              "absolute: stream %0d frame number %0d first %0d, expected %0d",
+              s,
+              d.index,
+              d.first,
+              abs_sent[s]
+              ));
     if (d.len != 14'(clamp_len(shadow_cfg[s].len_a)))
       sb.fail($sformatf("absolute: stream %0d len %0d", s, d.len));
     if (shadow_cfg[s].stop_at && (key >= units_of(shadow_cfg[s].stop_time)))
@@ -1713,16 +1751,25 @@ module tb_sched;
     // The schedule-time key is one column before the key's column, or later
     // when the frame was placed behind frames already released. A key that
     // has passed by now was placed on a column that has passed too.
-    column = column_key(stime, tod_units, key, increment);
+    column   = column_key(stime, tod_units, key, increment);
     expected = (column - 8) & KEY_MASK;
     if (d.key != STIME_W'(expected)) begin
-      if (key_earlier(expected, d.key) && !key_earlier((stime + LOOKAHEAD + 96) & KEY_MASK, d.key)) begin
+      if (key_earlier(
+              expected, d.key
+          ) && !key_earlier(
+              (stime + LOOKAHEAD + 96) & KEY_MASK, d.key
+          )) begin
         abs_late++;
       end else if ((key <= tod_units) && key_earlier(d.key, stime)) begin
         abs_late++;
       end else begin
-        sb.fail($sformatf("absolute: stream %0d frame %0d schedule key %0d expected %0d", s,
-                          abs_sent[s], d.key, expected));
+        sb.fail($sformatf(
+                "absolute: stream %0d frame %0d schedule key %0d expected %0d",
+                s,
+                abs_sent[s],
+                d.key,
+                expected
+                ));
       end
     end
     if (any_key_valid && key_earlier(d.key, any_key))
@@ -1738,11 +1785,21 @@ module tb_sched;
     if (d.first != (d.index == 0))
       sb.fail($sformatf("stream %0d frame %0d first flag %0d", d.stream, d.index, d.first));
     if (d.tod_gate != expect_gate)
-      sb.fail($sformatf("stream %0d frame %0d gate %0d expected %0d", d.stream, d.index, d.tod_gate,
-                        expect_gate));
+      sb.fail(
+          $sformatf(
+          "stream %0d frame %0d gate %0d expected %0d", d.stream, d.index, d.tod_gate, expect_gate
+          ));
     if (d.tod_gate && (d.tod_key != sb.streams[d.stream].cfg.start_time))
-      sb.fail($sformatf("stream %0d frame 0 gated on %0d, start time %0d", d.stream,
-                        units_of(d.tod_key), units_of(sb.streams[d.stream].cfg.start_time)));
+      sb.fail($sformatf(
+              "stream %0d frame 0 gated on %0d, start time %0d",
+              d.stream,
+              units_of(
+                  d.tod_key
+              ),
+              units_of(
+                  sb.streams[d.stream].cfg.start_time
+              )
+              ));
   endfunction
 
   function automatic void abs_setup(int unsigned s, int unsigned len, longint unsigned start,
@@ -1759,17 +1816,17 @@ module tb_sched;
   // The model's side of a start: the skip limits span the cycles in which the
   // scheduler may load START.
   function automatic void abs_started(int unsigned s);
-    abs_on[s]     = 1;
-    abs_known[s]  = 0;
-    abs_start[s]  = units_of(shadow_cfg[s].start_time);
-    abs_period[s] = units_of(shadow_cfg[s].abs_period);
-    abs_low[s]    = tod_units + START_SKIP_UNITS;
-    abs_high[s]   = tod_units + START_SKIP_UNITS + START_SKIP_CYCLES * increment;
+    abs_on[s]        = 1;
+    abs_known[s]     = 0;
+    abs_start[s]     = units_of(shadow_cfg[s].start_time);
+    abs_period[s]    = units_of(shadow_cfg[s].abs_period);
+    abs_low[s]       = tod_units + START_SKIP_UNITS;
+    abs_high[s]      = tod_units + START_SKIP_UNITS + START_SKIP_CYCLES * increment;
     abs_near_low[s]  = abs_low[s];
     abs_near_high[s] = abs_high[s];
-    abs_next[s]   = abs_start[s];
-    abs_sent[s]   = 0;
-    abs_skips[s]  = 0;
+    abs_next[s]      = abs_start[s];
+    abs_sent[s]      = 0;
+    abs_skips[s]     = 0;
   endfunction
 
   task automatic abs_start_cmd(int unsigned s);
@@ -1781,8 +1838,9 @@ module tb_sched;
     skip_sel = TX_SID_W'(s);
     wait_cycles(8);
     if (skip_count != 32'(abs_skips[s]))
-      sb.fail($sformatf("%s: stream %0d skip count %0d expected %0d", what, s, skip_count,
-                        32'(abs_skips[s])));
+      sb.fail($sformatf(
+              "%s: stream %0d skip count %0d expected %0d", what, s, skip_count, 32'(abs_skips[s])
+              ));
   endtask
 
   // A SET or STEP by the given amount (modulo 2^64 units). Frames already
@@ -1803,9 +1861,9 @@ module tb_sched;
     for (int s = 0; s < STREAMS; s++) begin
       if (abs_on[s] && running[s]) begin
         abs_known[s] = 0;
-        abs_low[s]   = now + START_SKIP_UNITS;
-        abs_high[s]  = now + START_SKIP_UNITS + START_SKIP_CYCLES * increment;
-        abs_near_low[s]  = now + RELOAD_SKIP_UNITS;
+        abs_low[s] = now + START_SKIP_UNITS;
+        abs_high[s] = now + START_SKIP_UNITS + START_SKIP_CYCLES * increment;
+        abs_near_low[s] = now + RELOAD_SKIP_UNITS;
         abs_near_high[s] = now + RELOAD_SKIP_UNITS + START_SKIP_CYCLES * increment;
       end
     end
@@ -1817,10 +1875,10 @@ module tb_sched;
     clear_cfg();
     stop_all();
     abs_frames = 0;
-    abs_late = 0;
+    abs_late   = 0;
 
     // Start near a seconds boundary, so that keys carry into the seconds.
-    tod_units = ns_units(2_999_960_000);
+    tod_units  = ns_units(2_999_960_000);
     wait_cycles(10);
 
     // Keys at every column phase, a fraction that wraps, a period just over
@@ -1831,7 +1889,7 @@ module tb_sched;
     abs_setup(102, 200, base + ns_units(7), ns_units(1000) | 64'h28F5_C28F);  // 1000.16 ns
     abs_setup(103, 64, base + ns_units(100), ns_units(120));
     abs_setup(104, 300, base + ns_units(3), ns_units(1500));
-    shadow_cfg[104].stop_at = 1;
+    shadow_cfg[104].stop_at   = 1;
     shadow_cfg[104].stop_time = tod_of(base + ns_units(3 + 1500 * 10 + 700));
     for (int s = 5; s < 7; s++) begin
       shadow_cfg[s].enable = 1;
@@ -1852,25 +1910,28 @@ module tb_sched;
     send_cmd(SCMD_START, 0, 6, 0);
     for (int s = 120; s < 160; s++) abs_start_cmd(s);
     sb.check_margin = 1;
-    sb.min_margin = 64'hFFFF_FFFF;
+    sb.min_margin   = 64'hFFFF_FFFF;
     wait_cycles(20000);
     sb.check_margin = 0;
     $display("absolute: least lead of the fixed-gap frames at release %0d bytes", sb.min_margin);
     if (sb.min_margin < BUILD_LEAD) sb.fail("absolute: fixed-gap frames released too late");
     for (int s = 120; s < 160; s++) begin
-      if (abs_sent[s] != 3) sb.fail($sformatf("absolute: stream %0d sent %0d of 3 frames", s, abs_sent[s]));
+      if (abs_sent[s] != 3)
+        sb.fail($sformatf("absolute: stream %0d sent %0d of 3 frames", s, abs_sent[s]));
     end
     for (int s = 100; s < 105; s++) begin
-      if (abs_sent[s] < 10) sb.fail($sformatf("absolute: stream %0d sent %0d frames", s, abs_sent[s]));
+      if (abs_sent[s] < 10)
+        sb.fail($sformatf("absolute: stream %0d sent %0d frames", s, abs_sent[s]));
       check_skip_count(s, "absolute");
     end
-    if (abs_sent[104] != 11) sb.fail($sformatf("absolute: stream 104 sent %0d frames before STOP", abs_sent[104]));
+    if (abs_sent[104] != 11)
+      sb.fail($sformatf("absolute: stream 104 sent %0d frames before STOP", abs_sent[104]));
     if (running[104]) sb.fail("absolute: stream 104 runs past STOP");
     $display("absolute: %0d frames, %0d placed late", abs_frames, abs_late);
 
     // A START 1.5 s back skips about 10^7 indices.
-    abs_setup(110, 128, tod_units - ns_units(1_500_000_000) + 64'h1234_5678,
-              ns_units(149) | 64'h9E37_79B9);
+    abs_setup(110, 128, tod_units - ns_units(1_500_000_000) + 64'h1234_5678, ns_units(149
+              ) | 64'h9E37_79B9);
     do_commit();
     wait_refresh();
     abs_start_cmd(110);
@@ -1881,7 +1942,7 @@ module tb_sched;
     // A START 2.2 s back at 0.5 ns with STOP just passed counts every index
     // before the limit, more than 2^32, and sends nothing.
     abs_setup(112, 64, tod_units - ns_units(2_200_000_000), 64'h8000_0000);
-    shadow_cfg[112].stop_at = 1;
+    shadow_cfg[112].stop_at   = 1;
     shadow_cfg[112].stop_time = tod_of((tod_units - ns_units(1_000)) & ~64'hFFFF_FFFF);
     do_commit();
     wait_refresh();
@@ -1890,7 +1951,8 @@ module tb_sched;
     abs_skips[112] = 64'hFFFF_FFFF;
     wait_cycles(3000);
     check_skip_count(112, "saturated count");
-    if (abs_sent[112] != 0) sb.fail($sformatf("saturated count: stream 112 sent %0d frames", abs_sent[112]));
+    if (abs_sent[112] != 0)
+      sb.fail($sformatf("saturated count: stream 112 sent %0d frames", abs_sent[112]));
     if (running[112]) sb.fail("saturated count: stream 112 runs past STOP");
 
     // A forward step of 1 ms skips every index in between, a backward step of
@@ -1922,7 +1984,8 @@ module tb_sched;
     check_skip_count(111, "long period");
     tod_step(abs_next[111] - tod_units - ns_units(9_000), "step to the next second");
     wait_cycles(8000);
-    if (abs_sent[111] != 1) sb.fail($sformatf("long period: stream 111 sent %0d frames", abs_sent[111]));
+    if (abs_sent[111] != 1)
+      sb.fail($sformatf("long period: stream 111 sent %0d frames", abs_sent[111]));
     for (int s = 100; s < 104; s++) check_skip_count(s, "step to the next second");
     check_skip_count(110, "step to the next second");
     check_skip_count(111, "step to the next second");
@@ -1947,7 +2010,8 @@ module tb_sched;
     wait_cycles(6000);
     for (int s = 100; s < 112; s++) begin
       if ((s == 101) || (s == 110)) begin
-        if (abs_sent[s] < 2) sb.fail($sformatf("transmit reset: stream %0d sent %0d frames", s, abs_sent[s]));
+        if (abs_sent[s] < 2)
+          sb.fail($sformatf("transmit reset: stream %0d sent %0d frames", s, abs_sent[s]));
         check_skip_count(s, "after a transmit reset");
       end
     end
@@ -1970,7 +2034,7 @@ module tb_sched;
     longint unsigned last_first;
     clear_cfg();
     stop_all();
-    abs_late = 0;
+    abs_late  = 0;
     tod_units = ns_units(2_000_000_000);
     wait_cycles(10);
     period = ns_units(4000);
@@ -1990,14 +2054,18 @@ module tb_sched;
       if (!abs_known[s] || (abs_sent[s] == 0)) begin
         sb.fail($sformatf("256 absolute-time starts: stream %0d sent nothing", s));
       end else if (first_key >= limit) begin
-        sb.fail($sformatf("256 absolute-time starts: stream %0d first key %0d ns after the bound",
-                          s, (first_key - limit) >> 32));
+        sb.fail($sformatf(
+                "256 absolute-time starts: stream %0d first key %0d ns after the bound",
+                s,
+                (first_key - limit) >> 32
+                ));
       end
       if (first_key > last_first) last_first = first_key;
       check_skip_count(s, "256 absolute-time starts");
     end
-    $display("256 absolute-time starts: last first key %0d ns before the bound, %0d frames placed late",
-             (limit - last_first) >> 32, abs_late);
+    $display(
+        "256 absolute-time starts: last first key %0d ns before the bound, %0d frames placed late",
+        (limit - last_first) >> 32, abs_late);
     stop_all();
     for (int s = 0; s < STREAMS; s++) abs_on[s] = 0;
   endtask
@@ -2051,16 +2119,18 @@ module tb_sched;
       abs_commit_wait[s] = 1;
       abs_commit_period[s] = ns_units(period_ns / 2);
     end
-    abs_commit_bank = !gen_bank;
+    abs_commit_bank  = !gen_bank;
     abs_commit_units = tod_units;
-    commit_request = 1;
+    commit_request   = 1;
     tick();
     reload_window("reload after a commit");
     for (int s = 1; s < STREAMS; s++) begin
-      if (abs_commit_wait[s]) sb.fail($sformatf("reload after a commit: stream %0d sent nothing", s));
+      if (abs_commit_wait[s])
+        sb.fail($sformatf("reload after a commit: stream %0d sent nothing", s));
     end
     while (sb.pending_bank.size() != 0) tick();
-    $display("reload of 255 streams: %0d absolute-time frames, %0d placed late", abs_frames, abs_late);
+    $display("reload of 255 streams: %0d absolute-time frames, %0d placed late", abs_frames,
+             abs_late);
     stop_all();
     for (int s = 0; s < STREAMS; s++) abs_on[s] = 0;
   endtask
@@ -2147,8 +2217,10 @@ module tb_sched;
     // both starts are still queued once the raced row of the new bank is read
     while (u_dut.stale_r[RACED]) tick();
     if (u_dut.u_exec.before_commit_r != 2)
-      sb.fail($sformatf("order race: %0d commands queued at the row read, expected 2",
-                        u_dut.u_exec.before_commit_r));
+      sb.fail($sformatf(
+              "order race: %0d commands queued at the row read, expected 2",
+              u_dut.u_exec.before_commit_r
+              ));
 
     while (u_dut.u_exec.before_commit_r != 0) tick();
     wait_cycles(100);
