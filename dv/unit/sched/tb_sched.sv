@@ -1352,7 +1352,14 @@ module tb_sched;
         offset = 8 * (((round / 8 + 1) * (i + 1)) % 4);
         send_cmd(SCMD_START, 0, stream_of[i], (base + spacing * i + offset) & KEY_MASK);
       end
-      wait_cycles(1500 + 3000 * 84 / WORD_BYTES);
+      // until the last release that the interval is taken over
+      for (
+          int waited = 0;
+          (waited < 1500 + 3000 * 84 / WORD_BYTES) && (desc_cycles.size() <= first_desc + 2500);
+          waited++
+      ) begin
+        tick();
+      end
       sb.check_margin = 0;
       interval = release_interval(first_desc + 500, first_desc + 2500);
       $display(
@@ -1460,6 +1467,10 @@ module tb_sched;
     stop_all();
   endtask
 
+  function automatic bit stream_busy(int unsigned stream);
+    return running[stream] || sb.streams[stream].running || sb.streams[stream].restart_pending;
+  endfunction
+
   // Bursts of three, of one (BURST_LEN 0) and of five with random lengths,
   // with REPEAT counting bursts and a commit that shortens a running burst.
   task automatic test_burst();
@@ -1488,7 +1499,8 @@ module tb_sched;
     do_commit();
     wait_refresh();
     send_cmd(SCMD_START, 1, 0, 0);
-    wait_cycles(5000);
+    // until streams 10 and 11 end their repeat counts
+    for (int waited = 0; (waited < 5000) && (stream_busy(10) || stream_busy(11)); waited++) tick();
     if (running[10]) sb.fail("burst: stream 10 still running after four bursts");
     if (sb.streams[10].released != 12)
       sb.fail($sformatf("burst: stream 10 sent %0d frames, expected 12", sb.streams[10].released));
@@ -1605,7 +1617,9 @@ module tb_sched;
     wait_cycles(2000);
     if (!running[60]) sb.fail("timed start: parked stream 60 not running");
     send_cmd(SCMD_STOP, 0, 60, 0);
-    wait_cycles(30000);
+    // Frame 0 would be released within the lookahead of its start time, so
+    // we wait until 1,000 cycles after that time.
+    while (tod_units < units_of(shadow_cfg[60].start_time) + 1000 * increment) tick();
     if (running[60] || (sb.frames != frames_at))
       sb.fail("timed start: a stopped parked stream sent frames");
     sb.streams[60].stop_pending = 0;
