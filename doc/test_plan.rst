@@ -1217,11 +1217,23 @@ image between runs only for a testbench without DPI code, and the top-level
 testbench checks its CRCs over DPI, so this cost stays.
 
 Seeds 2 and 3 of the ``sched`` and ``sched_pick`` unit testbenches run the
-same checks as seed 1 on other random phases. They took 1,034 s of CPU
-(``unit_sched.2`` 362, ``unit_sched.3`` 431, ``unit_sched_pick.2`` 93,
-``unit_sched_pick.3`` 148), about 9 minutes of CI on two cores, so they run
-in ``make unit_seeds`` and not in ``make all``. Seeds 2 and 3 of ``tod``,
-``tx_enc`` and ``abs_search`` (42 s together) stay in ``make test``.
+same checks as seed 1 on other random phases. They took 1,010 s of CPU
+(``unit_sched.2`` 353, ``unit_sched.3`` 403, ``unit_sched_pick.2`` 127,
+``unit_sched_pick.3`` 127), measured by their result targets as ``make
+unit_seeds`` runs them while other jobs loaded the machine. With seed 1
+(``unit_sched`` 347 and ``unit_sched_pick`` 103) the three seeds of both
+take 1,460 s, about four times one seed of ``sched``, so seeds 2 and 3
+stay in ``make unit_seeds`` and not in ``make all``. Seeds 2 and 3 of
+``tod``, ``tx_enc`` and ``abs_search`` (42 s together) stay in ``make
+test``.
+
+Nearly all the CPU of a scheduler unit run is the simulator's evaluation of
+``vt_sched`` in every cycle, even an idle one, so a run costs in proportion
+to the cycles it simulates. Copies of the testbench with the model or its
+loops over the 256 streams cut out took about the same CPU. The largest
+case is ``lengths``, whose two streams of random lengths up to 9,216 bytes
+at a 2,000-byte gap need about 200,000 cycles for their 1,000 frames, once
+with the reset mix table and once with a written one.
 
 Figures
 ~~~~~~~
@@ -1254,7 +1266,7 @@ of the others, 93 s each.
      - 30
      - last CI run
    * - ``make test`` (142 simulator runs, 11 pcap checks, templates)
-     - 12,560 for the simulator runs
+     - 12,580 for the simulator runs
      - ``dv/tests/run_seconds.list``, three runs estimated
    * - Coverage builds (top level and 6 unit testbenches)
      - 1,478 (1,996 s wall on 2 cores)
@@ -1275,7 +1287,7 @@ of the others, 93 s each.
 With every slot busy, 16,400 s of CPU is an estimated 34 minutes on 8
 cores and 137 minutes on 2. The half hour of the requirements is nearly
 met on 8 cores, but CI on 2 cores stays over its 120-minute limit. The
-tests alone need 12,560 s, which is 105 minutes on 2 cores. The 119
+tests alone need 12,580 s, which is 105 minutes on 2 cores. The 119
 top-level runs take about 11,940 s of it, and the five longest are ``latency.2``
 with the RAM macro models (426 s), ``an_loopback_all.1`` (266),
 ``sched_timed_start.1`` (244), ``an_latency_hist.1`` (223) and

@@ -154,7 +154,7 @@ every test and leaves the logs in `build/logs/`.
 | Mutation runs | 30 rows: 22 caught by their tests, 7 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, which no test can aim at); of the 34 lines drawn, one did not build and three lines are gone with design changes | `make mutants` |
 | Line, branch and cover point coverage of `rtl/`, 22 top-level runs and 6 unit testbenches under Verilator (28 runs merged) | 99.3 % of lines (5,185 of 5,220), 97.8 % of branches (1,393 of 1,424), 61 of 61 cover points hit | `make coverage` |
 | Formal proofs at small sizes | 13 tasks pass: launch queue sorted with every entry leaving once (4 entries), launch gate never early and on time (16 cycles), FIFO and transmit FIFO order and fill, AXI4-Lite front end, 1R1W wrapper bank choice with and without early addresses (10 cycles), capture ring banks, capture trigger depths and first position (20 cycles, 8 records of history), sequence analyzer (22 cycles) and latency unit (26 cycles) back to back against spaced; seven close by induction | `make formal` |
-| Run time of the checks | coverage builds 1,478 s of CPU (measured on 2 cores), coverage runs 696 s, mutants 1,053 s and formal 570 s; with the tests (12,560 s by `dv/tests/run_seconds.list`, three new runs estimated) and lint and elab of the last CI run, about 16,400 s of CPU, estimated at 34 minutes on 8 cores and 137 on 2 (not run whole) | `make coverage_build`, `make coverage`, `make mutants`, `make formal`, `make all` |
+| Run time of the checks | coverage builds 1,478 s of CPU (measured on 2 cores), coverage runs 696 s, mutants 1,053 s and formal 570 s; with the tests (12,580 s by `dv/tests/run_seconds.list`, three new runs estimated) and lint and elab of the last CI run, about 16,400 s of CPU, estimated at 34 minutes on 8 cores and 137 on 2 (not run whole) | `make coverage_build`, `make coverage`, `make mutants`, `make formal`, `make all` |
 | Skip search units | 6,200 searches against a model, counts up to 92 bits (662 saturated), a lone search in 2q + 3 cycles | `unit_abs_search` |
 | 256 absolute-time streams started by one command, START 1 s back, 4 us periods | every stream resolved within the bound (1,532 cycles), the last first key 2,630 ns inside it, none placed late, every skip count read back | `unit_sched` |
 | Launch gate at the reset increment | keys one to four fraction units after every column edge: largest lateness 2,748,779,068 units (0.6399999997 ns) | `unit_tx_enc`, `top_sched_abs_accuracy.2` |
@@ -290,7 +290,7 @@ values with every control output known from the end of the first reset
   analyzers' shared pipeline); they were not laid out again.
 - `make all` is estimated at about 16,400 s of CPU, 34 minutes on 8 cores
   and 137 minutes on 2, so CI on a 2-core machine is still over its
-  120-minute limit. The tests alone take about 12,560 s (105 minutes on 2
+  120-minute limit. The tests alone take about 12,580 s (105 minutes on 2
   cores), of which 11,940 s are the 119 top-level runs, and the simulator compiles
   again for every run of a testbench with DPI code. The tests would need
   about 2,500 s less CPU.
