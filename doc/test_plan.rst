@@ -1227,10 +1227,10 @@ stay in ``make unit_seeds`` and not in ``make all``. Seeds 2 and 3 of
 ``tod``, ``tx_enc`` and ``abs_search`` (42 s together) stay in ``make
 test``.
 
-Nearly all the CPU of a scheduler unit run is the simulator's evaluation of
-``vt_sched`` in every cycle, even an idle one, so a run costs in proportion
-to the cycles it simulates. Copies of the testbench with the model or its
-loops over the 256 streams cut out took about the same CPU. The largest
+Nearly all the CPU of a scheduler unit run is spent by the simulator on
+``vt_sched`` itself, in evaluating it every cycle and in compiling it while
+the run goes on. Copies of the testbench with the model or its loops over
+the 256 streams cut out took about the same CPU. The largest
 case is ``lengths``, whose two streams of random lengths up to 9,216 bytes
 at a 2,000-byte gap need about 200,000 cycles for their 1,000 frames, once
 with the reset mix table and once with a written one.
