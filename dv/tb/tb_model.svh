@@ -637,6 +637,8 @@ class tb_model;
       stream_out = stream;
       if (tod.rx_stamp_ns8(f.cycle, f.column) / 256 / NS_PER_SEC != 72'(tx_sec)) rollover_frames++;
       verdict.keep_counters(rx_state[stream]);
+      // the first record after a clear takes the AN_FIRST_SEQ in force
+      if (!rx_state[stream].touched) rx_state[stream].expected = an_first_seq;
       sequence_update(rx_state[stream], seq);
       latency_update(rx_state[stream], tod.rx_stamp_ns8(f.cycle, f.column), tx_sec, tx_ns);
       an.latency_record(rx_state[stream], tod.rx_stamp_ns8(f.cycle, f.column), tx_sec, tx_ns);

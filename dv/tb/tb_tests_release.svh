@@ -167,15 +167,11 @@ class tb_tests_release;
     foreach (streams[i]) env.start_stream(streams[i], keys[i]);
   endtask
 
-  // A stream that has had no record since its state clear takes the AN_FIRST_SEQ in force at
-  // its first record, which the model's clear does not follow, so the test moves it along.
   task commit_first_seq(bit [31:0] first_seq);
     env.regs.write(REG_AN_FIRST_SEQ, first_seq);
     env.regs.write(REG_CMD, CMD_AN_COMMIT);
     env.model.an.commit();
     env.model.an_first_seq = first_seq;
-    for (int s = 0; s < NUM_RX_STREAMS; s++)
-      if (!env.model.rx_state[s].touched) env.model.rx_state[s].expected = first_seq;
   endtask
 
   // 1. REGISTER ACCESS RULES
