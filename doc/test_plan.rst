@@ -1194,12 +1194,13 @@ Make runs ``JOBS`` jobs at a time, one per core by default. Each simulator
 run simulates on one thread and compiles its code in the background on one
 more, or on two where the cores are at least twice the jobs, because the
 simulator's default thread count spent about a fifth more CPU on the same
-run. Runs start longest first in the order of ``dv/tests/run_seconds.list``,
-which holds the CPU seconds of each run. ``make run_seconds`` rewrites the
-rows of the runs in ``build/results`` and keeps the others, so single runs
-can refresh it too. A run that has no figure there is placed as if it took
-the average of the others. The coverage runs and the mutation rows take the
-same order.
+run. Without the background thread short runs took less CPU, but a long one
+took far more, so one is kept. Runs start longest first in the order of
+``dv/tests/run_seconds.list``, which holds the CPU seconds of each run.
+``make run_seconds`` rewrites the rows of the runs in ``build/results`` and
+keeps the others, so single runs can refresh it too. A run that has no
+figure there is placed as if it took the average of the others. The coverage
+runs and the mutation rows take the same order.
 
 In ``make all`` every check shares the ``JOBS`` slots of one make. A check
 holds one slot while it runs, and the test runs, the C++ compiles of the
@@ -1212,9 +1213,22 @@ start once their testbenches are built. The wall-clock times of checks that
 overlap add up to more than the whole run.
 
 The simulator compiles the engine and the testbench for every run, about
-6 s of CPU for the top level with the start of a test. It keeps a compiled
+8 s of CPU for the top level with the start of a test. It keeps a compiled
 image between runs only for a testbench without DPI code, and the top-level
-testbench checks its CRCs over DPI, so this cost stays.
+testbench checks its CRCs over DPI, so this cost stays. A kept image would
+save only this front end, because the background build is done again in
+every run.
+
+Nearly all the CPU of a top-level run goes to the simulator's background
+build and to simulating the engine. With two build threads the build took
+62 % of the CPU of ``loopback`` seed 1. We timed the per-cycle work of the
+testbench (transmit monitor, channel, model feed and scoreboard) with the
+processor's time-stamp counter on a copy of the testbench, and in that run
+it took about 1.5 % of the wall time. A CRC over DPI with its copy into the
+fixed buffer took about 2 µs, and an expected 128-byte frame 9 to 17 µs to
+build. The rest is the engine, in traffic and in the register reads that
+check the results. After its traffic ``an_loopback_all`` reads about 45,000
+result and bin words of the 1,024 streams, one read at a time.
 
 Seeds 2 and 3 of the ``sched`` and ``sched_pick`` unit testbenches run the
 same checks as seed 1 on other random phases. They took 1,034 s of CPU
