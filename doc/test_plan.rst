@@ -1194,13 +1194,13 @@ Make runs ``JOBS`` jobs at a time, one per core by default. Each simulator
 run simulates on one thread and compiles its code in the background on one
 more, or on two where the cores are at least twice the jobs, because the
 simulator's default thread count spent about a fifth more CPU on the same
-run. Without the background thread short runs took less CPU, but a long one
-took far more, so one is kept. Runs start longest first in the order of
-``dv/tests/run_seconds.list``, which holds the CPU seconds of each run.
-``make run_seconds`` rewrites the rows of the runs in ``build/results`` and
-keeps the others, so single runs can refresh it too. A run that has no
-figure there is placed as if it took the average of the others. The coverage
-runs and the mutation rows take the same order.
+run. Without the background thread two loopback runs took less CPU, but the
+other runs tried took up to three quarters more, so one is kept. Runs start
+longest first in the order of ``dv/tests/run_seconds.list``, which holds the
+CPU seconds of each run. ``make run_seconds`` rewrites the rows of the runs
+in ``build/results`` and keeps the others, so single runs can refresh it
+too. A run that has no figure there is placed as if it took the average of
+the others. The coverage runs and the mutation rows take the same order.
 
 In ``make all`` every check shares the ``JOBS`` slots of one make. A check
 holds one slot while it runs, and the test runs, the C++ compiles of the
