@@ -118,6 +118,7 @@ module vt_sched_abs
   logic [TX_SID_W-1:0] apply_stream;
   tod_t                apply_last;
   tod_t                com_key;
+  logic                fetch;
   logic                issue;
   logic [TX_SID_W-1:0] issue_stream;
 
@@ -133,7 +134,7 @@ module vt_sched_abs
       .i_skip_write (apply),
       .i_skip_stream(apply_stream),
       .i_skip_key   (apply_last),
-      .i_read_valid (issue),
+      .i_read_valid (fetch),
       .i_read_stream(issue_stream),
       .o_key        (com_key)
   );
@@ -141,9 +142,10 @@ module vt_sched_abs
   // NEXT KEYS
   // The key of each stream's next frame, written by stage 4 alone and kept in
   // two copies: one read at the issue of an operation, the other at the
-  // generator's pick, each a cycle before its data is used. Neither read can
-  // meet a write of its own stream, because a stream in the key pipeline is
-  // neither picked nor issued.
+  // generator's pick, each a cycle before its data is used. Neither read that
+  // is used can meet a write of its own stream, because a stream in the key
+  // pipeline is neither picked nor issued. A chosen operation that does not
+  // issue still reads, and its data is dropped.
   logic                key_we;
   logic [   TOD_W-1:0] key_rdata;
   logic [   TOD_W-1:0] key_gen_rdata;
@@ -162,7 +164,7 @@ module vt_sched_abs
       .i_we   (key_we),
       .i_waddr(s4_stream),
       .i_wdata(s4_key),
-      .i_re   (issue),
+      .i_re   (fetch),
       .i_raddr(issue_stream),
       .o_rdata(key_rdata)
   );
@@ -221,6 +223,7 @@ module vt_sched_abs
       .i_rst_n       (i_rst_n),
       .i_want        (want),
       .i_urgent      (urgent),
+      .o_fetch       (fetch),
       .o_issue       (issue),
       .o_issue_stream(issue_stream)
   );
@@ -241,6 +244,7 @@ module vt_sched_abs
       .i_cfg_write    (i_cfg_write),
       .i_cfg_stream   (i_cfg_stream),
       .i_cfg          (i_cfg),
+      .i_fetch        (fetch),
       .i_issue        (issue),
       .i_issue_stream (issue_stream),
       .o_read_stream  (read_stream),
@@ -332,8 +336,9 @@ module vt_sched_abs
   // is. Holding it as well cut the release to one frame in three cycles
   // after a commit that reloads many streams. The head's key is unknown while
   // the queue is empty, so its valid flag comes first.
-  assign o_placing = place_valid_r && place_near_r && i_head_valid &&
-      !key_earlier(i_head_key, place_column_r);
+  assign o_placing = place_valid_r && place_near_r && i_head_valid && !key_earlier(
+      i_head_key, place_column_r
+  );
 
   always_comb begin
     o_place_stream = place_stream_r;

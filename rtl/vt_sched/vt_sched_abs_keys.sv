@@ -12,6 +12,7 @@ module vt_sched_abs_keys
     input logic [TX_SID_W-1:0] i_cfg_stream,
     input abs_cfg_t i_cfg,
     // Operation
+    input logic i_fetch,  // configuration read for the chosen stream, issued or not
     input logic i_issue,
     input logic [TX_SID_W-1:0] i_issue_stream,
     output logic [TX_SID_W-1:0] o_read_stream,  // stream state read one cycle after the issue
@@ -88,7 +89,7 @@ module vt_sched_abs_keys
       .i_we   (i_cfg_write),
       .i_waddr(i_cfg_stream),
       .i_wdata(i_cfg),
-      .i_re   (i_issue),
+      .i_re   (i_fetch),
       .i_raddr(i_issue_stream),
       .o_rdata(cfg_rdata)
   );
