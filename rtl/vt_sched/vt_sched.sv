@@ -3,38 +3,38 @@ module vt_sched
   import vt_pkg::*;
   import vt_sched_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  stime_t                       i_stime,
-    input  stream_cmd_t                  i_cmd,
-    output logic                         o_cmd_ready,
-    input  logic                         i_commit,
-    input  logic                         i_gen_bank,
-    output logic                         o_cache_fill,     // table rows not all read since the reset
-    output tbl_req_t                     o_tbl_req,
-    input  tbl_rsp_t                     i_tbl_rsp,
-    output logic                         o_desc_valid,
-    output tx_desc_t                     o_desc,
-    input  logic                         i_desc_ready,
-    output logic        [TX_STREAMS-1:0] o_running,
-    input  mix_cfg_t                     i_mix,
-    output logic                         o_release_valid,
-    output logic                         o_release_bank,
-    input  tod_t                         i_tod,
-    input  logic        [  INC_NS_W-1:0] i_inc_ns,
-    input  logic        [    FRAC_W-1:0] i_inc_frac,
-    input  logic                         i_slew_active,
-    input  logic        [    FRAC_W-1:0] i_slew_frac,
+    input logic i_clk,
+    input logic i_rst_n,
+    input stime_t i_stime,
+    input stream_cmd_t i_cmd,
+    output logic o_cmd_ready,
+    input logic i_commit,
+    input logic i_gen_bank,
+    output logic o_cache_fill,  // table rows not all read since the reset
+    output tbl_req_t o_tbl_req,
+    input tbl_rsp_t i_tbl_rsp,
+    output logic o_desc_valid,
+    output tx_desc_t o_desc,
+    input logic i_desc_ready,
+    output logic [TX_STREAMS-1:0] o_running,
+    input mix_cfg_t i_mix,
+    output logic o_release_valid,
+    output logic o_release_bank,
+    input tod_t i_tod,
+    input logic [INC_NS_W-1:0] i_inc_ns,
+    input logic [FRAC_W-1:0] i_inc_frac,
+    input logic i_slew_active,
+    input logic [FRAC_W-1:0] i_slew_frac,
     // Time-of-day SET and STEP: a command waits (i_jump_wait) until the
     // scheduler allows it (o_jump_go), and i_jump marks its cycle m, the first
     // whose i_tod is on the new time base.
-    input  logic                         i_jump_wait,
-    output logic                         o_jump_go,
-    input  logic                         i_jump,
-    input  logic                         i_gate_launch,    // a gated frame started
-    output logic        [GATE_NUM_W-1:0] o_gate_free,      // gated frames freed from the gate
-    input  logic        [  TX_SID_W-1:0] i_abs_skip_sel,
-    output logic        [          31:0] o_abs_skip_count
+    input logic i_jump_wait,
+    output logic o_jump_go,
+    input logic i_jump,
+    input logic i_gate_launch,  // a gated frame started
+    output logic [GATE_NUM_W-1:0] o_gate_free,  // gated frames freed from the gate
+    input logic [TX_SID_W-1:0] i_abs_skip_sel,
+    output logic [31:0] o_abs_skip_count
 );
 
   // SIZES
@@ -210,25 +210,28 @@ module vt_sched
   );
 
   // CONFIGURATION CACHE
-  logic [    TX_SID_W-1:0] pick_stream;
-  logic                    pick_try;
-  logic                    pick_valid;
-  logic [             3:0] pick_from;
-  logic [    TX_SID_W-1:0] from_stream [4];
-  logic [$bits(cfg_t)-1:0] cfg_rdata;
+  logic [TX_SID_W-1:0] pick_stream;
+  logic                pick_try;
+  logic                pick_valid;
+  logic [         3:0] pick_from;
+  logic [TX_SID_W-1:0] from_stream  [4];
+  logic [         3:0] refill_take;
+  logic [TX_SID_W-1:0] refill_stream[4];
+  cfg_t                cfg_rdata;
 
-  vt_ram_1r1w #(
-      .WIDTH($bits(cfg_t)),
-      .DEPTH(TX_STREAMS)
-  ) u_cfg_ram (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (rsp_accept),
-      .i_waddr(rsp_row),
-      .i_wdata(rsp_cfg),
-      .i_re   (pick_try),
-      .i_raddr(pick_stream),
-      .o_rdata(cfg_rdata)
+  vt_sched_cfg_ram u_cfg_ram (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_we           (rsp_accept),
+      .i_waddr        (rsp_row),
+      .i_wdata        (rsp_cfg),
+      .i_pick_try     (pick_try),
+      .i_pick_stream  (pick_stream),
+      .i_pick_from    (pick_from),
+      .i_from_stream  (from_stream),
+      .i_refill_take  (refill_take),
+      .i_refill_stream(refill_stream),
+      .o_rdata        (cfg_rdata)
   );
 
   // LAUNCH QUEUE
@@ -476,22 +479,24 @@ module vt_sched
   );
 
   vt_sched_pick u_pick (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_can_generate(can_generate),
-      .i_need        (need_r),
-      .i_pop         (pop),
-      .i_pop_stream  (head.stream),
-      .i_kill_valid  (kill_valid),
-      .i_kill_all    (kill_all),
-      .i_kill_stream (kill_stream),
-      .o_pick_try    (pick_try),
-      .o_pick_valid  (pick_valid),
-      .o_pick_stream (pick_stream),
-      .o_pick_from   (pick_from),
-      .o_from_stream (from_stream),
-      .o_g1_valid    (g1_valid),
-      .o_g1_stream   (g1_stream)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_can_generate (can_generate),
+      .i_need         (need_r),
+      .i_pop          (pop),
+      .i_pop_stream   (head.stream),
+      .i_kill_valid   (kill_valid),
+      .i_kill_all     (kill_all),
+      .i_kill_stream  (kill_stream),
+      .o_pick_try     (pick_try),
+      .o_pick_valid   (pick_valid),
+      .o_pick_stream  (pick_stream),
+      .o_pick_from    (pick_from),
+      .o_from_stream  (from_stream),
+      .o_refill_take  (refill_take),
+      .o_refill_stream(refill_stream),
+      .o_g1_valid     (g1_valid),
+      .o_g1_stream    (g1_stream)
   );
 
   // GENERATE
@@ -502,7 +507,7 @@ module vt_sched
       .i_mix        (i_mix),
       .i_valid      (g1_valid),
       .i_stream     (g1_stream),
-      .i_cfg        (cfg_t'(cfg_rdata)),
+      .i_cfg        (cfg_rdata),
       .i_fresh      (gen_fresh_r[g1_stream]),
       .i_key        (gen_key_r[g1_stream]),
       .i_row        (g1_row),

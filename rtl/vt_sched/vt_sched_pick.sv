@@ -16,6 +16,8 @@ module vt_sched_pick
     output logic [TX_SID_W-1:0] o_pick_stream,
     output logic [3:0] o_pick_from,  // hand-over, deferred, refill, picker
     output logic [TX_SID_W-1:0] o_from_stream[4],
+    output logic [3:0] o_refill_take,  // refill slot of the pick when it is from a refill
+    output logic [TX_SID_W-1:0] o_refill_stream[4],
     output logic o_g1_valid,
     output logic [TX_SID_W-1:0] o_g1_stream
 );
@@ -244,8 +246,10 @@ module vt_sched_pick
     end
   end
 
-  assign o_g1_valid  = g1_valid_r;
-  assign o_g1_stream = g1_stream_r;
+  assign o_g1_valid      = g1_valid_r;
+  assign o_g1_stream     = g1_stream_r;
+  assign o_refill_take   = refill_take;
+  assign o_refill_stream = refill_stream_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -12,6 +12,7 @@ rtl/vt_sched/vt_sched_gen.sv
 rtl/vt_sched/vt_sched_regen.sv
 rtl/vt_sched/vt_sched_tconv.sv
 rtl/vt_sched/vt_sched_timed.sv
+rtl/vt_sched/vt_sched_cfg_ram.sv
 rtl/vt_sched/vt_sched_gen_state.sv
 rtl/vt_sched/vt_sched_com_state.sv
 rtl/vt_sched/vt_sched_release.sv
