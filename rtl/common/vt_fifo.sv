@@ -92,7 +92,7 @@ module vt_fifo #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL_COUNT)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH)
   else $error("vt_fifo: count past depth");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == FULL_COUNT) |-> !push)
   else $error("vt_fifo: overflow");

@@ -58,22 +58,24 @@ module vt_sched_cmd
   // from the arrival stage when the queue behind it is empty. The command
   // execution then starts from flip-flops rather than the queue's read
   // multiplexer, without adding a cycle.
-  logic                         head_valid_r;
-  cmd_t                         head_r;
-  logic                         head_load;
-  logic                         rest_valid;
-  logic                         rest_take;
-  logic                         rest_push;
-  cmd_t                         rest_data;
-  logic [$clog2(DEPTH + 1)-1:0] rest_fill;
+  logic                     head_valid_r;
+  cmd_t                     head_r;
+  logic                     head_load;
+  logic                     rest_valid;
+  logic                     rest_take;
+  logic                     rest_push;
+  cmd_t                     rest_data;
+  logic [$clog2(DEPTH)-1:0] rest_fill;
 
   assign head_load = !head_valid_r || i_ready;
   assign rest_take = head_load && rest_valid;
   assign rest_push = in_valid_r && !(head_load && !rest_valid);
 
+  // The host stops at DEPTH commands with the head (see o_accept), so DEPTH - 1
+  // wait behind it.
   vt_fifo #(
       .WIDTH($bits(cmd_t)),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH - 1)
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -102,7 +104,7 @@ module vt_sched_cmd
 
   assign o_valid = head_valid_r;
   assign o_cmd   = head_r;
-  assign fill    = rest_fill + $bits(fill)'(head_valid_r);
+  assign fill    = $bits(fill)'(rest_fill) + $bits(fill)'(head_valid_r);
 
   // The host port holds a STREAM_CMD write while this is low. Two commands can
   // still be on their way here when it falls, so it falls two entries early.
@@ -116,6 +118,8 @@ module vt_sched_cmd
   else $error("vt_sched_cmd: stream command queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rest_valid |-> head_valid_r)
   else $error("vt_sched_cmd: queue holds commands behind an empty head");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill <= $bits(fill)'(DEPTH))
+  else $error("vt_sched_cmd: more commands than DEPTH");
 `endif
 
 endmodule
