@@ -352,6 +352,28 @@ and fixed.
        refill slots hold stream numbers. The sorted launch queue keeps its
        structure.
      - ``make synth_units``
+   * - The scheduler alone, before the synthesis tool's repair: the
+       absolute-time operation pick drove the read addresses of the key
+       engine's configuration, next-key and committed-key RAMs, so a 42-cell
+       path from the per-stream key state through the pick and the
+       live-bank lookup of the configuration RAM missed by 715.0 ps. Behind
+       it, paths from the same state through the generator's pick, whose
+       refill slots are among its sources, and the live-bank lookup of the
+       configuration cache missed by up to 521.1 ps.
+     - Medium
+     - The operation pick registers its choice and issues it in the next
+       cycle only if the stream still has work, and the RAM reads start from
+       that register. The stream chosen in the cycle before is left out of
+       the choice, because it turns busy only after its issue. An operation
+       still issues in the cycle after its work appears, so the key pipeline
+       and the resolve bound keep their timing. The configuration cache looks
+       up the live bank of each pick source while the pick settles, as the
+       generation state does, and the refill source once for each of its four
+       slots. Paths from the key state through the generator's pick into the
+       cache's bank addresses still miss before repair (see the README).
+     - ``make synth_units`` (figures in the README), ``unit_sched``,
+       ``unit_sched_pick``, ``unit_sched_reload``, ``unit_abs_search``, the
+       ``top_sched_abs_*`` and ``top_sched_timed_*`` tests
 
 Header modifiers and IPv4 correction
 ------------------------------------
