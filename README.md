@@ -165,7 +165,7 @@ every test and leaves the logs in `build/logs/`.
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
 | Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +22.1 ps beyond the allowance, 1,087,196 cells, 197,332 registers and 611 RAM macros, on the final tree, on a 46-cell path from the launch queue head into the timed unit's walk register. Before the tool's repair the worst path, a 43-cell path from the absolute-time engine's per-stream state into the address of its configuration RAM, missed by 614.9 ps (see known issues). The last release's tree met with +13.7 ps (1,079,654 cells, 203,833 registers, 607 macros) | `make synth` |
-| Every unit alone, with the same allowance | vt_sched met with +40.4 ps (694,437 cells, 90,272 registers, 132 macros) on the final tree, on a 51-cell path from the absolute-time engine's per-stream state into the address of its key RAM. Moving the stop keys of timed stop into RAM took it from 736,797 cells, 102,175 registers and 128 macros (+27.1 ps) to 697,526 cells, 90,271 registers and 132 macros (+20.9 ps). Before the last change to its command queue head and launch queue it met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros), and before this release's reload bounds, which added about 60,000 cells, it missed by 18.1 ps (674,619 cells, 97,588 registers). vt_lat +55.1 ps (85,357 cells) after the register at its record input, and the same after the analyzers' shared pipeline. vt_seq_an +33.1 ps (52,240 cells) with the shared pipeline. vt_regs +393.3 ps (22,201 cells, 128 macros) on the final tree. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_fbld +76.1, vt_pstat +34.1, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
+| Every unit alone, with the same allowance | vt_sched met with +12.1 ps (685,598 cells, 90,110 registers, 132 macros) on the final tree, on a 37-cell path from the stream table response into the regeneration unit's carry register; in four runs during the last change this figure ranged from +3.5 to +56.5 ps. Before the cut of the absolute-time pick and the configuration cache paths it met with +40.4 ps (694,437 cells, 90,272 registers). Moving the stop keys of timed stop into RAM took it from 736,797 cells, 102,175 registers and 128 macros (+27.1 ps) to 697,526 cells, 90,271 registers and 132 macros (+20.9 ps). Before the last change to its command queue head and launch queue it met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros), and before this release's reload bounds, which added about 60,000 cells, it missed by 18.1 ps (674,619 cells, 97,588 registers). vt_lat +55.1 ps (85,357 cells) after the register at its record input, and the same after the analyzers' shared pipeline. vt_seq_an +33.1 ps (52,240 cells) with the shared pipeline. vt_regs +393.3 ps (22,201 cells, 128 macros) on the final tree. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_fbld +76.1, vt_pstat +34.1, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
 spare slack for area, so a figure near zero beyond the allowance is the
@@ -269,22 +269,28 @@ final tree).
   reset, so an insert in the first cycle after a reset or after a kill of
   every entry would leave a hole; the scheduler never inserts then, and an
   assertion holds it to that.
-- Before the synthesis tool's repair, the scheduler still has paths that
-  miss by more than the 256 ps allowance, all from the absolute-time
-  engine's per-stream state through its operation pick into the address of
-  its configuration RAM: by 715.0 ps on a 42-cell path in vt_sched alone
-  (`make synth_units`) and by 614.9 ps on a 43-cell path in the whole engine
-  (`make synth`), both on the final tree. Of the 200 worst endpoints of the
-  engine before repair, 194 start there and 6 at the pick's refill slots.
-  This release cut the scheduler's other paths of this kind: the command
-  queue head register and the launch queue's bank bits and killed inserts
-  removed the path from the command queue's read pointer into the launch
-  queue's insert compare (560.6 ps) and the paths from the launch queue head
-  into the pending-frame RAM address (533.9 ps), and the length generator's
-  steps folded into one XOR tree per bit removed the paths from the
-  generator into the generation-state RAM write data (1,395.1 ps in the
-  whole engine at the start of this release). Both builds meet the clock
-  with the allowance after repair. These are estimates before layout.
+- Before the synthesis tool's repair, vt_sched still has paths that miss by
+  more than the 256 ps allowance (`make synth_units`, final tree). The worst,
+  by 459.5 ps on 40 cells, runs from the absolute-time engine's per-stream
+  state through the generator's pick into the bank addresses of the
+  configuration cache, where about 900 ps is the fan-out of the address
+  select onto about ten RAM macros. Next come the skip search units'
+  divider (from its state to its step and index registers, down to 438 ps,
+  where a cut would cost the 2b + 3 cycles of a search) and, in an earlier
+  run, the timed start converter into the stream state's next key (about
+  390 ps). This release cut the scheduler's other paths of this kind: the
+  absolute-time pick now registers its choice and reads its configuration
+  and key RAMs from that register (715.0 ps before), the configuration cache
+  looks up the live bank of each pick source while the pick settles (the
+  refill slot paths, 556 ps), the command queue head register and the launch
+  queue's bank bits and killed inserts removed the path from the command
+  queue's read pointer into the launch queue's insert compare (560.6 ps) and
+  the paths from the launch queue head into the pending-frame RAM address
+  (533.9 ps), and the length generator's steps folded into one XOR tree per
+  bit removed the paths from the generator into the generation-state RAM
+  write data (1,395.1 ps in the whole engine at the start of this release).
+  vt_sched meets the clock with the allowance after repair. These are
+  estimates before layout.
 - The per-stream snapshot doubles the analyzers' RAM, and capture's queue of
   28 held records took vt_cap from 28,399 to 56,567 cells (`make
   synth_units`).
