@@ -713,7 +713,7 @@
 
   // LAUNCH ACCURACY OVER ABSOLUTE-TIME FRAMES
   // Start times a million periods back, so every key is START + k * period with k past 10^6,
-  // then again on a port clock 20 ppm fast, and 10^12 periods back, where the skip count wraps:
+  // then again on a port clock 20 ppm fast, and 10^12 periods back, where the skip count saturates:
   // every frame starts at the first column at or after its key, less than one column late
   task test_sched_abs_accuracy();
     int n_streams = 8;
