@@ -396,8 +396,14 @@ module vt_sched_abs
   // STATE UPDATE
   // Operation results first, then generator and scan events, then commands,
   // commits and SET or STEP, which win in that order.
-  logic [TX_SID_W-1:0] scan_r;
-  logic                scan_even_r;
+  logic [  TX_SID_W-1:0] scan_r;
+  logic                  scan_even_r;
+
+  // An event that rewrites a stream's state also voids the operation issued
+  // in the same cycle, which would otherwise read the new state at stage 0 and
+  // overwrite a reload that follows it.
+  logic [TX_STREAMS-1:0] in_flight;
+  assign in_flight = busy_r | (issue ? (TX_STREAMS'(1) << issue_stream) : '0);
 
   always_comb begin
     kind_nxt         = kind_r;
@@ -511,7 +517,7 @@ module vt_sched_abs
         limited_nxt[s]      = 1'b1;
         load_nxt[s]         = i_start_absolute[s] || i_start_timed[s];
         jump_pending_nxt[s] = 1'b0;
-        void_nxt[s]         = busy_r[s];
+        void_nxt[s]         = in_flight[s];
         taken_nxt[s]        = 1'b0;
         used_nxt[s]         = 1'b0;
         base_com_nxt[s]     = 1'b0;
@@ -521,12 +527,12 @@ module vt_sched_abs
     for (int s = 0; s < TX_STREAMS; s++) begin
       if (i_commit && (kind_r[s] != KIND_NONE)) begin
         state_nxt[s] = KEY_WAIT;
-        void_nxt[s]  = busy_r[s];
+        void_nxt[s]  = in_flight[s];
         taken_nxt[s] = 1'b0;
       end
       if ((i_flush || i_jump) && (kind_r[s] == KIND_ABSOLUTE)) begin
         state_nxt[s] = KEY_WAIT;
-        void_nxt[s]  = busy_r[s];
+        void_nxt[s]  = in_flight[s];
         taken_nxt[s] = 1'b0;
         if (i_jump && i_running[s]) begin
           jump_pending_nxt[s] = 1'b1;
@@ -649,6 +655,11 @@ module vt_sched_abs
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !busy_r[issue_stream])
   else $error("vt_sched_abs: operation on a busy stream");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      issue
+  ) && !void_r[read_stream] |-> (state_r[read_stream] != KEY_WAIT) &&
+      (state_r[read_stream] != KEY_IDLE))
+  else $error("vt_sched_abs: live operation on a stream that waits for its reload");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) apply_done |-> busy_r[apply_stream])
   else $error("vt_sched_abs: search result for an idle stream");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
