@@ -375,6 +375,22 @@ and fixed.
      - ``make synth_units`` (figures in the README), ``unit_sched``,
        ``unit_sched_pick``, ``unit_sched_reload``, ``unit_abs_search``, the
        ``top_sched_abs_*`` and ``top_sched_timed_*`` tests
+   * - A key operation issued in the cycle of a STREAM_COMMIT was not voided,
+       because the commit voided only streams already busy. At stage 0 it
+       read the stream's new state (waiting for its reload), and four cycles
+       later its result overwrote the reload that the table sweep delivers
+       first for row 0. Stream 0 then kept the key generated before the
+       commit instead of its last key plus the new ABS_PERIOD, and the skip
+       rule of the reload was not applied, so a frame could take a key
+       already released. A start, SET or STEP in the issue cycle had the
+       same gap. Found by reading and confirmed on a module-level run.
+     - High
+     - A commit, start, SET or STEP voids the operation issued in its cycle
+       as well as those in flight, and an assertion holds that a live
+       operation never reads a stream waiting for its reload
+       (``vt_sched_abs``).
+     - The assertion in every scheduler run, ``unit_sched``,
+       ``top_sched_abs_commit*``, ``top_mix_commit_launch.*``
 
 Header modifiers and IPv4 correction
 ------------------------------------
