@@ -665,6 +665,27 @@ module tb_sched;
   longint unsigned any_key;
   bit abs_on[STREAMS];  // checked by the absolute-time model
 
+  function automatic bit commit_allowed();
+    return !(cache_fill && !whole_reset);
+  endfunction
+
+  // A commit drives i_commit until the next falling edge. The stimulus can
+  // also call it directly to place a commit in the current cycle.
+  function automatic void write_commit();
+    commit   = 1'b1;
+    gen_bank = !gen_bank;
+    for (int s = 0; s < STREAMS; s++) begin
+      table_rows[gen_bank][s] = cfg_row(shadow_cfg[s]);
+    end
+    mix = mix_port(shadow_mix);
+    sb.pending_cfg.push_back(shadow_cfg);
+    sb.pending_mix.push_back(shadow_mix);
+    sb.pending_bank.push_back(gen_bank);
+    commit_cycle = cycle;
+    quiet_cycles = 0;
+    if (trace) $display("%0d: commit to bank %0d", cycle, gen_bank);
+  endfunction
+
   // CYCLE DRIVER
   // Inputs change on the falling edge. A descriptor is counted when valid and
   // ready meet at the next rising edge.
@@ -716,20 +737,9 @@ module tb_sched;
 
     // commit, held as the register unit holds it after a transmit reset
     commit = 1'b0;
-    if (commit_request && !(cache_fill && !whole_reset)) begin
+    if (commit_request && commit_allowed()) begin
       commit_request = 0;
-      commit = 1'b1;
-      gen_bank = !gen_bank;
-      for (int s = 0; s < STREAMS; s++) begin
-        table_rows[gen_bank][s] = cfg_row(shadow_cfg[s]);
-      end
-      mix = mix_port(shadow_mix);
-      sb.pending_cfg.push_back(shadow_cfg);
-      sb.pending_mix.push_back(shadow_mix);
-      sb.pending_bank.push_back(gen_bank);
-      commit_cycle = cycle;
-      quiet_cycles = 0;
-      if (trace) $display("%0d: commit to bank %0d", cycle, gen_bank);
+      write_commit();
     end
 
     // table read port
@@ -1679,6 +1689,7 @@ module tb_sched;
   longint unsigned abs_near_low[STREAMS];  // limits below which the first key starts a skip
   longint unsigned abs_near_high[STREAMS];
   longint unsigned abs_sent[STREAMS];
+  longint unsigned abs_last[STREAMS];  // key of the last frame sent
   longint unsigned abs_skips[STREAMS];
   bit abs_commit_wait[STREAMS];  // a commit changes the period from the next bank on
   longint unsigned abs_commit_period[STREAMS];
@@ -1742,6 +1753,14 @@ module tb_sched;
               (longint'(key) - longint'(abs_next[s])) / longint'(abs_period[s])
               ));
     end
+    if ((abs_sent[s] != 0) && (key <= abs_last[s]))
+      sb.fail($sformatf(
+              "absolute: stream %0d frame %0d key %0d at or before the key %0d already sent",
+              s,
+              abs_sent[s],
+              key,
+              abs_last[s]
+              ));
     if (d.seq != 32'(shadow_cfg[s].first_seq + abs_sent[s]))
       sb.fail($sformatf(
               "absolute: stream %0d seq %0d expected %0d",
@@ -1789,6 +1808,7 @@ module tb_sched;
     if (any_key_valid && key_earlier(d.key, any_key))
       sb.fail($sformatf("absolute: stream %0d key %0d released after key %0d", s, d.key, any_key));
     abs_next[s] = key + abs_period[s];
+    abs_last[s] = key;
     abs_sent[s]++;
     abs_frames++;
   endfunction
@@ -2149,6 +2169,91 @@ module tb_sched;
     for (int s = 0; s < STREAMS; s++) abs_on[s] = 0;
   endtask
 
+  // A commit that changes ABS_PERIOD of stream 0 one cycle before, in and one
+  // cycle after the issue of an absolute-time operation for that stream. The
+  // pick registers its choice, which starts the fetch and issue in the next
+  // cycle, and row 0 is reloaded about four cycles after the commit, inside
+  // the stages of that operation. The commit is written straight onto
+  // i_commit to place it.
+  function automatic bit pick_chooses_zero();
+    return u_dut.u_abs.u_pick.choose && (u_dut.u_abs.u_pick.choose_group == 0) &&
+        (u_dut.u_abs.u_pick.group_member[0] == 0);
+  endfunction
+
+  task automatic test_commit_issue();
+    localparam int TRIALS = 90;
+    longint unsigned periods [2];
+    longint unsigned sent_at;
+    int unsigned     delay;
+    int unsigned     waited;
+    int unsigned     aimed   [3];
+    int unsigned     hits;
+    periods[0] = ns_units(600);
+    periods[1] = ns_units(700) | 64'h4000_0000;
+    clear_cfg();
+    stop_all();
+    abs_late = 0;
+    aimed = '{0, 0, 0};
+    hits = 0;
+    if (tod_units < ns_units(1_000_000_000)) tod_units = ns_units(1_000_000_000);
+    wait_cycles(10);
+    abs_setup(0, 64, tod_units + ns_units(10_000), periods[0]);
+    do_commit();
+    wait_refresh();
+    abs_start_cmd(0);
+    while (abs_sent[0] < 4) tick();
+
+    for (int trial = 0; trial < TRIALS; trial++) begin
+      delay = trial % 3;
+      while (sb.pending_bank.size() != 0) tick();
+      wait_cycles($urandom_range(40));
+      shadow_cfg[0].abs_period = tod_of(periods[(trial+1)%2]);
+
+      // choice of stream 0, then the commit 0, 1 or 2 cycles later
+      waited = 0;
+      while (!pick_chooses_zero() && (waited < 5000)) begin
+        tick();
+        waited++;
+      end
+      if (waited >= 5000) begin
+        sb.fail($sformatf("commit at an issue: no operation of stream 0 in trial %0d", trial));
+        break;
+      end
+      repeat (delay) tick();
+      while (!commit_allowed()) tick();
+      if ((delay == 1) && u_dut.u_abs.fetch && u_dut.u_abs.issue && (u_dut.u_abs.issue_stream == 0))
+        hits++;
+      aimed[delay]++;
+      abs_commit_wait[0]   = 1;
+      abs_commit_period[0] = periods[(trial+1)%2];
+      abs_commit_bank      = !gen_bank;
+      abs_commit_units     = tod_units;
+      write_commit();
+      tick();
+
+      // the reloaded key and two more
+      sent_at = abs_sent[0];
+      waited  = 0;
+      while ((abs_commit_wait[0] || (abs_sent[0] < sent_at + 3)) && (waited < 20000)) begin
+        tick();
+        waited++;
+      end
+      if (abs_commit_wait[0])
+        sb.fail($sformatf("commit at an issue: stream 0 sent nothing after trial %0d", trial));
+    end
+
+    while (sb.pending_bank.size() != 0) tick();
+    check_skip_count(0, "commit at an issue");
+    $display("commit at an issue: %0d, %0d and %0d commits early, on time and late", aimed[0],
+             aimed[1], aimed[2]);
+    $display("commit at an issue: %0d in the issue cycle, %0d frames, %0d skips, %0d placed late",
+             hits, abs_sent[0], abs_skips[0], abs_late);
+    if (hits < TRIALS / 6)
+      sb.fail($sformatf("commit at an issue: only %0d commits met the issue", hits));
+    stop_all();
+    abs_on[0] = 0;
+  endtask
+
   // A start written just before a commit acts as if before it: it looks at
   // ENABLE in the bank that was active, and the commit then applies to the
   // running stream.
@@ -2343,6 +2448,7 @@ module tb_sched;
         test_reload_other(4000, 2428);
         test_reload_other(10000, 12);
       end
+      "commit_issue": test_commit_issue();
       "order": test_order();
       "order_race": test_order_race();
       "order_reset": test_order_reset();
