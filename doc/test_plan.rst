@@ -671,9 +671,10 @@ Top-level tests
 Unit testbenches
 ----------------
 
-``sched_pick``, ``sched_reload`` and ``sched_order_reset`` are cases of the
-``sched`` testbench chosen by ``+test=`` (and ``+wrap_start_key=``) in
-``dv/unit/selections.list``, so they share its build.
+``sched_pick``, ``sched_reload``, ``sched_order_reset`` and
+``sched_commit_issue`` are cases of the ``sched`` testbench chosen by
+``+test=`` (and ``+wrap_start_key=``) in ``dv/unit/selections.list``, so they
+share its build.
 
 .. list-table::
    :header-rows: 1
@@ -706,6 +707,21 @@ Unit testbenches
      - A START written just after a transmit reset with a STREAM_COMMIT
        behind it acts on the bank active before the commit, with the commit
        held while the scheduler reads the table after the reset
+   * - ``sched_commit_issue``
+     - 90 trials of a STREAM_COMMIT that changes ``ABS_PERIOD`` of the
+       absolute-time stream 0 (600 ns and 700.25 ns in turn), placed on the
+       scheduler's commit input one cycle before, in and one cycle after the
+       cycle in which an absolute-time operation of stream 0 issues, as read
+       from the registered choice of the pick. Row 0 is reloaded about four
+       cycles after the commit, while that operation is still in its stages.
+       Every key of stream 0 after the commit is checked against the model
+       (the last key plus the new period, with the skip rule of a reload),
+       no frame may take a key at or before one already sent, and the skip
+       count is read back at the end. On a copy of the tree whose
+       absolute-time engine does not void an operation issued in the cycle
+       of the commit (a deliberate test bug, not kept), each of the 30
+       commits in the issue cycle left the first key after it off the new
+       grid and the run failed, and on the design it passes
    * - ``abs_search``
      - The sixteen skip search units against a model in fraction units:
        periods from one fraction unit to days, distances up to 2^31 s, counts
