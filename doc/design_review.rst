@@ -389,7 +389,8 @@ and fixed.
        as well as those in flight, and an assertion holds that a live
        operation never reads a stream waiting for its reload
        (``vt_sched_abs``).
-     - The assertion in every scheduler run, ``unit_sched``,
+     - ``unit_sched_commit_issue`` (fails with the fix reverted), the
+       assertion in every scheduler run, ``unit_sched``,
        ``top_sched_abs_commit*``, ``top_mix_commit_launch.*``
 
 Header modifiers and IPv4 correction
