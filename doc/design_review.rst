@@ -382,8 +382,10 @@ and fixed.
        first for row 0. Stream 0 then kept the key generated before the
        commit instead of its last key plus the new ABS_PERIOD, and the skip
        rule of the reload was not applied, so a frame could take a key
-       already released. A start, SET or STEP in the issue cycle had the
-       same gap. Found by reading and confirmed on a module-level run.
+       already released. A start in the issue cycle left the operation
+       live as well, where it happened to load START correctly, and a SET or
+       STEP voided it a cycle later. Found by reading and confirmed on a
+       module-level run.
      - High
      - A commit, start, SET or STEP voids the operation issued in its cycle
        as well as those in flight, and an assertion holds that a live
