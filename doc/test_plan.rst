@@ -1227,9 +1227,9 @@ of them removes a check.
 Figures
 ~~~~~~~
 
-The last run of ``make coverage`` (``JOBS=3``, on the final tree, on a
-machine that other jobs shared) ran 22 top-level runs and 6 unit testbenches
-and merged the data of 28 runs. They took 696 s of CPU.
+The last run of ``make coverage`` (in ``make all`` from a clean clone on 8
+cores, on the released tree) ran 22 top-level runs and 6 unit testbenches
+and merged the data of 28 runs. They took 846 s of CPU.
 
 .. list-table::
    :header-rows: 1
@@ -1238,10 +1238,10 @@ and merged the data of 28 runs. They took 696 s of CPU.
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 5,185 of 5,220 (99.3 %)
+     - 5,212 of 5,247 (99.3 %)
      - 90 %
    * - Branches of ``rtl/``
-     - 1,393 of 1,424 (97.8 %)
+     - 1,407 of 1,438 (97.8 %)
      - 90 %
    * - Cover points
      - 61 of 61 hit

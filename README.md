@@ -155,7 +155,7 @@ every test and leaves the logs in `build/logs/`.
 | Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
 | Mutation runs | 30 rows: 22 caught by their tests, 7 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, and a test would have to place a start time inside that sliver by the converter's own estimate); of the 34 lines drawn, one did not build and three lines are gone with design changes | `make mutants` |
-| Line, branch and cover point coverage of `rtl/`, 22 top-level runs and 6 unit testbenches under Verilator (28 runs merged) | 99.3 % of lines (5,185 of 5,220), 97.8 % of branches (1,393 of 1,424), 61 of 61 cover points hit | `make coverage` |
+| Line, branch and cover point coverage of `rtl/`, 22 top-level runs and 6 unit testbenches under Verilator (28 runs merged) | 99.3 % of lines (5,212 of 5,247), 97.8 % of branches (1,407 of 1,438), 61 of 61 cover points hit | `make coverage` |
 | Formal proofs at small sizes | 13 tasks pass: launch queue sorted with every entry leaving once (4 entries), launch gate never early and on time (16 cycles), FIFO and transmit FIFO order and fill, AXI4-Lite front end, 1R1W wrapper bank choice with and without early addresses (10 cycles), capture ring banks, capture trigger depths and first position (20 cycles, 8 records of history), sequence analyzer (22 cycles) and latency unit (26 cycles) back to back against spaced; six close by induction and seven are bounded at the depths given | `make formal` |
 | Run time of the checks | coverage builds 1,478 s of CPU (measured on 2 cores), coverage runs 696 s, mutants 1,053 s and formal 570 s; with the tests (12,580 s by `dv/tests/run_seconds.list`, three new runs estimated) and lint and elab of the last CI run, about 16,400 s of CPU, estimated at 34 minutes on 8 cores and 137 on 2 (not run whole) | `make coverage_build`, `make coverage`, `make mutants`, `make formal`, `make all` |
 | Skip search units | 6,200 searches against a model, counts up to 92 bits (662 saturated), a lone search in 2b + 3 cycles for a count of b bits | `unit_abs_search` |
