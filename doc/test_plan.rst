@@ -1350,60 +1350,49 @@ with the reset mix table and once with a written one.
 Figures
 ~~~~~~~
 
-The last ``.ci/run`` ran from a clean clone on 8 cores with the earlier
+An earlier ``.ci/run`` from a clean clone on 8 cores, with the earlier
 coverage list, the scheduler seeds in ``make test`` and the side jobs on
-half the cores. It took about 53 minutes and 23,000 s of CPU (its closing
-table): ``make test`` 14,300, the coverage builds 4,630, ``make coverage``
-3,176, ``make formal`` 717, ``make lint`` 22 and ``make elab`` 8. Its
-mutation rows did not run, because their copies of the project lacked the
-layout settings. ``make all`` has not been run whole in its present form,
-because the machine was shared. The coverage builds were measured alone on
-two cores (``taskset -c 0,1``, ``JOBS=2``) and the coverage runs, mutation
-rows and proofs with the jobs given in the table, all while other jobs
-loaded the machine, and the tests are taken from
-``dv/tests/run_seconds.list``. Its figures come from the last ``make test``
-on 8 cores, and those of the 32 top-level runs and the scheduler unit runs
-that it lacked from single runs of each. The three top-level runs added last
-(``sched_all_start_race.1``, ``sched_reset_start_race.1`` and
-``mix_commit_launch.3``) have no figure yet and are counted at the average
-of the others, 93 s each.
+half the cores, took about 53 minutes and 23,000 s of CPU: ``make test``
+14,300, the coverage builds 4,630, ``make coverage`` 3,176, ``make formal``
+717, ``make lint`` 22 and ``make elab`` 8. Its mutation rows did not run,
+because their copies of the project lacked the layout settings. The run of
+the released tree below has every check in one job pool.
 
 .. list-table::
    :header-rows: 1
 
    * - Check
      - CPU seconds
-     - Source
+     - Wall seconds
    * - ``make lint``, ``make elab``
-     - 30
-     - last CI run
-   * - ``make test`` (142 simulator runs, 11 pcap checks, templates)
-     - 12,580 for the simulator runs
-     - ``dv/tests/run_seconds.list``, three runs estimated
+     - 33
+     - 45
+   * - ``make test`` (152 simulator runs, 11 pcap checks, templates)
+     - 14,118
+     - 2,326
    * - Coverage builds (top level and 6 unit testbenches)
-     - 1,478 (1,996 s wall on 2 cores)
-     - ``make coverage_build``, measured before the last scheduler changes
+     - 1,523
+     - 1,134
    * - ``make coverage`` runs (28)
-     - 696 (with ``JOBS=3``)
-     - ``make coverage``, measured on the final tree
+     - 846
+     - 492
    * - ``make formal``
-     - 570 (205 s wall with ``JOBS=3``)
-     - ``make formal``, measured on the final tree
+     - 596
+     - 815
    * - ``make mutants``
-     - 1,053 (354 s wall with ``JOBS=2``)
-     - ``make mutants``, measured on the final tree
+     - 1,025
+     - 959
    * - Total
-     - about 16,400
-     - estimate
+     - 18,141
+     - 39 minutes for the whole ``.ci/run``
 
-With every slot busy, 16,400 s of CPU is an estimated 34 minutes on 8
-cores and 137 minutes on 2. The half hour of the requirements is nearly
-met on 8 cores, but CI on 2 cores stays over its 120-minute limit. The
-tests alone need 12,580 s, which is 105 minutes on 2 cores. The 119
-top-level runs take about 11,940 s of it, and the five longest are ``latency.2``
-with the RAM macro models (426 s), ``an_loopback_all.1`` (266),
-``sched_timed_start.1`` (244), ``an_latency_hist.1`` (223) and
-``line_rate_mix.1`` (208). Of the top-level runs only ``an_port_hist.2``
-(82 s) repeats a check on another seed without a README figure, which is
-too little to matter, so every top-level run stays in ``make test``. CI on
-2 cores therefore needs about 2,000 s less CPU from the tests themselves.
+These are the figures of ``make all`` in ``.ci/run`` from a clean clone on
+8 cores with 8 jobs, on the released tree. The wall-clock times of checks
+that overlap add up to more than the whole run. The 18,141 s of CPU would
+take at least 151 minutes on 2 cores, so CI on 2 cores stays over its
+120-minute limit. The tests alone took 14,118 s, and the five longest were
+``latency.2`` with the RAM macro models (718 s), ``unit_sched`` (310),
+``an_loopback_all.1`` (308), ``sched_lengths.1`` (252) and
+``an_latency_hist.1`` (248). Of the top-level runs only ``an_port_hist.2``
+repeats a check on another seed without a README figure, which is too
+little to matter, so every top-level run stays in ``make test``.
