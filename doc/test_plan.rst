@@ -86,6 +86,14 @@ Top-level tests
        latches, the result window after reset, path resets with an access in
        the first cycle after each ends, and writes of 0, 1 and 3 to
        ``TOD_INC_NS``, which get SLVERR and leave it at 2
+   * - ``reg_phase``
+     - The testbench's register-port driver with requests raised at a rising
+       edge, at a falling edge, a quarter cycle after each and at the time of
+       an edge reached by a delay, without and then with random delays and
+       ready stalls: a write, a read and both together at each point. A
+       handshake count kept apart from the driver must show each request taken
+       exactly once, in the cycle the driver reports, with the written value
+       read back
    * - ``line_rate``
      - One fixed-gap stream, 100,000 frames of 64 bytes at a 12-byte gap
        (seed 1): every start, byte and stamp against the model, the count of

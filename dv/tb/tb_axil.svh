@@ -24,17 +24,18 @@ class tb_axil;
     random_timing = 1;
   endfunction
 
-  // Signals are sampled in the middle of the cycle and driven right after the clock edge, so
-  // no ordering between the testbench and the design at the edge matters.
-  task wait_ready(ref logic ready, input string name, output longint unsigned cycle);
+  // Handshakes are taken at the rising edge from the values that the engine samples there, and
+  // valid drops in the same time step. A request raised at any point of a cycle, a falling edge
+  // included, is then taken exactly once.
+  task wait_handshake(ref logic valid, ref logic ready, input string name,
+                      output longint unsigned cycle);
     for (int waited = 0;; waited++) begin
-      @(negedge vif.clk);
-      cycle = vif.cyc;
-      if (ready) break;
+      @(posedge vif.clk);
+      if (valid && ready) break;
       if (waited == TIMEOUT_CYCLES)
         $fatal(1, "[axi] %s stayed low for %0d cycles", name, TIMEOUT_CYCLES);
     end
-    @(posedge vif.clk);
+    cycle = vif.cyc;
   endtask
 
   function int unsigned pick_delay();
@@ -76,7 +77,7 @@ class tb_axil;
         vif.awvalid <= 1;
         vif.awaddr  <= addr;
         vif.awprot  <= 3'($urandom);
-        wait_ready(vif.awready, "awready", last_write_addr_cycle);
+        wait_handshake(vif.awvalid, vif.awready, "awready", last_write_addr_cycle);
         vif.awvalid <= 0;
       end
       begin
@@ -84,21 +85,19 @@ class tb_axil;
         vif.wvalid <= 1;
         vif.wdata  <= data;
         vif.wstrb  <= strb;
-        wait_ready(vif.wready, "wready", last_write_data_cycle);
+        wait_handshake(vif.wvalid, vif.wready, "wready", last_write_data_cycle);
         vif.wvalid <= 0;
       end
     join
     vif.bready <= pick_ready();
     for (int waited = 0;; waited++) begin
-      @(negedge vif.clk);
+      @(posedge vif.clk);
       if (vif.bvalid && vif.bready) break;
       if (waited == TIMEOUT_CYCLES) $fatal(1, "[axi] no write response to 0x%05x", addr);
-      @(posedge vif.clk);
       vif.bready <= pick_ready();
     end
     resp = vif.bresp;
     last_write_resp_cycle = vif.cyc;
-    @(posedge vif.clk);
     vif.bready <= 0;
     writes_done++;
     write_lock.put();
@@ -111,20 +110,18 @@ class tb_axil;
     vif.arvalid <= 1;
     vif.araddr  <= addr;
     vif.arprot  <= 3'($urandom);
-    wait_ready(vif.arready, "arready", last_read_addr_cycle);
+    wait_handshake(vif.arvalid, vif.arready, "arready", last_read_addr_cycle);
     vif.arvalid <= 0;
     vif.rready  <= pick_ready();
     for (int waited = 0;; waited++) begin
-      @(negedge vif.clk);
+      @(posedge vif.clk);
       if (vif.rvalid && vif.rready) break;
       if (waited == TIMEOUT_CYCLES) $fatal(1, "[axi] no read response from 0x%05x", addr);
-      @(posedge vif.clk);
       vif.rready <= pick_ready();
     end
     data = vif.rdata;
     resp = vif.rresp;
     last_read_resp_cycle = vif.cyc;
-    @(posedge vif.clk);
     vif.rready <= 0;
     reads_done++;
     read_lock.put();

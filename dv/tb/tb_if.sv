@@ -34,4 +34,40 @@ interface tb_if (
   logic            [ 31:0] tx_ctrl;
   logic            [255:0] rx_data;
   logic            [ 31:0] rx_ctrl;
+
+  // HANDSHAKES
+  // Counted at the rising edge from the values the engine samples there, apart from the driver.
+  int unsigned             aw_handshakes;
+  int unsigned             w_handshakes;
+  int unsigned             b_handshakes;
+  int unsigned             ar_handshakes;
+  int unsigned             r_handshakes;
+  longint unsigned         aw_cycle;  // cycle of the last handshake
+  longint unsigned         w_cycle;
+  longint unsigned         b_cycle;
+  longint unsigned         ar_cycle;
+  longint unsigned         r_cycle;
+
+  always @(posedge clk) begin
+    if (awvalid && awready) begin
+      aw_handshakes <= aw_handshakes + 1;
+      aw_cycle <= cyc;
+    end
+    if (wvalid && wready) begin
+      w_handshakes <= w_handshakes + 1;
+      w_cycle <= cyc;
+    end
+    if (bvalid && bready) begin
+      b_handshakes <= b_handshakes + 1;
+      b_cycle <= cyc;
+    end
+    if (arvalid && arready) begin
+      ar_handshakes <= ar_handshakes + 1;
+      ar_cycle <= cyc;
+    end
+    if (rvalid && rready) begin
+      r_handshakes <= r_handshakes + 1;
+      r_cycle <= cyc;
+    end
+  end
 endinterface

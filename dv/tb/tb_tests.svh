@@ -48,6 +48,7 @@ class tb_tests;
     env.whole_reset();
     case (name)
       "reg_smoke": test_reg_smoke();
+      "reg_phase": test_reg_phase();
       "line_rate": test_line_rate();
       "launch": test_launch();
       "loopback": test_loopback();
@@ -333,6 +334,127 @@ class tb_tests;
     env.regs.write(REG_TOD_INC_NS, 2);
     env.regs.check_read(REG_TOD_INC_NS, 2, 32'hFF, "TOD_INC_NS written with 2");
     check_tod_reads();
+  endtask
+
+  // Accesses raised at points all over the cycle, each seen exactly once by the port
+  task test_reg_phase();
+    realtime rise;
+    realtime half;
+    string phase_names[6] = '{
+        "at a rising edge",
+        "at a falling edge",
+        "a quarter cycle after a falling edge",
+        "a quarter cycle after a rising edge",
+        "at the time of a falling edge, reached by a delay",
+        "at the time of a rising edge, reached by a delay"
+    };
+    @(posedge vif.clk);
+    rise = $realtime;
+    @(negedge vif.clk);
+    half = $realtime - rise;
+
+    // first without delays or stalls, then with both
+    for (int round = 0; round < 2; round++) begin
+      env.bus.random_timing = round;
+      foreach (phase_names[phase]) begin
+        bit [31:0] value = {8'h5A, 8'(round), 16'(phase)};
+        bit [31:0] data;
+        int unsigned start_counts[5];
+        string where = $sformatf("round %0d, raised %s", round, phase_names[phase]);
+
+        count_handshakes(start_counts);
+        start_at_phase(phase, half);
+        env.regs.write(REG_START_KEY_LO, value);
+        check_handshakes(start_counts, '{1, 1, 1, 0, 0}, {"write ", where});
+
+        count_handshakes(start_counts);
+        start_at_phase(phase, half);
+        env.regs.read(REG_START_KEY_LO, data);
+        tb_report::check(data == value, $sformatf(
+                         "%s: START_KEY_LO reads 0x%08x, expected 0x%08x", where, data, value));
+        check_handshakes(start_counts, '{0, 0, 0, 1, 1}, {"read ", where});
+
+        count_handshakes(start_counts);
+        start_at_phase(phase, half);
+        fork
+          env.regs.write(REG_START_KEY_LO, ~value);
+          env.regs.read(REG_ID, data);
+        join
+        tb_report::check(data == 32'h56544741, $sformatf("%s: ID reads 0x%08x", where, data));
+        check_handshakes(start_counts, '{1, 1, 1, 1, 1}, {"write and read ", where});
+        env.regs.check_read(REG_START_KEY_LO, ~value, '1, {"START_KEY_LO ", where});
+      end
+    end
+    env.bus.random_timing = 1;
+  endtask
+
+  task start_at_phase(int phase, realtime half);
+    case (phase)
+      0: @(posedge vif.clk);
+      1: @(negedge vif.clk);
+      2: begin
+        @(negedge vif.clk);
+        #(half / 2);
+      end
+      3: begin
+        @(posedge vif.clk);
+        #(half / 2);
+      end
+      4: begin
+        @(posedge vif.clk);
+        #(half);
+      end
+      default: begin
+        @(negedge vif.clk);
+        #(half);
+      end
+    endcase
+  endtask
+
+  // Waits for a falling edge, by which the counts hold every handshake of the last rising edge
+  task count_handshakes(output int unsigned counts[5]);
+    @(negedge vif.clk);
+    counts = '{
+        vif.aw_handshakes,
+        vif.w_handshakes,
+        vif.b_handshakes,
+        vif.ar_handshakes,
+        vif.r_handshakes
+    };
+  endtask
+
+  // Compares the handshakes seen at the port, and their cycles, with those the driver took
+  task check_handshakes(int unsigned start_counts[5], int unsigned expected[5], string access);
+    int unsigned end_counts[5];
+    string channels[5] = '{"AW", "W", "B", "AR", "R"};
+    longint unsigned seen_cycles[5];
+    longint unsigned driver_cycles[5];
+    count_handshakes(end_counts);
+    seen_cycles = '{vif.aw_cycle, vif.w_cycle, vif.b_cycle, vif.ar_cycle, vif.r_cycle};
+    driver_cycles = '{
+        env.bus.last_write_addr_cycle,
+        env.bus.last_write_data_cycle,
+        env.bus.last_write_resp_cycle,
+        env.bus.last_read_addr_cycle,
+        env.bus.last_read_resp_cycle
+    };
+    foreach (channels[i]) begin
+      tb_report::check(end_counts[i] - start_counts[i] == expected[i], $sformatf(
+                       "%s: %0d %s handshakes at the port, expected %0d",
+                       access,
+                       end_counts[i] - start_counts[i],
+                       channels[i],
+                       expected[i]
+                       ));
+      if (expected[i] != 0)
+        tb_report::check(seen_cycles[i] == driver_cycles[i], $sformatf(
+                         "%s: %s handshake in cycle %0d at the port, cycle %0d by the driver",
+                         access,
+                         channels[i],
+                         seen_cycles[i],
+                         driver_cycles[i]
+                         ));
+    end
   endtask
 
   task check_schedule_time();
