@@ -214,7 +214,7 @@ module tb_analyzer;
   function automatic rx_rec_t make_delay_record(input int stream, input logic [SEQ_W-1:0] seq,
                                                 input longint delay_ns, input logic [7:0] frac);
     rx_rec_t value;
-    longint total;
+    longint  total;
     value = make_record(stream, seq);
     value.tx_ts.sec = 32'd2000;
     value.tx_ts.ns = $urandom_range(0, 999_999_999);
@@ -238,7 +238,8 @@ module tb_analyzer;
   task automatic random_edges();
     logic [31:0] values[15];
     foreach (values[i]) begin
-      case ($urandom_range(0, 5))
+      int unsigned choice = $urandom_range(0, 5);
+      case (choice)
         0: values[i] = $urandom_range(0, 1_000);
         1, 2, 3: values[i] = $urandom_range(100, 20_000);
         4: values[i] = $urandom_range(20_000, 3_000_000);

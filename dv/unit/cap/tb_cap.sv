@@ -130,9 +130,9 @@ module tb_cap;
     verdict_t verdict;
   } seen_t;
 
-  seen_t      seen          [$];
-  rx_rec_t    lane_pipe     [5][STAT_LANES];
-  logic       lane_valid_pipe[5][STAT_LANES];
+  seen_t   seen           [$];
+  rx_rec_t lane_pipe      [5] [STAT_LANES];
+  logic    lane_valid_pipe[5] [STAT_LANES];
 
   always @(posedge clk) begin
     if (!path_rst_n) begin
@@ -914,7 +914,7 @@ module tb_cap;
     to_column();
     for (int index = 0; index < count; index++) begin
       frame_t frame;
-      frame.start = pos();
+      frame.start  = pos();
       frame.finish = pos() + COL_BYTES;
       stream.push_back({1'b1, CC_START});
       repeat (6) stream.push_back({1'b0, PREAMBLE_BYTE});

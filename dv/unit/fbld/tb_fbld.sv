@@ -759,7 +759,7 @@ module tb_fbld;
       for (int stream = 0; stream < TX_STREAMS; stream++) begin
         next_index[stream] = 0;
       end
-      started = '0;
+      started  = '0;
       accepted = '{0, 0};
       if (desc_valid && desc_ready) begin
         fail("descriptor taken in reset");

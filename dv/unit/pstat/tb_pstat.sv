@@ -6,11 +6,13 @@ module tb_pstat;
   localparam int CNT_N = 16;
   localparam int LIVE_N = 12;
   localparam int HIST_N = 27;  // transmit sizes, receive sizes, receive gaps
+  // verilog_format: off
   localparam int HIST_INDEX[HIST_N] = '{
       16, 17, 18, 19, 20, 21, 22, 23, 24,
       32, 33, 34, 35, 36, 37, 38, 39, 40,
       48, 49, 50, 51, 52, 53, 54, 55, 56
   };
+  // verilog_format: on
 
   // DUT
   logic     clk;
@@ -184,11 +186,12 @@ module tb_pstat;
 
   always @(negedge clk) begin
     tx_evt.valid = ($urandom % 100) < traffic_pct;
-    tx_evt.len = traffic_max ? LEN_W'(FRAME_MAX) : LEN_W'($urandom_range(FRAME_MIN, FRAME_MAX));
+    tx_evt.len   = traffic_max ? LEN_W'(FRAME_MAX) : LEN_W'($urandom_range(FRAME_MIN, FRAME_MAX));
     if (!traffic_max && ($urandom % 2 == 0)) tx_evt.len = LEN_W'($urandom_range(FRAME_MIN, 1600));
     // Lengths the generator never sends, for the runt and oversize bins
     if (!traffic_max && ($urandom % 50 == 0)) tx_evt.len = LEN_W'($urandom_range(1, FRAME_MIN - 1));
-    if (!traffic_max && ($urandom % 50 == 0)) tx_evt.len = LEN_W'($urandom_range(FRAME_MAX + 1, 16383));
+    if (!traffic_max && ($urandom % 50 == 0))
+      tx_evt.len = LEN_W'($urandom_range(FRAME_MAX + 1, 16383));
     tx_evt.fcs_err = ($urandom % 8 == 0);
     tx_nofit = ($urandom % 100) < traffic_pct / 4;
     for (int lane = 0; lane < STAT_LANES; lane++) begin

@@ -1140,7 +1140,7 @@ module tb_regs;
 
   // TOD_INC_NS takes only 2, and a refused write leaves it as it was
   task automatic test_inc_ns();
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     logic [31:0] data;
     logic [31:0] refused[4] = '{32'd0, 32'd1, 32'd3, 32'hFFFF_FFFF};
     $display("[%0d] increment nanoseconds", cycle);
@@ -1159,9 +1159,9 @@ module tb_regs;
 
   // TOD_SLEW_FRAC takes at most 2^28 either way
   task automatic test_slew_range();
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     logic [31:0] data;
-    logic [31:0] refused[4] = '{32'h1000_0001, 32'hEFFF_FFFF, 32'h7FFF_FFFF, 32'h8000_0000};
+    logic [31:0] refused [4] = '{32'h1000_0001, 32'hEFFF_FFFF, 32'h7FFF_FFFF, 32'h8000_0000};
     logic [31:0] accepted[3] = '{32'h1000_0000, 32'hF000_0000, 32'h0000_0001};
     $display("[%0d] slew range", cycle);
     write_resp(20'h064, 32'h0000_1234, resp);
@@ -1313,7 +1313,8 @@ module tb_regs;
     for (int i = 0; i < MIX_ENTRIES; i++) begin
       axi_read(20'(32'h100 + 4 * i), data);
       expect_eq($sformatf("MIX_LEN_%0d after reset", i), data, MIX_RESET_LEN[i]);
-      expect_eq($sformatf("active mix length %0d after reset", i), 32'(mix.len[i]), MIX_RESET_LEN[i]);
+      expect_eq($sformatf("active mix length %0d after reset", i), 32'(mix.len[i]),
+                MIX_RESET_LEN[i]);
       axi_read(20'(32'h120 + 4 * i), data);
       expect_eq($sformatf("MIX_WEIGHT_%0d after reset", i), data, 1);
       expect_eq($sformatf("active mix weight %0d after reset", i), 32'(mix.weight[i]), 1);

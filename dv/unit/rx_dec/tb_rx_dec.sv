@@ -456,7 +456,9 @@ module tb_rx_dec;
                      view.open_len);
     for (int lane = 0; lane < STAT_LANES; lane++) begin
       if (view.end_valid[lane]) begin
-        text = {text, $sformatf(" [%0d] %0d to %0d", lane, view.end_start[lane], view.end_pos[lane])};
+        text = {
+          text, $sformatf(" [%0d] %0d to %0d", lane, view.end_start[lane], view.end_pos[lane])
+        };
       end
     end
     return text;

@@ -40,18 +40,18 @@ module tb_tod;
   endfunction
 
   // DUT
-  logic      clk;
-  logic      rst_n;
-  logic      pps;
-  tod_ctrl_t ctrl;
-  tod_stat_t stat;
-  stime_t    stime;
-  ts_t       tx_col_ts[COL_N];
-  rx_ts_t    rx_col_ts[COL_N];
-  logic      sec_tick;
+  logic       clk;
+  logic       rst_n;
+  logic       pps;
+  tod_ctrl_t  ctrl;
+  tod_stat_t  stat;
+  stime_t     stime;
+  ts_t        tx_col_ts [COL_N];
+  rx_ts_t     rx_col_ts [COL_N];
+  logic       sec_tick;
   gate_time_t gate_time;
-  logic      jump_go;
-  logic      jump;
+  logic       jump_go;
+  logic       jump;
 
   vt_tod u_dut (
       .i_clk      (clk),
@@ -72,23 +72,23 @@ module tb_tod;
   always #1 clk = ~clk;
 
   // MODEL STATE
-  mtime_t          t_hist      [HISTORY];
-  longint unsigned inc_hist    [HISTORY];  // increment from cycle n to n+1
-  ts_t             tx_seen     [HISTORY]                                   [COL_N];
-  gate_time_t      gate_seen   [HISTORY];
-  int              gate_checks;
-  int              gate_unwrapped;  // gate columns seen at 10^9 ns or more
-  int              cur;
-  int              errors;
+  mtime_t t_hist[HISTORY];
+  longint unsigned inc_hist[HISTORY];  // increment from cycle n to n+1
+  ts_t tx_seen[HISTORY][COL_N];
+  gate_time_t gate_seen[HISTORY];
+  int gate_checks;
+  int gate_unwrapped;  // gate columns seen at 10^9 ns or more
+  int cur;
+  int errors;
   longint unsigned inc_base;
-  longint signed   slew_val;
-  int unsigned     slew_left;
-  bit              pps_last;
-  int              pps_cycle;
-  int              pps_checks;
-  tod_stat_t       stat_last;
-  int              ticks;
-  int              latency_max;
+  longint signed slew_val;
+  int unsigned slew_left;
+  bit pps_last;
+  int pps_cycle;
+  int pps_checks;
+  tod_stat_t stat_last;
+  int ticks;
+  int latency_max;
 
   typedef enum int {
     CMD_SET,
@@ -248,7 +248,8 @@ module tb_tod;
   // new command, in the order the unit takes them
   function automatic void check_jump();
     if (stat.jump_wait !== (jm_pend || (jm_flight.size() != 0))) begin
-      fail($sformatf("TOD_WAIT %0b, expected %0b", stat.jump_wait, jm_pend || (jm_flight.size() != 0)));
+      fail($sformatf(
+           "TOD_WAIT %0b, expected %0b", stat.jump_wait, jm_pend || (jm_flight.size() != 0)));
     end
     if (jm_pend && !jm_go_prev) jump_wait_cycles++;
     // A merge holds the apply for the two cycles after the STEP.
@@ -256,7 +257,8 @@ module tb_tod;
       jm_cmd.apply_at = cur + JUMP_LAG;
       if (cur == jm_cmd.issued + 1) begin
         if (jm_cmd.apply_at - jm_cmd.issued > CMD_WINDOW) fail("SET or STEP later than its window");
-        if (jm_cmd.apply_at - jm_cmd.issued > latency_max) latency_max = jm_cmd.apply_at - jm_cmd.issued;
+        if (jm_cmd.apply_at - jm_cmd.issued > latency_max)
+          latency_max = jm_cmd.apply_at - jm_cmd.issued;
       end
       jm_flight.push_back(jm_cmd);
       jm_pend = 1'b0;
@@ -269,7 +271,7 @@ module tb_tod;
     // both in write order.
     if (ctrl.step && !ctrl.set && jm_pend) begin
       jumps_merged++;
-      jm_merge_at = cur;
+      jm_merge_at   = cur;
       jm_cmd.issued = cur;
       if (jm_cmd.set) begin
         jm_cmd.set_to = add_nf(jm_cmd.set_to, {ctrl.step_ns, 32'd0});
@@ -305,15 +307,14 @@ module tb_tod;
         want = column(cur - RX_STAMP_LAG, col);
         if (rx_col_ts[col].sec != want.sec || rx_col_ts[col].ns != want.nf[63:32] ||
             rx_col_ts[col].frac != want.nf[31:24]) begin
+          string want_text = show(want);
           fail($sformatf(
                "rx column %0d: %0d s %0d ns %02h, expected %s",
                col,
                rx_col_ts[col].sec,
                rx_col_ts[col].ns,
                rx_col_ts[col].frac,
-               show(
-                   want
-               )
+               want_text
                ));
         end
       end
@@ -333,15 +334,14 @@ module tb_tod;
         if (want.nf[31]) want = add_nf(want, FRAC_ONE);
         got = tx_seen[stamp_cycle%HISTORY][col];
         if (got.sec != want.sec || got.ns != want.nf[63:32]) begin
+          string want_text = show(want);
           fail($sformatf(
                "tx column %0d of cycle %0d: %0d s %0d ns, expected %s",
                col,
                stamp_cycle,
                got.sec,
                got.ns,
-               show(
-                   want
-               )
+               want_text
                ));
         end
       end
@@ -367,19 +367,21 @@ module tb_tod;
       got = add_nf(got, 0);
       for (int carry = 1; carry < GATE_CARRY_N; carry++) begin
         if (view.col[col].ns[carry] != view.col[col].ns[0] + carry) begin
-          fail($sformatf("gate column %0d of cycle %0d: sum for carry %0d", col, view_cycle, carry));
+          fail($sformatf("gate column %0d, cycle %0d: sum for carry %0d", col, view_cycle, carry));
         end
       end
       if (col == 0 && view.col[col].carry != 0) fail("gate column 0 with a fraction carry");
       if (!same(got, want) || view.sec_next != view.sec + 1) begin
+        string got_text = show(got);
+        string want_text = show(want);
         fail($sformatf(
              "gate column %0d of cycle %0d: %s (seconds %0d and %0d), expected %s",
              col,
              view_cycle,
-             show(got),
+             got_text,
              view.sec,
              view.sec_next,
-             show(want)
+             want_text
              ));
       end
     end
@@ -476,10 +478,10 @@ module tb_tod;
       else pulse_step($urandom_range(0, 2) - 1, $urandom % 1_000_000_000);
       cycles($urandom_range(0, 40));
       case ($urandom % 6)
-        0: pulse_set($urandom % 8, 999_999_000 + $urandom % 1000);
-        1: pulse_step(0, $urandom % 1_000_000);
-        2: scramble_fields();
-        3: set_inc(INC_NS_W'($urandom_range(2, 3)), $urandom);
+        0:       pulse_set($urandom % 8, 999_999_000 + $urandom % 1000);
+        1:       pulse_step(0, $urandom % 1_000_000);
+        2:       scramble_fields();
+        3:       set_inc(INC_NS_W'($urandom_range(2, 3)), $urandom);
         4: begin
           ctrl.slew_frac   = $urandom;
           ctrl.slew_cycles = $urandom_range(1, 100);
@@ -658,7 +660,7 @@ module tb_tod;
     ctrl.set = 1'b1;
     ctrl.step = 1'b1;
     @(negedge clk);
-    ctrl.set = 1'b0;
+    ctrl.set  = 1'b0;
     ctrl.step = 1'b0;
     cycles(CMD_WINDOW + 4);
     jump_go = 1'b0;
@@ -671,8 +673,13 @@ module tb_tod;
 
     if (gate_unwrapped == 0) fail("no gate column past 10^9 ns");
     if (jumps_applied < 50 || jumps_replaced < 5 || jumps_merged < 5 || jump_wait_cycles < 1000) begin
-      fail($sformatf("too few waits: %0d applied, %0d replaced, %0d merged, %0d cycles held",
-                     jumps_applied, jumps_replaced, jumps_merged, jump_wait_cycles));
+      fail($sformatf(
+           "too few waits: %0d applied, %0d replaced, %0d merged, %0d cycles held",
+           jumps_applied,
+           jumps_replaced,
+           jumps_merged,
+           jump_wait_cycles
+           ));
     end
     if (pps_checks < 5 || ticks < 20 || latency_max == 0) begin
       fail($sformatf("too little seen: %0d PPS, %0d ticks", pps_checks, ticks));
@@ -682,8 +689,9 @@ module tb_tod;
         cur, pps_checks, ticks, latency_max, errors);
     $display("tb_tod: %0d gate views checked, %0d columns past 10^9 ns", gate_checks,
              gate_unwrapped);
-    $display("tb_tod: %0d SET and STEP applied, %0d replaced and %0d merged while waiting, %0d cycles held",
-             jumps_applied, jumps_replaced, jumps_merged, jump_wait_cycles);
+    $display(
+        "tb_tod: %0d SET and STEP applied, %0d replaced and %0d merged while waiting, %0d cycles held",
+        jumps_applied, jumps_replaced, jumps_merged, jump_wait_cycles);
     if (errors != 0) $fatal(1, "tb_tod FAILED");
     $display("tb_tod PASSED");
     $display("RESULT: PASS");
