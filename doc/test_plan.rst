@@ -203,10 +203,17 @@ Top-level tests
        straddle an edge, every bin against the model
    * - ``an_port_hist``
      - Frame-size and gap histograms against the model and against their
-       frame counters: the 64-byte line-rate stream (every gap in one bin),
-       stepped lengths from 64 to 9,216 bytes with runts, code errors and
-       oversize frames, a channel backlog with gaps of 1 to 8 bytes, long
-       idle periods, then PORT_CLEAR
+       frame counters, then PORT_CLEAR. Seed 1 runs 2,000 line-rate frames
+       of 64 bytes (every gap in one bin), stepped lengths from 64 to 9,216
+       bytes with runts, code errors and oversize frames past an
+       ``AN_MAX_LEN`` of 9,000, long idle periods, and a channel backlog of
+       64- to 71-byte frames with gaps of 1 to 8 bytes. Seed 2 sets
+       ``AN_MAX_LEN`` to 1,600 and runs 200 line-rate frames of 1,519 bytes,
+       fixed lengths on both sides of every size edge (64 and 65 up to 1,518
+       and 1,519, then 1,600, 1,601 and 9,216) with the same faults, where
+       the transmit bins must take exactly the frames sent, a lone stream
+       for each gap edge from 20 to 65,535 bytes with gaps on both sides of
+       it, and the backlog with frames of 1,515 to 1,522 bytes
    * - ``cap_regs``
      - Capture register reset values and read-back, SLVERR for the ring and
        the unmapped offsets, commands while idle, ARM written with STOP and
@@ -1401,6 +1408,5 @@ take at least 151 minutes on 2 cores, so CI on 2 cores stays over its
 120-minute limit. The tests alone took 14,118 s, and the five longest were
 ``latency.2`` with the RAM macro models (718 s), ``unit_sched`` (310),
 ``an_loopback_all.1`` (308), ``sched_lengths.1`` (252) and
-``an_latency_hist.1`` (248). Of the top-level runs only ``an_port_hist.2``
-repeats a check on another seed without a README figure, which is too
-little to matter, so every top-level run stays in ``make test``.
+``an_latency_hist.1`` (248). No top-level run repeats the checks of another
+seed without a README figure, so every top-level run stays in ``make test``.

@@ -717,6 +717,9 @@ class tb_tests_an;
   endtask
 
   // 8. FRAME-SIZE AND GAP HISTOGRAMS
+  // Plusargs give AN_MAX_LEN, the length and frame count of the line-rate stream and the shortest
+  // backlog length. SIZE_EDGES replaces the stepped lengths by frames on both sides of every size
+  // edge, and GAP_EDGES adds gaps on both sides of every gap edge from 20 bytes up.
   task test_port_hist();
     int streams[$];
     longint unsigned keys[$];
@@ -726,17 +729,30 @@ class tb_tests_an;
     bit [63:0] value;
     int n_streams = 8;
     int frames = 40;
+    int max_len;
+    int line_len;
+    int line_frames;
+    int backlog_len;
+    int unsigned sent_before;
+    int unsigned late_before;
+    bit [63:0] short_gaps;
+    bit size_edges = $test$plusargs("SIZE_EDGES");
+    bit gap_edges = $test$plusargs("GAP_EDGES");
+    if (!$value$plusargs("MAX_LEN=%d", max_len)) max_len = 9000;
+    if (!$value$plusargs("LINE_LEN=%d", line_len)) line_len = 64;
+    if (!$value$plusargs("LINE_FRAMES=%d", line_frames)) line_frames = 2000;
+    if (!$value$plusargs("BACKLOG_LEN=%d", backlog_len)) backlog_len = 64;
     base.setup_traffic(0, 0);
-    env.analyzer_config(0, 9000, 0);
+    env.analyzer_config(0, max_len, 0);
 
-    // line rate: 64-byte frames, 12-byte gap, gaps of 8 and 16 on the wire
+    // line rate at a 12-byte gap: every gap in bin 1 but that of the first frame
     env.channel.delay_columns = 400;
     env.channel.check_exact = 1;
-    c = base.fixed_gap_cfg(64, 12, 2000);
+    c = base.fixed_gap_cfg(line_len, 12, line_frames);
     env.program_stream(0, c);
     env.regs.commit_streams();
     base_key = env.safe_start_key();
-    base.expect_streams('{0}, '{base_key}, '{2000});
+    base.expect_streams('{0}, '{base_key}, '{line_frames});
     env.start_stream(0, base_key);
     env.drain(100000);
     tb_report::check(env.channel.exact_mismatches == 0,
@@ -744,45 +760,57 @@ class tb_tests_an;
     env.channel.check_exact = 0;
     env.check_port_counters();
     check_port_hist(env.model.an.hist, env.model.an.hist, "line rate");
-    tb_report::check(env.model.an.hist.gap[1] == 1999 && env.model.an.hist.gap[8] == 1,
+    tb_report::check(env.model.an.hist.gap[1] == line_frames - 1 && env.model.an.hist.gap[8] == 1,
                      "[model] line-rate gaps are not all in bin 1");
 
-    // stepped lengths from 64 to 9,216 with runts, code errors and oversize frames
+    // stepped lengths from 64 to 9,216, or every size edge, with runts, code errors and
+    // oversize frames
     env.channel.set_rates(10, 10, 10, 20);
-    env.channel.truncate_permille = 40;
+    env.channel.truncate_permille   = 40;
     env.channel.code_error_permille = 20;
-    for (int s = 0; s < n_streams; s++) begin
-      c = new();
-      c.set_rate(longint'($urandom_range(40000, 120000)), 0, 0, $urandom_range(64, 300));
-      c.word[W_GEN_CTRL][5:4] = 1;
-      c.word[W_LEN_B] = 9216;
-      c.word[W_LEN_STEP] = $urandom_range(150, 1600);
-      c.word[W_REPEAT] = frames;
-      c.word[W_FIRST_SEQ] = 0;
-      c.set_builder(1, 1, s % 2, 0, 42, 0, 31'($urandom));
-      env.program_stream(s, c);
+    if (size_edges) begin
+      port_hist_size_edges(max_len);
+    end else begin
+      for (int s = 0; s < n_streams; s++) begin
+        c = new();
+        c.set_rate(longint'($urandom_range(40000, 120000)), 0, 0, $urandom_range(64, 300));
+        c.word[W_GEN_CTRL][5:4] = 1;
+        c.word[W_LEN_B] = 9216;
+        c.word[W_LEN_STEP] = $urandom_range(150, 1600);
+        c.word[W_REPEAT] = frames;
+        c.word[W_FIRST_SEQ] = 0;
+        c.set_builder(1, 1, s % 2, 0, 42, 0, 31'($urandom));
+        env.program_stream(s, c);
+      end
+      env.regs.commit_streams();
+      base_key = env.safe_start_key(1000);
+      for (int s = 0; s < n_streams; s++) begin
+        streams.push_back(s);
+        keys.push_back(base_key + longint'($urandom_range(0, 20000)));
+        counts.push_back(frames);
+      end
+      base.expect_streams(streams, keys, counts);
+      foreach (streams[i]) env.start_stream(streams[i], keys[i]);
+      env.drain(400000);
+      env.check_port_counters();
+      check_port_hist(env.model.an.hist, env.model.an.hist, "random lengths");
     end
-    env.regs.commit_streams();
-    base_key = env.safe_start_key(1000);
-    for (int s = 0; s < n_streams; s++) begin
-      streams.push_back(s);
-      keys.push_back(base_key + longint'($urandom_range(0, 20000)));
-      counts.push_back(frames);
-    end
-    base.expect_streams(streams, keys, counts);
-    foreach (streams[i]) env.start_stream(streams[i], keys[i]);
-    env.drain(400000);
-    env.check_port_counters();
-    check_port_hist(env.model.an.hist, env.model.an.hist, "random lengths");
 
-    // a backlog in the channel: frames of 64 to 71 bytes back to back, gaps of 1 to 8 bytes
+    // gaps on both sides of every gap edge from 20 bytes up
     env.channel.set_rates(0, 0, 0, 0);
-    env.channel.truncate_permille = 0;
+    env.channel.truncate_permille   = 0;
     env.channel.code_error_permille = 0;
-    env.channel.delay_columns = 3000;
-    c = base.fixed_gap_cfg(64, 40, 400);
+    if (gap_edges) port_hist_gap_edges();
+
+    // A backlog in the channel: frames of 8 lengths back to back, gaps of 1 to 8 bytes. The delay
+    // holds about 200 frames, and those sent after it drops queue behind them.
+    sent_before = env.tx_sb.matched;
+    late_before = env.channel.placed_late;
+    short_gaps = env.model.an.hist.gap[0];
+    env.channel.delay_columns = 3000 * (backlog_len + 48) / 112;
+    c = base.fixed_gap_cfg(backlog_len, 40, 400);
     c.word[W_GEN_CTRL][5:4] = 1;
-    c.word[W_LEN_B] = 71;
+    c.word[W_LEN_B] = backlog_len + 7;
     c.word[W_LEN_STEP] = 1;
     env.program_stream(0, c);
     env.program_stream(1, base.fixed_gap_cfg(128, 3000, 15, 0, 1));
@@ -791,12 +819,14 @@ class tb_tests_an;
     base.expect_streams('{0, 1}, '{base_key, base_key + 500}, '{400, 15});
     env.start_stream(0, base_key);
     env.start_stream(1, base_key + 500);
-    while (env.tx_sb.matched < 200) env.wait_cycles(1);
+    while (env.tx_sb.matched < sent_before + 200) env.wait_cycles(1);
     env.channel.delay_columns = 200;
     env.drain(100000);
-    tb_report::check(env.channel.placed_late > 50, "the channel built no backlog");
+    tb_report::check(env.channel.placed_late - late_before > 50, "the channel built no backlog");
     env.check_port_counters();
     check_port_hist(env.model.an.hist, env.model.an.hist, "backlog");
+    tb_report::check(env.model.an.hist.gap[0] > short_gaps,
+                     "[model] no gap below 5 bytes in the backlog");
 
     // the first frame after a receive path reset has the saturated gap
     env.regs.write(REG_CTRL, 2);
@@ -825,6 +855,83 @@ class tb_tests_an;
     env.check_port_counters();
     check_port_hist(env.model.an.hist, env.model.an.hist, "after PORT_CLEAR");
     env.print_tx_summary();
+  endtask
+
+  // Fixed-length streams on both sides of every size edge, with AN_MAX_LEN and the transmit
+  // maximum. Their gaps keep the port at about a quarter of line rate, because the expected
+  // launches hold only on a port that is not overbooked. The transmit bins must take exactly the
+  // programmed frames.
+  task port_hist_size_edges(int max_len);
+    int lengths[$];
+    int tx_bins[SIZE_BINS] = '{1, 2, 2, 2, 2, 2, 4, 0, 0};  // lengths in each bin
+    int streams[$];
+    longint unsigned keys[$];
+    int counts[$];
+    longint unsigned base_key;
+    tb_stream_cfg c;
+    bit [63:0] tx_before[SIZE_BINS] = env.model.an.hist.tx_size;
+    bit [63:0] rx_before[SIZE_BINS] = env.model.an.hist.rx_size;
+    int frames = 6;
+    lengths = '{64, 65, 127, 128, 255, 256, 511, 512, 1023, 1024, 1518, 1519};
+    lengths.push_back(max_len);
+    lengths.push_back(max_len + 1);
+    lengths.push_back(9216);
+    foreach (lengths[s]) begin
+      c = base.fixed_gap_cfg(lengths[s], $urandom_range(60000, 100000), frames, 0, s % 4);
+      env.program_stream(s, c);
+      streams.push_back(s);
+      counts.push_back(frames);
+    end
+    env.regs.commit_streams();
+    base_key = env.safe_start_key(1000);
+    foreach (streams[i]) keys.push_back(base_key + longint'($urandom_range(0, 20000)));
+    base.expect_streams(streams, keys, counts);
+    foreach (streams[i]) env.start_stream(streams[i], keys[i]);
+    env.drain(400000);
+    env.check_port_counters();
+    check_port_hist(env.model.an.hist, env.model.an.hist, "size edges");
+    foreach (tx_bins[b])
+      tb_report::check(env.model.an.hist.tx_size[b] - tx_before[b] == 64'(tx_bins[b] * frames),
+                       $sformatf(
+                       "[model] transmit size bin %0d took %0d frames, expected %0d",
+                       b,
+                       env.model.an.hist.tx_size[b] - tx_before[b],
+                       tx_bins[b] * frames
+                       ));
+    tb_report::check(env.model.an.hist.rx_size[6] != rx_before[6],
+                     "[model] receive size bin 6 missed");
+    tb_report::check(env.model.an.hist.rx_size[8] != rx_before[8], "[model] no oversize frame");
+  endtask
+
+  // A lone stream for each gap edge from 20 bytes up. Its lengths step from 64 to 71, so that
+  // its gaps spread over a few bytes on both sides of the edge.
+  task port_hist_gap_edges();
+    int edges[7] = '{20, 64, 256, 1024, 4096, 16384, 65535};
+    int frames = 16;
+    tb_stream_cfg c;
+    longint unsigned base_key;
+    env.channel.delay_columns = 200;
+    foreach (edges[e]) begin
+      c = base.fixed_gap_cfg(64, edges[e] - 1, frames, 0, e % 4);
+      c.word[W_GEN_CTRL][5:4] = 1;
+      c.word[W_LEN_B] = 71;
+      c.word[W_LEN_STEP] = 1;
+      env.program_stream(e, c);
+    end
+    env.regs.commit_streams();
+    foreach (edges[e]) begin
+      bit [63:0] below = env.model.an.hist.gap[e+1];
+      bit [63:0] above = env.model.an.hist.gap[e+2];
+      base_key = env.safe_start_key();
+      base.expect_streams('{e}, '{base_key}, '{frames});
+      env.start_stream(e, base_key);
+      env.drain(100000);
+      tb_report::check(
+          env.model.an.hist.gap[e+1] - below >= 3 && env.model.an.hist.gap[e+2] - above >= 3,
+          $sformatf("[model] gaps around the edge at %0d bytes fall on one side", edges[e]));
+    end
+    env.check_port_counters();
+    check_port_hist(env.model.an.hist, env.model.an.hist, "gap edges");
   endtask
 
   // 9. LONE COMMANDS AT AN EXACT CYCLE
