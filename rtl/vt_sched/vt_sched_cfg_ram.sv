@@ -41,19 +41,26 @@ module vt_sched_cfg_ram
   logic                  read_bank_r;
   logic [     ROW_W-1:0] bank_rdata   [2];
 
+  // Live bank of one row
+  function automatic logic live_bank(input logic [TX_STREAMS-1:0] live, input logic last_we,
+                                     input logic [TX_SID_W-1:0] last_waddr, input logic last_bank,
+                                     input logic [TX_SID_W-1:0] stream);
+    return (last_we && (last_waddr == stream)) ? last_bank : live[stream];
+  endfunction
+
   // BANK CHOICE
   always_comb begin
     for (int slot = 0; slot < 4; slot++) begin
-      slot_bank[slot] = (last_we_r && (last_waddr_r == i_refill_stream[slot])) ? last_bank_r :
-          live_r[i_refill_stream[slot]];
+      slot_bank[slot] =
+          live_bank(live_r, last_we_r, last_waddr_r, last_bank_r, i_refill_stream[slot]);
     end
     for (int source = 0; source < 4; source++) begin
       if (source == 2) begin
         // The refill stream itself comes after the choice of slot.
         from_bank[source] = ((i_refill_take & slot_bank) != '0);
       end else begin
-        from_bank[source] = (last_we_r && (last_waddr_r == i_from_stream[source])) ? last_bank_r :
-            live_r[i_from_stream[source]];
+        from_bank[source] =
+            live_bank(live_r, last_we_r, last_waddr_r, last_bank_r, i_from_stream[source]);
       end
     end
     read_bank = 1'b0;
@@ -128,9 +135,9 @@ module vt_sched_cfg_ram
       i_refill_take
   ))
   else $error("vt_sched_cfg_ram: refill pick without one slot");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pick_try |-> (read_bank == ((last_we_r && (last_waddr_r == i_pick_stream)) ?
-      last_bank_r : live_r[i_pick_stream])))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_try |-> (read_bank == live_bank(
+      live_r, last_we_r, last_waddr_r, last_bank_r, i_pick_stream
+  )))
   else $error("vt_sched_cfg_ram: live bank of the pick source differs from the picked stream's");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(g_bank[0].read_here && g_bank[0].write_here) &&
