@@ -45,4 +45,7 @@ package vt_an_pkg;
     return result;
   endfunction
 
+  // Fields of source under mask and of base elsewhere, for the state of any unit
+  let merge(base, source, mask) = (base & ~mask) | (source & mask);
+
 endpackage

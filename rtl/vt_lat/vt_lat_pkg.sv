@@ -144,23 +144,12 @@ package vt_lat_pkg;
     return mask;
   endfunction
 
-  function automatic lat_groups_t group_fields();
-    lat_groups_t fields;
-    for (int group = 0; group < GROUPS; group++) begin
-      fields[group] = group_mask(group);
-    end
-    return fields;
-  endfunction
-
   // Forwarding masks of stages 0 and 1
   localparam lat_state_t COUNT_START = count_mask('0, 1'b0);
   localparam lat_state_t COUNT_KEEP = count_mask('1, 1'b0) ^ COUNT_START;
-  localparam lat_groups_t GROUP_FIELDS = group_fields();
-
-  function automatic lat_state_t merge(input lat_state_t base, input lat_state_t source,
-                                       input lat_state_t mask);
-    return (base & ~mask) | (source & mask);
-  endfunction
+  localparam lat_groups_t GROUP_FIELDS = {
+    group_mask(4), group_mask(3), group_mask(2), group_mask(1), group_mask(0)
+  };
 
   // verilator lint_off UNUSEDSIGNAL
   // The upper word bit selects the unit and is checked before the read.

@@ -135,29 +135,18 @@ package vt_seq_an_pkg;
     return mask;
   endfunction
 
-  function automatic seq_groups_t group_fields();
-    seq_groups_t fields;
-    for (int group = 0; group < GROUPS; group++) begin
-      fields[group] = group_mask(group);
-    end
-    return fields;
-  endfunction
-
   // Forwarding masks of stages 0 and 1
   localparam seq_state_t COUNT_START = count_mask('0, 1'b0);
   localparam seq_state_t COUNT_KEEP = count_mask('1, 1'b0) ^ COUNT_START;
-  localparam seq_groups_t GROUP_FIELDS = group_fields();
+  localparam seq_groups_t GROUP_FIELDS = {
+    group_mask(3), group_mask(2), group_mask(1), group_mask(0)
+  };
 
   // X after an op in stage 3
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [SEQ_W-1:0] expected_after(input seq_op_t op);
     // verilator lint_on UNUSEDSIGNAL
     return (op.track && !op.diff[SEQ_W-1]) ? op.seq_next : op.expected_old;
-  endfunction
-
-  function automatic seq_state_t merge(input seq_state_t base, input seq_state_t source,
-                                       input seq_state_t mask);
-    return (base & ~mask) | (source & mask);
   endfunction
 
   // verilator lint_off UNUSEDSIGNAL
