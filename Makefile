@@ -18,21 +18,27 @@ UNIT_SELECTIONS := $(shell test -f $(UNIT_SELECT) && awk '!/^[[:space:]]*(\#|$$)
 UNIT_NAMES := $(UNIT_BENCHES) $(foreach pair,$(UNIT_SELECTIONS),$(firstword $(subst :, ,$(pair))))
 unit_bench = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(UNIT_SELECTIONS))),$(1))
 unit_args = $$(awk -v n=$(1) '$$1 == n {for (i = 3; i <= NF; i++) printf "%s ", $$i}' $(UNIT_SELECT))
+# Top-level runs of make test, and the further seeds and variants that only
+# make regress adds. A run's plusargs are looked up in both lists.
 TOP_LIST := dv/tests/tests.list
-TOP_TESTS := $(shell test -f $(TOP_LIST) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "." $$2}' $(TOP_LIST))
+REGRESS_LIST := dv/tests/regress.list
+list_runs = $(shell test -f $(1) && awk '!/^[[:space:]]*(\#|$$)/ {print $$1 "." $$2}' $(1))
+TOP_TESTS := $(call list_runs,$(TOP_LIST))
+REGRESS_TESTS := $(call list_runs,$(REGRESS_LIST))
 KNOWN_FAIL := $(shell test -f dv/tests/known_failures.list && awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/tests/known_failures.list)
 TOP_C := $(wildcard dv/tb/*.c)
 
 # Unit testbenches whose faults can depend on the seed also run on seeds 2 and 3.
-# Those of the scheduler take about 1,000 s of CPU on them, so they run in make
-# unit_seeds and not in make test.
+# Those of the scheduler take about 1,000 s of CPU on them, so they run only in
+# make regress.
 UNIT_SEEDS := abs_search tod tx_enc
-UNIT_SEEDS_APART := sched sched_pick
+UNIT_SEEDS_REGRESS := sched sched_pick
 seed_runs = $(foreach unit,$(1),unit_$(unit).2 unit_$(unit).3)
 UNIT_RUNS := $(addprefix unit_,$(UNIT_NAMES)) $(call seed_runs,$(UNIT_SEEDS))
 
-PCAP_TEST := all_streams.1 fbld_streams.1 fbld_streams.2 sched_mixed.1 sched_mixed.2 \
+PCAP_TEST := all_streams.1 fbld_streams.1 fbld_streams.2 sched_mixed.1 \
   mix_traffic.1 mix_traffic.2 mix_traffic.3 mix_traffic.4 mix_traffic.5 mix_traffic.6
+REGRESS_PCAP := sched_mixed.2
 # The RAM wrappers mapped to the PDK's macros, with behavioural macro models.
 MACRO_MODELS := dv/unit/ram_macros/asap7_ram_models.sv
 MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)
@@ -41,6 +47,9 @@ MACRO_BUILD := +define+VT_ASAP7_MACROS $(MACRO_MODELS)
 RUN_SECONDS := dv/tests/run_seconds.list
 RUNS := $(UNIT_RUNS) $(addprefix top_,$(TOP_TESTS)) $(addprefix pcap_,$(PCAP_TEST)) templates
 RESULTS := $(addprefix $(BUILD)/results/,$(shell dv/bin/longest_first $(RUN_SECONDS) $(RUNS)))
+REGRESS_RUNS := $(RUNS) $(call seed_runs,$(UNIT_SEEDS_REGRESS)) $(addprefix top_,$(REGRESS_TESTS)) \
+  $(addprefix pcap_,$(REGRESS_PCAP))
+REGRESS_RESULTS = $(addprefix $(BUILD)/results/,$(shell dv/bin/longest_first $(RUN_SECONDS) $(REGRESS_RUNS)))
 
 CHECKS := lint elab coverage_build formal mutants test coverage
 TIMES := $(BUILD)/times.txt
@@ -51,7 +60,7 @@ SHARED = $(filter --jobserver%,$(MAKEFLAGS))
 PAR = $(if $(SHARED),,-j$(JOBS))
 CHECK_JOBS = $(if $(SHARED),1,$(JOBS))
 
-.PHONY: all clean tests_run unit_seeds synth synth_units pnr coverage_run run_seconds \
+.PHONY: all clean tests_run regress regress_check synth synth_units pnr coverage_run run_seconds \
   $(CHECKS) $(CHECKS:%=%_check) $(CHECKS:%=all_%)
 
 # Every check runs even when another fails, and the table of their wall and
@@ -103,11 +112,14 @@ test_check:
 
 tests_run: $(RESULTS)
 
-SEED_RESULTS := $(addprefix $(BUILD)/results/,$(call seed_runs,$(UNIT_SEEDS_APART)))
-unit_seeds:
-	@rm -f $(SEED_RESULTS)
-	@$(MAKE) --no-print-directory -k $(PAR) $(SEED_RESULTS) || true
-	@dv/bin/summarize $(BUILD)/results "$(KNOWN_FAIL)" $(SEED_RESULTS)
+# Every seed and variant of every test, run before each release.
+regress:
+	@dv/bin/timed $(TIMES) $@ $(MAKE) --no-print-directory regress_check
+
+regress_check:
+	@rm -rf $(BUILD)/results
+	@$(MAKE) --no-print-directory -k $(PAR) $(REGRESS_RESULTS) || true
+	@dv/bin/summarize $(BUILD)/results "$(KNOWN_FAIL)" $(REGRESS_RESULTS)
 
 # A unit run without a seed in its name runs seed 1.
 $(BUILD)/results/unit_%:
@@ -122,7 +134,7 @@ $(BUILD)/results/top_%:
 	@mkdir -p $(BUILD)/results $(BUILD)/logs $(BUILD)/run/top_$*
 	@echo "run top_$*"
 	@name=$(basename $*); seed=$(patsubst .%,%,$(suffix $*)); \
-	  args=$$(awk -v n=$$name -v s=$$seed '$$1==n && $$2==s {for (i = 3; i <= NF; i++) printf "%s ", $$i}' $(TOP_LIST)); \
+	  args=$$(awk -v n=$$name -v s=$$seed '$$1==n && $$2==s {for (i = 3; i <= NF; i++) printf "%s ", $$i}' $(TOP_LIST) $(REGRESS_LIST)); \
 	  init=""; case " $$args " in *" +RANDOM_INIT "*) init="$(call SIM_RANDOM_INIT,$$seed,$(TOP))";; esac; \
 	  case " $$args " in *" +MACROS "*) init="$$init $(MACRO_BUILD)";; esac; \
 	  dv/bin/run_test $@ $(BUILD)/logs/top_$*.log \
