@@ -212,7 +212,7 @@ and fixed.
        1R1W memory was lost, because the live-value bit was unknown.
      - High
      - The live-value table is reset.
-     - ``unit_ram_macros``, ``top_latency.2``
+     - ``unit_ram_macros``, ``top_latency.2`` (in ``make regress``)
    * - With the addresses a cycle early, a write in the first cycle after a
        reset went to bank 0 while its address had been set up on bank 1,
        because the write-bank register was reset and the bank address

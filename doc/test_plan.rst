@@ -780,7 +780,7 @@ share its build.
 The ``tod``, ``tx_enc`` and ``abs_search`` testbenches run on seeds 1, 2
 and 3 in ``make test`` (``unit_tod.2``, ``unit_tod.3`` and so on, where a
 unit named without a seed runs seed 1), and ``sched`` and ``sched_pick`` run
-seeds 2 and 3 in ``make unit_seeds`` (see Run time), because their random
+seeds 2 and 3 in ``make regress`` (see Run time), because their random
 phases reach different cases on each seed. Seed 2 of ``tod`` found a fault of
 its model: two increment writes less than 16 cycles apart kept only the
 second, while the unit applies both in write order. The model now queues
@@ -1066,11 +1066,13 @@ checks it.
        starts
    * - Deficit idle count within its bound, long-run gap equal to the
        programmed gap
-     - ``line_rate.1`` to ``line_rate.5`` (the DIC bound and the exact count
-       of idle bytes). The bound is 0 to 7, not the 0 to 3 of the
+     - ``line_rate.1``, ``line_rate.2`` and ``line_rate.5``, and
+       ``line_rate.3`` and ``line_rate.4`` in ``make regress`` (the DIC bound
+       and the exact count of idle bytes). The bound is 0 to 7, not the 0 to 3 of the
        requirements (README, known issues)
    * - Every transmitted frame of a stream counted exactly once
-     - ``loopback.1``, ``loopback.5``, ``loopback.7``, ``loopback.9`` and
+     - ``loopback.1``, ``loopback.5``, ``loopback.9``, ``loopback.7`` in
+       ``make regress``, and
        ``an_loopback_all`` (conservation per stream with drops, duplicates,
        reorders and corruption). ``seq_edges`` checks the window's
        edges, where a frame back 64 or more sequence numbers late stays lost
@@ -1094,7 +1096,8 @@ checks it.
        and ``sched_timed_slew`` on start times; ``sched_abs_accuracy`` and
        ``sched_abs_order`` on absolute-time keys
    * - Latency accuracy with all 1,024 receive streams active
-     - ``latency.1``, ``latency.2``, ``an_latency_hist``
+     - ``latency.1``, ``an_latency_hist``, and ``latency.2`` in ``make
+       regress``
    * - Each reset alone in mid-traffic, with an access in the first cycle
        after it ends
      - ``reset_tx``, ``reset_rx``, ``reset_whole``, ``reset_values`` (every
@@ -1304,12 +1307,48 @@ runs and the CPU seconds of all runs, and each run leaves its own figures
 beside its result (``build/results/<run>.time``).
 
 Make runs ``JOBS`` jobs at a time, one per core by default. Each simulator
-run simulates on one thread and compiles its code in the background on one
-more, or on two where the cores are at least twice the jobs, because the
+run simulates on one thread. Where make runs a job on every core, as
+``make all`` does by default, the run also compiles its code on that
+thread. Where cores are spare, it compiles in the background on one more
+thread, or on two where the cores are at least twice the jobs, because the
 simulator's default thread count spent about a fifth more CPU on the same
-run. Without the background thread two loopback runs took less CPU, but the
-other runs tried took up to three quarters more, so one is kept. Runs start
-longest first in the order of ``dv/tests/run_seconds.list``, which holds the
+run. The background thread takes whatever CPU it finds and stays busy until
+the run ends, so with a job on every core it takes CPU that another run
+needs. We timed runs on two otherwise idle cores of an 8-core machine, with
+the other six cores loaded:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - With a background build thread
+     - Without
+   * - Two ``tod.1`` side by side on two cores
+     - 97 s wall, 87 and 85 s of CPU
+     - 66 s wall, 66 and 65 s of CPU
+   * - Two ``line_rate.5`` side by side on two cores
+     - 124 s wall, 119 and 123 s of CPU
+     - 106 s wall, 105 and 92 s of CPU
+   * - ``sched_timed_start.1`` on one core
+     - 268 s of CPU (in ``make all`` on two cores)
+     - 140 s of CPU
+   * - ``unit_sched`` on one core
+     - 358 s of CPU (in ``make all`` on two cores)
+     - 258 s of CPU
+   * - ``an_loopback_all.1`` on one core
+     - 312 s of CPU (in ``make all`` on two cores), 259 s with both
+       threads held to one core
+     - 294 s of CPU
+
+The runs without the build thread were each held to a core of their own,
+which is where the scheduler of the operating system leaves a lone thread
+when every core has one job. Three runs side by side on two cores with the
+build thread (``JOBS=3``) took 32 s a run for ``tod.1`` but 64 s a run for
+``line_rate.5``, so make keeps one job per core. An earlier trial on a
+machine loaded past its cores found the build thread cheaper. That is no
+longer the case in ``make all``, where no more jobs than cores run.
+
+Runs start longest first in the order of ``dv/tests/run_seconds.list``, which holds the
 CPU seconds of each run. ``make run_seconds`` rewrites the rows of the runs
 in ``build/results`` and keeps the others, so single runs can refresh it
 too. A run that has no figure there is placed as if it took the average of
@@ -1343,16 +1382,61 @@ build. The rest is the engine, in traffic and in the register reads that
 check the results. After its traffic ``an_loopback_all`` reads about 45,000
 result and bin words of the 1,024 streams, one read at a time.
 
-Seeds 2 and 3 of the ``sched`` and ``sched_pick`` unit testbenches run the
-same checks as seed 1 on other random phases. They took 1,010 s of CPU
-(``unit_sched.2`` 353, ``unit_sched.3`` 403, ``unit_sched_pick.2`` 127,
-``unit_sched_pick.3`` 127), measured by their result targets as ``make
-unit_seeds`` runs them while other jobs loaded the machine. With seed 1
-(``unit_sched`` 347 and ``unit_sched_pick`` 103) the three seeds of both
-take 1,460 s, about four times one seed of ``sched``, so seeds 2 and 3
-stay in ``make unit_seeds`` and not in ``make all``. Seeds 2 and 3 of
-``tod``, ``tx_enc`` and ``abs_search`` (42 s together) stay in ``make
-test``.
+Make test and make regress
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test``, and so ``make all``, runs one run of every test, every run
+behind a figure of the README's results and every case that the design
+review names. ``dv/tests/tests.list`` holds its top-level runs. The further
+seeds and variants are in ``dv/tests/regress.list``, and ``make regress``
+runs them together with everything in ``make test`` and seeds 2 and 3 of
+the ``sched`` and ``sched_pick`` unit testbenches. ``make regress`` runs
+before each release, and ``make all`` stays within two cores in CI. The
+runs of ``make regress`` alone, and what checks their cases in ``make
+test``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Case
+     - In ``make test``
+   * - ``line_rate.3``
+     - 1,518-byte frames at a port gap of 21 bytes
+     - The DIC bound and the idle count in ``line_rate.1``, ``.2`` and
+       ``.5``
+   * - ``line_rate.4``
+     - 20,000 frames looped through the analyzers
+     - ``an_line_rate.1``
+   * - ``loopback.7``
+     - Another seed of the random configuration
+     - ``loopback.1``, ``.5`` and ``.9``
+   * - ``latency.2``
+     - Latency with the RAM wrappers mapped to the macros
+     - Its design review case (a write beside a read of a never-written
+       address) in ``unit_ram_macros``, and the macro-mapped engine in
+       ``loopback.9``
+   * - ``cap_wrap.2``
+     - Ring wrap with the macros
+     - ``cap_wrap.1``, and the macros in ``loopback.9``
+   * - ``cap_depth.3``
+     - Capture depths from a random start state
+     - ``cap_depth.1``, and a random start state in ``loopback.5``
+   * - ``sched_mixed.2`` and its pcap check
+     - The mixed modes without absolute-time mode
+     - ``sched_mixed.1`` with all four modes
+   * - ``sched_reload_other.3``
+     - A STEP of 2^30 s
+     - ``sched_reload_other.1`` and ``.2``, which the design review names
+   * - ``line_rate_pick.2``
+     - Eight streams at line rate
+     - ``line_rate_pick.1`` (six streams) and ``line_rate_mix.1`` to ``.3``
+   * - ``unit_sched.2``, ``.3``, ``unit_sched_pick.2``, ``.3``
+     - The same checks on other random phases
+     - Seed 1 of each
+
+Seeds 2 and 3 of ``tod``, ``tx_enc`` and ``abs_search`` take about 40 s
+together and stay in ``make test``.
 
 Nearly all the CPU of a scheduler unit run is spent by the simulator on
 ``vt_sched`` itself, in evaluating it every cycle and in compiling it while
