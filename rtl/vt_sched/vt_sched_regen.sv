@@ -27,11 +27,13 @@ module vt_sched_regen
   // ACTION
   logic     [COUNT_W-1:0] released;
   refresh_e               action;
-  logic     [    ACC_W:0] rate;
+  logic     [    ACC_W:0] rem_less;  // with the borrow on top
+  logic                   carry;
 
   always_comb begin
     released = i_any ? (i_cfg.burst ? i_com.bursts : i_com.released) : '0;
-    rate     = rate_step('0, i_cfg.period_rem, i_cfg.period_den);
+    rem_less = {1'b0, i_cfg.period_rem} - {1'b0, i_cfg.period_den};
+    carry    = (i_cfg.period_den != '0) && !rem_less[ACC_W];
     if (!i_running) begin
       action = REFRESH_NONE;
     end else if ((i_cfg.repeat_count != '0) && (released >= i_cfg.repeat_count)) begin
@@ -58,7 +60,9 @@ module vt_sched_regen
   logic       [    COUNT_W-1:0] released_r;
   step_cfg_t                    cfg_r;
   logic                         carry_r;
-  logic       [      ACC_W-1:0] acc_r;
+  logic       [      ACC_W-1:0] rem_r;
+  logic       [      ACC_W-1:0] rem_less_r;
+  logic       [      ACC_W-1:0] acc;
   gen_state_t                   next;
 
   always_ff @(posedge i_clk) begin
@@ -82,9 +86,15 @@ module vt_sched_regen
     seq_r      <= i_com.seq;
     released_r <= i_com.released;
     cfg_r      <= step_cfg(i_cfg);
-    carry_r    <= rate[ACC_W];
-    acc_r      <= rate[ACC_W-1:0];
+    carry_r    <= carry;
+    rem_r      <= i_cfg.period_rem;
+    rem_less_r <= rem_less[ACC_W-1:0];
   end
+
+  // First rate step from a zero remainder. The carry selects the next
+  // remainder a cycle late, which keeps its fan-out off the path from the
+  // table response.
+  assign acc = carry_r ? rem_less_r : rem_r;
 
   always_comb begin
     if (action_r == REFRESH_FRESH) begin
@@ -99,7 +109,7 @@ module vt_sched_regen
         len_raw_r,
         seq_r,
         carry_r,
-        acc_r,
+        acc,
         released_r - 1'b1,
         lfsr_r,
         burst_r && (pos_r == '0),
