@@ -206,13 +206,17 @@ corners.
 | vt_cap | 64,156 | 65 | 35,761.7 | 876.7 | 14.3 | 1,454.9 | 12.0 | 0 | 0 | proved |
 | vt_lat | 105,453 | 80 | 237,790.7 | 682.4 | 27.3 | 1,454.3 | 9.0 | 0 | 0 | proved |
 | vt_fbld | 86,767 | 24 | 69,277.5 | 358.5 | 11.8 | 1,201.3 | 11.2 | 0 | 0 | proved |
-| vt_sched | 224,783 | 107 | 38,981.1 | 426.7 | 22.5 | 1,056.0 | 9.6 | 0 | 0 | proved |
+| vt_sched | 225,065 | 107 | 38,961.2 | 450.1 | 25.0 | 1,086.2 | 11.4 | 0 | 0 | proved |
 
 Slacks are in ps, cells are counted after layout and the area is that of
 the cells and macros. Every figure is from `make pnr` in this release, and
 every unit passes. vt_regs, vt_seq_an, vt_lat and vt_sched were laid out
-on the final tree, vt_sched before its last fix (see known issues). Before the
-port delays carried the clock tree, vt_fbld missed hold on about 12,600
+on the final tree. The synthesis step of vt_sched met the clock with +30.7 ps
+beyond the allowance, after its regeneration stage took the rate carry's
+select a cycle later. Before that change it missed by 15.6 ps from the stream
+table response into the stage's remainder register, although the layout
+itself met. Before the port delays carried the clock tree, vt_fbld missed
+hold on about 12,600
 paths from its input ports (-350.7 ps at WC, -250.1 ps at BC) and setup by
 60.4 ps at WC, with 33,000 more cells, most of them hold buffers, and
 vt_sched stopped at global route with the same miss.
@@ -305,10 +309,6 @@ final tree).
 - The port delays of the layout follow one flip-flop's clock, so a unit's
   ports carry that flip-flop's place in its tree (in vt_fbld its rising
   clock arrives 74 ps before the latest at WC).
-- The layout row of vt_sched is from the tree before the last fix of its
-  absolute-time engine, which voids a key operation issued in the cycle of
-  a commit, start, SET or STEP (a decode of the issued stream into the void
-  bits). It was not laid out again after that fix.
 - `make all` took 18,141 s of CPU in `.ci/run` on 8 cores (39 minutes), so
   on a 2-core machine CI would take at least 151 minutes, over its
   120-minute limit. The tests are 14,118 s of it. The simulator compiles the
