@@ -165,7 +165,7 @@ every test and leaves the logs in `build/logs/`.
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
 | Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +26.7 ps beyond the allowance, 1,082,551 cells, 197,184 registers and 611 RAM macros, on a 37-cell path from the builder's stream table read into the header modifier stage, on the tree before the last fix of the absolute-time engine (an operation issued in the cycle of a commit, start, SET or STEP is voided, which adds a decode of the issued stream to its void bits). Before the tool's repair the worst path, a 42-cell path inside a skip search unit's divider, missed by 471.7 ps (see known issues). Before the cut of the absolute-time pick and configuration cache paths it met with +22.1 ps (1,087,196 cells, 197,332 registers), and missed by 614.9 ps before repair. The last release's tree met with +13.7 ps (1,079,654 cells, 203,833 registers, 607 macros) | `make synth` |
-| Every unit alone, with the same allowance | vt_sched met with +12.1 ps (685,598 cells, 90,110 registers, 132 macros) on the tree before the last fix of its absolute-time engine (the decode that voids an operation issued in the cycle of a commit), on a 37-cell path from the stream table response into the regeneration unit's carry register; in four runs during the last change this figure ranged from +3.5 to +56.5 ps. Before the cut of the absolute-time pick and the configuration cache paths it met with +40.4 ps (694,437 cells, 90,272 registers). Moving the stop keys of timed stop into RAM took it from 736,797 cells, 102,175 registers and 128 macros (+27.1 ps) to 697,526 cells, 90,271 registers and 132 macros (+20.9 ps). Before the last change to its command queue head and launch queue it met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros), and before this release's reload bounds, which added about 60,000 cells, it missed by 18.1 ps (674,619 cells, 97,588 registers). vt_lat +55.1 ps (85,357 cells) after the register at its record input, and the same after the analyzers' shared pipeline. vt_seq_an +33.1 ps (52,240 cells) with the shared pipeline. vt_regs +393.3 ps (22,201 cells, 128 macros) on the final tree. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_fbld +76.1, vt_pstat +34.1, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
+| Every unit alone, with the same allowance | vt_sched met with +26.6 ps (686,590 cells, 90,142 registers, 132 macros) on the final tree, on a 49-cell path from the launch queue's first entry into the address of the absolute-time key generation RAM, after its regeneration unit took the rate carry's select a cycle later. On the tree before the last fix of its absolute-time engine (the decode that voids an operation issued in the cycle of a commit) it met with +12.1 ps (685,598 cells, 90,110 registers, 132 macros), on a 37-cell path from the stream table response into the regeneration unit's carry register; in four runs during that change this figure ranged from +3.5 to +56.5 ps. Before the cut of the absolute-time pick and the configuration cache paths it met with +40.4 ps (694,437 cells, 90,272 registers). Moving the stop keys of timed stop into RAM took it from 736,797 cells, 102,175 registers and 128 macros (+27.1 ps) to 697,526 cells, 90,271 registers and 132 macros (+20.9 ps). Before the last change to its command queue head and launch queue it met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros), and before this release's reload bounds, which added about 60,000 cells, it missed by 18.1 ps (674,619 cells, 97,588 registers). vt_lat +55.1 ps (85,357 cells) after the register at its record input, and the same after the analyzers' shared pipeline. vt_seq_an +33.1 ps (52,240 cells) with the shared pipeline. vt_regs +393.3 ps (22,201 cells, 128 macros) on the final tree. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_fbld +76.1, vt_pstat +34.1, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
 spare slack for area, so a figure near zero beyond the allowance is the
