@@ -165,7 +165,7 @@ every test and leaves the logs in `build/logs/`.
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
 | Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +26.7 ps beyond the allowance, 1,082,551 cells, 197,184 registers and 611 RAM macros, on a 37-cell path from the builder's stream table read into the header modifier stage, on the tree before the last fix of the absolute-time engine (an operation issued in the cycle of a commit, start, SET or STEP is voided, which adds a decode of the issued stream to its void bits). Before the tool's repair the worst path, a 42-cell path inside a skip search unit's divider, missed by 471.7 ps (see known issues). Before the cut of the absolute-time pick and configuration cache paths it met with +22.1 ps (1,087,196 cells, 197,332 registers), and missed by 614.9 ps before repair. The last release's tree met with +13.7 ps (1,079,654 cells, 203,833 registers, 607 macros) | `make synth` |
-| Every unit alone, with the same allowance | vt_sched met with +12.1 ps (685,598 cells, 90,110 registers, 132 macros) on the tree before the last fix of its absolute-time engine (the decode that voids an operation issued in the cycle of a commit), on a 37-cell path from the stream table response into the regeneration unit's carry register; in four runs during the last change this figure ranged from +3.5 to +56.5 ps. Before the cut of the absolute-time pick and the configuration cache paths it met with +40.4 ps (694,437 cells, 90,272 registers). Moving the stop keys of timed stop into RAM took it from 736,797 cells, 102,175 registers and 128 macros (+27.1 ps) to 697,526 cells, 90,271 registers and 132 macros (+20.9 ps). Before the last change to its command queue head and launch queue it met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros), and before this release's reload bounds, which added about 60,000 cells, it missed by 18.1 ps (674,619 cells, 97,588 registers). vt_lat +55.1 ps (85,357 cells) after the register at its record input, and the same after the analyzers' shared pipeline. vt_seq_an +33.1 ps (52,240 cells) with the shared pipeline. vt_regs +393.3 ps (22,201 cells, 128 macros) on the final tree. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_fbld +76.1, vt_pstat +34.1, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
+| Every unit alone, with the same allowance | vt_sched met with +26.6 ps (686,590 cells, 90,142 registers, 132 macros) on the final tree, on a 49-cell path from the launch queue's first entry into the address of the absolute-time key generation RAM, after its regeneration unit took the rate carry's select a cycle later. On the tree before the last fix of its absolute-time engine (the decode that voids an operation issued in the cycle of a commit) it met with +12.1 ps (685,598 cells, 90,110 registers, 132 macros), on a 37-cell path from the stream table response into the regeneration unit's carry register; in four runs during that change this figure ranged from +3.5 to +56.5 ps. Before the cut of the absolute-time pick and the configuration cache paths it met with +40.4 ps (694,437 cells, 90,272 registers). Moving the stop keys of timed stop into RAM took it from 736,797 cells, 102,175 registers and 128 macros (+27.1 ps) to 697,526 cells, 90,271 registers and 132 macros (+20.9 ps). Before the last change to its command queue head and launch queue it met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros), and before this release's reload bounds, which added about 60,000 cells, it missed by 18.1 ps (674,619 cells, 97,588 registers). vt_lat +55.1 ps (85,357 cells) after the register at its record input, and the same after the analyzers' shared pipeline. vt_seq_an +33.1 ps (52,240 cells) with the shared pipeline. vt_regs +393.3 ps (22,201 cells, 128 macros) on the final tree. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_fbld +76.1, vt_pstat +34.1, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
 spare slack for area, so a figure near zero beyond the allowance is the
@@ -206,13 +206,17 @@ corners.
 | vt_cap | 64,156 | 65 | 35,761.7 | 876.7 | 14.3 | 1,454.9 | 12.0 | 0 | 0 | proved |
 | vt_lat | 105,453 | 80 | 237,790.7 | 682.4 | 27.3 | 1,454.3 | 9.0 | 0 | 0 | proved |
 | vt_fbld | 86,767 | 24 | 69,277.5 | 358.5 | 11.8 | 1,201.3 | 11.2 | 0 | 0 | proved |
-| vt_sched | 224,783 | 107 | 38,981.1 | 426.7 | 22.5 | 1,056.0 | 9.6 | 0 | 0 | proved |
+| vt_sched | 225,065 | 107 | 38,961.2 | 450.1 | 25.0 | 1,086.2 | 11.4 | 0 | 0 | proved |
 
 Slacks are in ps, cells are counted after layout and the area is that of
 the cells and macros. Every figure is from `make pnr` in this release, and
 every unit passes. vt_regs, vt_seq_an, vt_lat and vt_sched were laid out
-on the final tree, vt_sched before its last fix (see known issues). Before the
-port delays carried the clock tree, vt_fbld missed hold on about 12,600
+on the final tree. The synthesis step of vt_sched met the clock with +30.7 ps
+beyond the allowance, after its regeneration stage took the rate carry's
+select a cycle later. Before that change it missed by 15.6 ps from the stream
+table response into the stage's remainder register, although the layout
+itself met. Before the port delays carried the clock tree, vt_fbld missed
+hold on about 12,600
 paths from its input ports (-350.7 ps at WC, -250.1 ps at BC) and setup by
 60.4 ps at WC, with 33,000 more cells, most of them hold buffers, and
 vt_sched stopped at global route with the same miss.
@@ -305,10 +309,6 @@ final tree).
 - The port delays of the layout follow one flip-flop's clock, so a unit's
   ports carry that flip-flop's place in its tree (in vt_fbld its rising
   clock arrives 74 ps before the latest at WC).
-- The layout row of vt_sched is from the tree before the last fix of its
-  absolute-time engine, which voids a key operation issued in the cycle of
-  a commit, start, SET or STEP (a decode of the issued stream into the void
-  bits). It was not laid out again after that fix.
 - `make all` took 18,141 s of CPU in `.ci/run` on 8 cores (39 minutes), so
   on a 2-core machine CI would take at least 151 minutes, over its
   120-minute limit. The tests are 14,118 s of it. The simulator compiles the
