@@ -149,7 +149,7 @@ every test and leaves the logs in `build/logs/`.
 | Latency histogram, 1,024 receive streams | every bin of every stream equal to the model, latencies on each edge in the bin the edge rule gives | `top_an_latency_hist.1`, `top_an_loopback_all.1`, `top_an_lat_edges.1` |
 | Analyzer rate with the histogram and snapshot | 3,000 records in 3,000 cycles on one stream back to back and 30,000 in 30,000 over all 1,024 streams, every update matching the model | `unit_analyzer` |
 | Snapshot as of one record | every word and bin read during traffic equals the model at the snapshot's RX_FRAMES, also with clears, AN_COMMIT and PORT_CLEAR in the same write | `top_an_snapshot_traffic.1`, `.2`, `top_an_commit_traffic.1`, `top_an_port_clear_traffic.1` |
-| Every frame of a stream counted once | per-stream results and port counters equal the model with drops, duplicates, reorders and corruption | `top_loopback.*`, `top_an_loopback_all.1` |
+| Every frame of a stream counted once | per-stream results and port counters equal the model with drops, duplicates, reorders and corruption | `top_loopback.1`, `.5`, `.9`, `top_an_loopback_all.1` (and `top_loopback.7` in `make regress`) |
 | Header modifiers and IPv4 correction | 256 streams, 1,024 frames per seed, every byte equal to the model, dissected by tshark with IPv4 checksum validation | `top_fbld_streams.1`, `.2`, `pcap_fbld_streams.*` |
 | Mixed traffic, 256 streams on IPv4 templates with random and weighted lengths | each mode alone and all four mixed, about 1,000 frames a seed, every start, byte and stamp equal to the model, a STREAM_COMMIT during traffic, every frame dissected by tshark with a valid IPv4 checksum and IPv4 and UDP lengths equal to the frame's | `top_mix_traffic.1` to `.6`, `pcap_mix_traffic.*` |
 | Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2` |
@@ -326,9 +326,12 @@ final tree).
 
 ## Running the tests
 
-`make all` runs lint, the elaboration check, every test but seeds 2 and 3
-of the scheduler unit testbenches (`make unit_seeds`), line, branch and
-cover point coverage, the formal proofs and the mutation runs. It needs
+`make all` runs lint, the elaboration check, `make test`, line, branch and
+cover point coverage, the formal proofs and the mutation runs. `make test`
+runs one run of every test, every run behind a measured result and every case
+of the design review. `make regress` runs every seed and variant of every
+test, and is run before each release (the test plan lists what only it
+runs). `make all` needs
 Verilator, slang, Yosys with SymbiYosys and its solvers, Python 3, zlib,
 tshark and scapy, and the simulator and synthesis tools named in
 `tools/README.rst`. `.ci/run` installs the open packages and runs it. `make
