@@ -274,9 +274,10 @@ final tree).
   every entry would leave a hole; the scheduler never inserts then, and an
   assertion holds it to that.
 - Before the synthesis tool's repair, vt_sched still has paths that miss by
-  more than the 256 ps allowance (`make synth_units`, on the tree before the
-  last fix of the absolute-time engine). The worst,
-  by 459.5 ps on 40 cells, runs from the absolute-time engine's per-stream
+  more than the 256 ps allowance (`make synth_units`). On the final tree the
+  worst, by 585.5 ps on 51 cells, is inside a skip search unit's divider
+  (from its state to its step register). On the tree before the last fix of
+  the absolute-time engine the worst, by 459.5 ps on 40 cells, ran from the absolute-time engine's per-stream
   state through the generator's pick into the bank addresses of the
   configuration cache, where about 900 ps is the fan-out of the address
   select onto about ten RAM macros. Next come the skip search units'
