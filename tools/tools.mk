@@ -1,11 +1,9 @@
 # Commands of the simulator, the synthesis tool and the equivalence checker.
 
-# Threads of each simulator run. Each simulates on one thread. Where make runs a
-# job on every core, the run also builds its compiled code on that thread,
-# because a background build thread took the CPU that another job needed and
-# ended the runs later. Where cores are spare, it builds on one more thread,
-# or on two where the cores are at least twice the jobs.
-SIM_BUILD_THREADS = $(shell [ $(JOBS) -ge $(NPROC) ] && echo 0 || { [ $(NPROC) -ge $$((2 * $(JOBS))) ] && echo 2 || echo 1; })
+# Threads of each simulator run. Make runs JOBS of them side by side, so each
+# simulates on one thread and builds its compiled code on one more, or on two
+# where cores are spare. The default thread count takes more CPU for the same run.
+SIM_BUILD_THREADS = $(shell [ $(NPROC) -ge $$((2 * $(JOBS))) ] && echo 2 || echo 1)
 SIM := poppy sim --threads 1 --build-threads $(SIM_BUILD_THREADS)
 SIM_TOP := --top
 SIM_SEED := --seed
