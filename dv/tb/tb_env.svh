@@ -168,11 +168,14 @@ class tb_env;
   // Waits until every expected frame has left and the channel is empty
   task drain(int limit_cycles);
     int waited = 0;
-    while ((tx_sb.expected.size() != 0 || channel.busy()) && waited < limit_cycles) begin
+    // With the loop off the channel still collects frames but never sends them.
+    while ((tx_sb.expected.size() != 0 || (loop_on && channel.busy())) && waited < limit_cycles)
+    begin
       if (tx_sb.expected.size() == 0) channel.flush_held();
       @(posedge vif.clk);
       waited++;
     end
+    if (tx_sb.expected.size() == 0) channel.flush_held();
     tb_report::check(tx_sb.expected.size() == 0, $sformatf(
                      "[tx] %0d expected frames never left the port (%0d seen)",
                      tx_sb.expected.size(),
