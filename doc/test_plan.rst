@@ -1307,15 +1307,13 @@ runs and the CPU seconds of all runs, and each run leaves its own figures
 beside its result (``build/results/<run>.time``).
 
 Make runs ``JOBS`` jobs at a time, one per core by default. Each simulator
-run simulates on one thread. Where make runs a job on every core, as
-``make all`` does by default, the run also compiles its code on that
-thread. Where cores are spare, it compiles in the background on one more
-thread, or on two where the cores are at least twice the jobs, because the
+run simulates on one thread and compiles its code in the background on one
+more, or on two where the cores are at least twice the jobs, because the
 simulator's default thread count spent about a fifth more CPU on the same
 run. The background thread takes whatever CPU it finds and stays busy until
-the run ends, so with a job on every core it takes CPU that another run
-needs. We timed runs on two otherwise idle cores of an 8-core machine, with
-the other six cores loaded:
+the run ends. We tried runs without it (``--build-threads 0``) on two cores
+with the other six cores of the machine loaded. Held to a core each, these
+took less CPU than with the build thread:
 
 .. list-table::
    :header-rows: 1
@@ -1340,13 +1338,14 @@ the other six cores loaded:
        threads held to one core
      - 294 s of CPU
 
-The runs without the build thread were each held to a core of their own,
-which is where the scheduler of the operating system leaves a lone thread
-when every core has one job. Three runs side by side on two cores with the
-build thread (``JOBS=3``) took 32 s a run for ``tod.1`` but 64 s a run for
-``line_rate.5``, so make keeps one job per core. An earlier trial on a
-machine loaded past its cores found the build thread cheaper. That is no
-longer the case in ``make all``, where no more jobs than cores run.
+In ``make all`` on two cores without the build thread, started while the
+other cores were loaded more heavily, the analyzer runs took more than
+twice the CPU instead (``an_loopback_all.1`` 599 s, ``an_latency_hist.1``
+586 s), as did ``line_rate.1`` (446 s) and ``sched_lengths.1`` (538 s),
+while ``unit_sched`` took 257 s. We stopped that run, and the build thread
+stays. Three runs side by side on two cores with the build thread
+(``JOBS=3``) took 32 s a run for ``tod.1`` but 64 s a run for
+``line_rate.5``, so make keeps one job per core.
 
 Runs start longest first in the order of ``dv/tests/run_seconds.list``, which holds the
 CPU seconds of each run. ``make run_seconds`` rewrites the rows of the runs
@@ -1370,6 +1369,13 @@ image between runs only for a testbench without DPI code, and the top-level
 testbench checks its CRCs over DPI, so this cost stays. A kept image would
 save only this front end, because the background build is done again in
 every run.
+
+A test that turns the loop off drains the transmit port before its final
+checks. The channel keeps collecting frames while it does not drive the
+receive port, so until this release such a drain waited out its whole cycle
+limit. ``sched_burst.1`` spent 200,000 of its 209,000 cycles there and took
+116 s of CPU, and 29 s once the drain stopped with the last expected frame.
+About 50 top-level tests turn the loop off.
 
 Nearly all the CPU of a top-level run goes to the simulator's background
 build and to simulating the engine. With two build threads the build took
