@@ -1374,7 +1374,7 @@ A test that turns the loop off drains the transmit port before its final
 checks. The channel keeps collecting frames while it does not drive the
 receive port, so until this release such a drain waited out its whole cycle
 limit. ``sched_burst.1`` spent 200,000 of its 209,000 cycles there and took
-116 s of CPU, and 29 s once the drain stopped with the last expected frame.
+118 s of CPU, and 31 s once the drain stopped with the last expected frame.
 About 50 top-level tests turn the loop off.
 
 Nearly all the CPU of a top-level run goes to the simulator's background
