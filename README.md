@@ -157,7 +157,7 @@ every test and leaves the logs in `build/logs/`.
 | Mutation runs | 30 rows: 22 caught by their tests, 7 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, and a test would have to place a start time inside that sliver by the converter's own estimate); of the 34 lines drawn, one did not build and three lines are gone with design changes | `make mutants` |
 | Line, branch and cover point coverage of `rtl/`, 22 top-level runs and 6 unit testbenches under Verilator (28 runs merged) | 99.3 % of lines (5,212 of 5,247), 97.8 % of branches (1,407 of 1,438), 61 of 61 cover points hit | `make coverage` |
 | Formal proofs at small sizes | 13 tasks pass: launch queue sorted with every entry leaving once (4 entries), launch gate never early and on time (16 cycles), FIFO and transmit FIFO order and fill, AXI4-Lite front end, 1R1W wrapper bank choice with and without early addresses (10 cycles), capture ring banks, capture trigger depths and first position (20 cycles, 8 records of history), sequence analyzer (22 cycles) and latency unit (26 cycles) back to back against spaced; six close by induction and seven are bounded at the depths given | `make formal` |
-| Run time of the checks | `.ci/run` from a clean clone on 8 cores passed in 39 minutes with the package installs. Its checks took 18,141 s of CPU: the tests 14,118 (164 runs), the coverage builds 1,523, the coverage runs 846, the mutation rows 1,025, the proofs 596, lint and elaboration 33. On 2 cores that is at least 151 minutes (not run) | `make all` |
+| Run time of the checks | On the release 1.0 tree, `.ci/run` from a clean clone on 8 cores passed in 39 minutes with the package installs. Its checks took 18,141 s of CPU: the tests 14,118 (164 runs), the coverage builds 1,523, the coverage runs 846, the mutation rows 1,025, the proofs 596, lint and elaboration 33. On 2 cores that is at least 151 minutes (not run) | `make all` |
 | Skip search units | 6,200 searches against a model, counts up to 92 bits (662 saturated), a lone search in 2b + 3 cycles for a count of b bits | `unit_abs_search` |
 | 256 absolute-time streams started by one command, START 1 s back, 4 us periods | every stream resolved within the bound (1,532 cycles), the last first key 2,630 ns inside it, none placed late, every skip count read back | `unit_sched` |
 | Launch gate at the reset increment | keys one to four fraction units after every column edge: largest lateness 2,748,779,068 units (0.6399999997 ns) | `unit_tx_enc`, `top_sched_abs_accuracy.2` |
@@ -310,15 +310,22 @@ final tree).
 - The port delays of the layout follow one flip-flop's clock, so a unit's
   ports carry that flip-flop's place in its tree (in vt_fbld its rising
   clock arrives 74 ps before the latest at WC).
-- `make all` took 18,141 s of CPU in `.ci/run` on 8 cores (39 minutes), so
-  on a 2-core machine CI would take at least 151 minutes, over its
-  120-minute limit. The tests are 14,118 s of it. The simulator compiles the
-  engine again for every top-level run (about 8 s of CPU), because it keeps
-  no compiled image for a testbench with DPI code, and its background build
-  thread takes about half the CPU of a run. The testbench's own per-cycle
-  work is about 1.5 % of a run, so the gap is not in the testbench.
-  Seeds 2 and 3 of the scheduler unit testbenches run in `make unit_seeds`,
-  outside `make all`, and `make all` has not been run on 2 cores.
+- `make all` has not been timed on 2 cores on this tree, and `make regress`
+  has not been run on it. The release 1.0 tree took 18,141 s of CPU in
+  `.ci/run` on 8 cores (39 minutes), so on a 2-core machine CI would take
+  at least 151 minutes, over its 120-minute limit. Since then `make test`
+  leaves the further seeds and variants to `make regress` (about 1,800 s
+  of CPU on 2 cores), and a test with the loop off no longer waits out its
+  drain limit (`sched_burst.1` went from 118 to 31 s of CPU, and about 50
+  top-level tests turn the loop off). In an interrupted 2-core run of the tree
+  before the drain change (`make all` under `taskset -c 0,1`), the proofs
+  took 562 s and the coverage builds 1,542 s of wall time, each in one job
+  slot. The simulator compiles the engine again
+  for every top-level run (about 8 s of CPU), because it keeps no compiled
+  image for a testbench with DPI code, and its background build thread
+  takes about half the CPU of a run. Runs without that thread were cheaper
+  for some tests and more than twice as expensive for others (test plan,
+  Run time).
 - With the RAM macro models, the elaboration check warns on the macro
   models' own unknown-value checks and, in some runs, that an x may reach
   two-state logic in the analyzers' update stages. The x is a model's read
