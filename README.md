@@ -317,7 +317,9 @@ final tree).
   leaves the further seeds and variants to `make regress` (about 1,800 s
   of CPU on 2 cores), and a test with the loop off no longer waits out its
   drain limit (`sched_burst.1` went from 118 to 31 s of CPU, and about 50
-  top-level tests turn the loop off). In an interrupted 2-core run of the tree
+  top-level tests turn the loop off). `make test` on this tree took
+  9,615 s of CPU with 8 jobs on 8 cores (155 runs, all passing), against
+  14,118 s in the release run. In an interrupted 2-core run of the tree
   before the drain change (`make all` under `taskset -c 0,1`), the proofs
   took 562 s and the coverage builds 1,542 s of wall time, each in one job
   slot. The simulator compiles the engine again
