@@ -680,10 +680,12 @@ Frame bytes 0 to ``L-5`` are built as follows, in this order:
    bits ``b_{8m}`` to ``b_{8m+7}``, the first in bit 0.
 3. Header modifiers 0, 1, 2 and 3 write their fields in that order, so where
    two fields overlap the higher-numbered modifier decides each shared bit.
-4. With IPv4 correction enabled, the IPv4 total length and the UDP length are
-   written, then the IPv4 header checksum.
+4. With ``IP_EN`` set, the L3 correction writes the length fields, then the
+   IPv4 header checksum.
 5. The signature overwrites 20 bytes at position ``pos`` when ``SIG_EN`` is
-   set.
+   set. Its stamp and CRC are filled in at launch.
+6. With the transport correction, the UDP or TCP checksum field is written at
+   launch, after the stamp and CRC.
 
 Steps 3 and 4 never write a byte at or past ``L-4``. Bytes ``L-4`` to ``L-1``
 are the FCS, complemented bit by bit when ``FCS_ERR`` is set.
@@ -772,29 +774,60 @@ r[0]`` and shifts ``r = {r[30:0], b}`` (the maximal-length polynomial x^32 +
 x^22 + x^2 + x + 1). Only field bits below ``w`` are written, and a random
 field never changes a bit whose ``MASK`` bit is clear.
 
-IPv4 correction
-~~~~~~~~~~~~~~~
+L3 correction
+~~~~~~~~~~~~~
 
-With ``IP_EN`` set, the IPv4 header starts at byte ``o = IP_OFFSET`` with bit
-0 taken as 0 (14 for an untagged frame, 18 with one VLAN tag, 22 with two).
-The correction acts only when ``o <= 44``. ``IHL`` (the low nibble of byte
-``o``, taken as 5 when smaller) and the protocol (byte ``o + 9``) are read from
-the frame as built by steps 1 and 2, before the modifiers. With ``h = 4 *
-IHL``:
+With ``IP_EN`` set, the network header starts at byte ``o = IP_OFFSET`` with
+bit 0 taken as 0 (14 for an untagged frame, 18 with one VLAN tag, 22 with
+two). ``IP_V6`` selects an IPv4 header (0) or an IPv6 header (1). The
+correction acts only when ``o <= 44``. It reads the following fields from the
+frame as built by steps 1 and 2, before the modifiers, so a modifier that
+rewrites them changes neither the lengths nor the protocol used below:
 
-* The total length (bytes ``o + 2`` and ``o + 3``, big-endian) becomes ``L - 4 -
-  o``, for every length mode.
-* When the protocol is 17 (UDP) and ``u + 6 <= 64`` with ``u = o + h``, the UDP
-  length (bytes ``u + 4`` and ``u + 5``) becomes ``L - 4 - u``.
-* The header checksum (bytes ``o + 10`` and ``o + 11``) is corrected from the
-  template's value ``HC`` by one's-complement arithmetic, as below. It replaces
-  whatever a modifier wrote there.
+* IPv4: ``IHL`` (the low nibble of byte ``o``, taken as 5 when smaller) and
+  the protocol ``p`` (byte ``o + 9``). With ``h = 4 * IHL``, the transport
+  header starts at ``u = o + h``.
+* IPv6: the next header ``p`` (byte ``o + 6``). The transport header must
+  follow the fixed header directly, so ``u = o + 40``. Extension headers are
+  not supported.
 
-Let ``B_i`` and ``A_i`` be the big-endian 16-bit word at bytes ``o + 2i`` and
-``o + 2i + 1`` before step 3 and after the length fields of step 4. The
-header words are those with ``0 <= i < h/2``, ``i != 5`` and ``o + 2i + 1 <=
-min(63, L - 5)``, and a header word is changed when ``A_i != B_i``. With ``~x``
-the 16-bit complement, the integer
+It then writes these big-endian fields, for every length mode:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bytes
+     - Written
+     - Value
+   * - IPv4 total length
+     - ``o + 2``, ``o + 3``
+     - IPv4
+     - ``L - 4 - o``
+   * - IPv6 payload length
+     - ``o + 4``, ``o + 5``
+     - IPv6
+     - ``L - 44 - o``, modulo 2^16
+   * - UDP length
+     - ``u + 4``, ``u + 5``
+     - ``p = 17``
+     - ``L - 4 - u``
+   * - IPv4 header checksum
+     - ``o + 10``, ``o + 11``
+     - IPv4
+     - Corrected as below. It replaces whatever a modifier wrote there.
+
+The UDP length is written wherever it lies, also past byte 63 (bytes 66 and 67
+of a two-tag IPv6 frame, byte 109 at most). Every field that the correction
+reads or writes lies in bytes 0 to 127. An IPv6 payload length is negative
+only when the fixed header does not fit before ``L - 4``.
+
+The IPv4 header checksum is corrected from the template's value ``HC`` by
+one's-complement arithmetic. Let ``B_i`` and ``A_i`` be the big-endian 16-bit
+word at bytes ``o + 2i`` and ``o + 2i + 1`` before step 3 and after the length
+fields of step 4. The header words are those with ``0 <= i < h/2``, ``i != 5``
+and ``o + 2i + 1 <= min(63, L - 5)``, and a header word is changed when ``A_i
+!= B_i``. With ``~x`` the 16-bit complement, the integer
 
 ``t = ~HC + sum over changed header words of (~B_i + A_i)``
 
@@ -811,12 +844,10 @@ changed word, and these results follow from it:
 * A template with a valid header checksum gives a valid one after the
   correction.
 
-The UDP length lies outside the IPv4 header and does not enter ``t``. The
-signature is written after the correction, so a signature that overlaps the
-IPv4 header or the UDP length leaves them as it writes them and the checksum
-no longer matches. Transport checksums (UDP and TCP) are not corrected, so a
-template that carries UDP should hold a UDP checksum of zero, which IPv4
-receivers take as no checksum.
+The IPv6 fields and the UDP length lie outside the IPv4 header and do not
+enter ``t``. The signature is written after the correction, so a signature
+that overlaps the IPv4 header leaves the bytes it covers as it writes them and
+the header checksum no longer matches.
 
 Signature
 ~~~~~~~~~
@@ -847,6 +878,128 @@ is sent without it and counted in ``TX_SIG_NOFIT``.
 The transmit time is ``T`` of the column that carries the frame's start
 character, rounded to the nearest nanosecond (a fraction of 0x80000000 or more
 rounds up, carrying into the seconds at 10^9).
+
+Transport checksums
+~~~~~~~~~~~~~~~~~~~
+
+With ``L4_EN`` set and the L3 correction acting, a frame whose protocol ``p``
+is 17 (UDP) or 6 (TCP) leaves the port with its transport checksum written at
+launch, so that it is valid for the frame as sent. Any other ``p`` gets no
+transport correction. The checksum field is bytes ``c`` and ``c + 1``, with
+``c = u + 6`` for UDP and ``c = u + 16`` for TCP.
+
+The checksum is that of UDP and TCP over IPv4 (RFC 768, RFC 793) and over
+IPv6 (RFC 8200, section 8.1). It is formed from big-endian 16-bit words:
+
+* the source and destination addresses, bytes ``o + 12`` to ``o + 19`` (IPv4)
+  or ``o + 8`` to ``o + 39`` (IPv6),
+* one word holding ``p``, and one holding the transport length ``L - 4 - u``,
+* the segment, bytes ``u`` to ``L - 5`` as they leave the port, with bytes
+  ``c`` and ``c + 1`` taken as zero. Its words start at ``u``, and a last odd
+  byte is the high byte of a word whose low byte is zero.
+
+The segment includes every signature byte at or after ``u``, the stamp and
+the CRC with their values at launch. A byte enters the sum at its own
+position, so a signature that starts an odd number of bytes after ``u`` adds
+its bytes swapped within the words. With ``S`` the one's-complement sum of
+all these words, defined as for the IPv4 header checksum, the field is
+written with ``~S``. ``S`` is never 0, because the word holding ``p`` is not.
+For UDP a result of 0x0000 is sent as 0xFFFF, since a zero UDP checksum means
+that none was computed. TCP sends 0x0000 as it is.
+
+The protocol ``p`` in the sum is the one that selected UDP or TCP, read before
+the modifiers, so the checksum is valid only if no modifier rewrites the
+protocol byte. The addresses, the length fields and the rest of the segment
+are taken as built, modifiers included.
+
+Uncorrected frames. A frame that the rules above would correct is sent with
+its checksum field as steps 1 to 5 left it, and is counted in
+``TX_CSUM_SKIP``, when
+
+* ``c + 1 > L - 5``, so the field is not inside the segment, or
+* its signature is written and covers a byte of the checksum field, of the
+  addresses, the protocol byte (``o + 9`` for IPv4, ``o + 6`` for IPv6), the
+  IPv4 total length or IPv6 payload length, or, for UDP, the UDP length.
+
+The signature is always sent intact, so the analyzer still counts such a frame.
+The counter counts a frame in the cycle in which it starts at the transmit
+port, as ``TX_FRAMES`` does.
+
+With ``L4_EN`` clear, with the L3 correction not acting, or with another
+protocol, the checksum field is sent as steps 1 to 5 left it and nothing is
+counted. An IPv4 UDP template without the correction should then carry a zero
+checksum. UDP over IPv6 must carry a checksum, so its streams need ``L4_EN``.
+
+The fields ``IP_EN``, ``IP_V6``, ``IP_OFFSET`` and ``L4_EN`` are read with the
+frame's other builder fields from the bank that it was generated with, so a
+commit never changes the correction of a released frame, even when the frame
+launches after the commit.
+
+An end signature (``SIG_FROM_END`` set, ``SIG_OFFSET`` 0) covers bytes
+``L - 24`` to ``L - 5``. It leaves the checksum correct when ``L >= c + 26``,
+and every shorter frame with it is counted in ``TX_CSUM_SKIP``. The shortest
+frames for the twelve stacks follow, for IPv4 headers of 20 bytes (``IHL``
+5). TCP's figure does not depend on its data offset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L3
+     - VLAN tags
+     - ``o``
+     - ``u``
+     - UDP ``c``
+     - UDP shortest ``L``
+     - TCP ``c``
+     - TCP shortest ``L``
+   * - IPv4
+     - 0
+     - 14
+     - 34
+     - 40
+     - 66
+     - 50
+     - 76
+   * - IPv4
+     - 1
+     - 18
+     - 38
+     - 44
+     - 70
+     - 54
+     - 80
+   * - IPv4
+     - 2
+     - 22
+     - 42
+     - 48
+     - 74
+     - 58
+     - 84
+   * - IPv6
+     - 0
+     - 14
+     - 54
+     - 60
+     - 86
+     - 70
+     - 96
+   * - IPv6
+     - 1
+     - 18
+     - 58
+     - 64
+     - 90
+     - 74
+     - 100
+   * - IPv6
+     - 2
+     - 22
+     - 62
+     - 68
+     - 94
+     - 78
+     - 104
 
 Receive
 -------
@@ -1070,6 +1223,10 @@ the port statistics.
    * - 15
      - RX_BYTES_LAST_SEC
      - Likewise for RX_BYTES
+   * - 64
+     - TX_CSUM_SKIP
+     - Frames started at the transmit port without the transport correction
+       that their stream asked for (see Transport checksums)
 
 Port histograms
 ~~~~~~~~~~~~~~~
@@ -1172,7 +1329,8 @@ of the first frame after a reset.
      - 56
      - 65535
 
-Other indices up to 127 (0x480-0x7FC) are reserved and answer SLVERR.
+Index 64 is TX_CSUM_SKIP (see Port counters). Other indices up to 127
+(0x480-0x7FC) are reserved and answer SLVERR.
 
 Per-stream snapshot
 ~~~~~~~~~~~~~~~~~~~
@@ -1684,7 +1842,8 @@ Control and status
      - Port histograms
      - RO
      - 0
-     - Bins as counters 16 to 127 (see Port histograms)
+     - Bins as counters 16 to 127 (see Port histograms), and TX_CSUM_SKIP as
+       counter 64 at 0x600
 
 Analyzer configuration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1871,7 +2030,8 @@ written, and they survive the path resets.
      - Fields
    * - 21
      - IP_CTRL
-     - [0] IP_EN, [13:8] IP_OFFSET
+     - [0] IP_EN (L3 correction), [1] IP_V6 (0 IPv4, 1 IPv6), [2] L4_EN
+       (transport checksum correction), [13:8] IP_OFFSET
    * - 22 + m
      - MODm_CTRL
      - [1:0] MODE (0 off, 1 increment, 2 decrement, 3 random), [13:8] LAST,

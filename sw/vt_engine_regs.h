@@ -142,6 +142,7 @@
 #define VT_CNT_TX_BYTES_LAST_SEC    13u
 #define VT_CNT_RX_FRAMES_LAST_SEC   14u
 #define VT_CNT_RX_BYTES_LAST_SEC    15u
+#define VT_CNT_TX_CSUM_SKIP         64u  /* beyond VT_CNT_COUNT, at 0x600 */
 
 /* PORT HISTOGRAMS, BIN b AT COUNTER INDEX BASE + b */
 #define VT_CNT_TX_SIZE_BASE         16u
@@ -236,8 +237,11 @@
 
 #define VT_SW_IP_CTRL               21u
 #define VT_IP_CTRL_IP_EN            (1u << 0)
+#define VT_IP_CTRL_IP_V6            (1u << 1)
+#define VT_IP_CTRL_L4_EN            (1u << 2)
 #define VT_IP_CTRL_OFFSET_SHIFT     8
 #define VT_IP_CTRL_OFFSET_MASK      0x00003F00u
+#define VT_IP_OFFSET_MAX            44u  /* no correction past it */
 
 #define VT_SW_MOD_CTRL(m)           (22u + (m))
 #define VT_MOD_CTRL_MODE_SHIFT      0
