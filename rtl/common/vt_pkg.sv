@@ -97,7 +97,7 @@ package vt_pkg;
   // column times to the transmit MII port. RX_STAMP_LAG is the number of cycles
   // from the receive MII port to the decoder stage that samples the receive
   // column times.
-  localparam int TX_STAMP_LEAD = 8;
+  localparam int TX_STAMP_LEAD = 9;
   localparam int RX_STAMP_LAG = 3;
   localparam int PPS_SYNC_LAG = 3;  // two synchronizer flops and the edge detect
 
@@ -106,8 +106,9 @@ package vt_pkg;
   // frac). Its nanoseconds may reach 10^9 without the carry into the
   // seconds, which the gate compare allows for. The fraction carry selects
   // among sums made beforehand, so the view needs no carry chain past the
-  // fraction.
-  localparam int TX_GATE_LEAD = TX_STAMP_LEAD + 3;
+  // fraction. The transmit column times are this view rounded to the
+  // nanosecond in two stages.
+  localparam int TX_GATE_LEAD = TX_STAMP_LEAD + 2;
   localparam int GATE_CARRY_N = 4;
   localparam int GATE_NUM_W = 12;  // gated frames numbered modulo 2^12
 
@@ -199,6 +200,8 @@ package vt_pkg;
     logic [LEN_W-1:0]         sig_offset;
     logic [30:0]              prbs_seed;
     logic                     ip_en;
+    logic                     ip_v6;
+    logic                     l4_en;         // transport checksum correction
     logic [5:0]               ip_offset;
     mod_cfg_t [MOD_COUNT-1:0] mods;
   } bld_cfg_t;
@@ -234,6 +237,8 @@ package vt_pkg;
     cfg.sig_offset = row_word(row, 3) [LEN_W-1:0];
     cfg.prbs_seed = row_word(row, 4) [30:0];
     cfg.ip_en = row_word(row, 5) [0];
+    cfg.ip_v6 = row_word(row, 5) [1];
+    cfg.l4_en = row_word(row, 5) [2];
     cfg.ip_offset = row_word(row, 5) [13:8];
     for (int index = 0; index < MOD_COUNT; index++) begin
       cfg.mods[index].mode  = mod_mode_e'(row_word(row, 6 + index) [1:0]);
@@ -305,14 +310,79 @@ package vt_pkg;
     logic [6:0]        nbytes;  // 1 to 64, 64 unless eop
   } beat_t;
 
-  // Frame sideband, valid with the sop beat.
+  // TRANSPORT CHECKSUM
+  // Every field that the L3 correction reads or writes lies in frame bytes 0
+  // to 127, the first two beats.
+  localparam int HDR_POS_W = 7;
+  localparam logic [7:0] PROTO_TCP = 8'd6;
+  localparam logic [7:0] PROTO_UDP = 8'd17;
+  localparam int L4_UDP_SUM_OFS = 6;  // checksum field from the transport header
+  localparam int L4_TCP_SUM_OFS = 16;
+
+  typedef enum logic [1:0] {
+    L4_NONE = 2'd0,
+    L4_UDP  = 2'd1,
+    L4_TCP  = 2'd2
+  } l4_kind_e;
+
+  // Transport header of a frame as the builder found it. kind is L4_NONE
+  // unless the stream asks for the correction and the L3 correction acts.
+  typedef struct packed {
+    l4_kind_e             kind;
+    logic                 v6;
+    logic [HDR_POS_W-1:0] l3_pos;  // o, even, at most 44
+    logic [HDR_POS_W-1:0] l4_pos;  // u, even, at most 104
+  } l4_info_t;
+
+  // Frame sideband from the builder to the inserter, the checksum
+  // accumulator and the encoder, valid with the sop beat. The launch
+  // descriptor repeats the signature fields, for the launch-time writers.
   typedef struct packed {
     tx_desc_t         desc;
     logic             fcs_err;
     logic             sig_valid;     // signature written into this frame
     logic [LEN_W-1:0] sig_pos;       // byte offset of the signature in the frame
     logic [31:0]      sig_crc_part;  // signature CRC with zero timestamp bytes
+    l4_info_t         l4;
   } frame_info_t;
+
+  // LAUNCH DESCRIPTOR
+  // One per frame, pushed into the encoder's descriptor FIFO after the
+  // frame's last beat has entered the encoder, in frame order. It carries
+  // everything that the launch-time writers need. A frame is eligible for
+  // launch only once its descriptor is in the FIFO.
+  //
+  // csum_part is the 16-bit one's-complement sum, with end-around carry, of
+  // the pseudo-header (addresses, protocol, transport length) and of the
+  // segment from the transport header to byte L - 5 as built, with the
+  // checksum field and the twelve launch-time bytes of the signature taken as
+  // zero. It is 0x0000 only if every word was zero. At launch the encoder
+  // adds the launch-time bytes selected by csum_sig_mask in their word
+  // positions, the words formed from signature byte 0 on and swapped when
+  // csum_sig_odd is set, folds, complements, and writes the field at
+  // csum_pos, with 0x0000 sent as 0xFFFF for UDP. csum_kind is L4_NONE when
+  // the field must be left as it is, and csum_skip then marks a frame to be
+  // counted in TX_CSUM_SKIP at its launch.
+  localparam int SIG_STAMP_BYTES = 8;
+  localparam int SIG_CRC_BYTES = 4;
+  localparam int SIG_LAUNCH_BYTES = SIG_STAMP_BYTES + SIG_CRC_BYTES;
+
+  typedef struct packed {
+    logic                        sig_valid;      // signature written into this frame
+    logic [LEN_W-1:0]            sig_pos;        // frame byte of signature byte 0
+    logic [31:0]                 sig_crc_part;   // signature CRC with zero stamp bytes
+    l4_kind_e                    csum_kind;
+    logic [LEN_W-1:0]            csum_pos;       // frame byte c, the field's high byte
+    logic [15:0]                 csum_part;
+    // Bit j below 8 is stamp byte j, bit 8 + k is CRC byte k (signature byte
+    // 16 + k). A set bit puts the byte in the sum.
+    logic [SIG_LAUNCH_BYTES-1:0] csum_sig_mask;
+    logic                        csum_sig_odd;   // sig_pos - u is odd
+    logic                        csum_skip;
+    // One-step PTP fields, zero until the PTP correction is built.
+    logic                        ptp_valid;
+    logic [LEN_W-1:0]            ptp_pos;
+  } launch_desc_t;
 
   // TRANSMIT EVENTS
   typedef struct packed {

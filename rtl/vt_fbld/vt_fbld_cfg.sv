@@ -50,7 +50,7 @@ module vt_fbld_cfg
   // RESPONSE AND PREPARATION STAGES
   logic                        rsp_valid_r;
   tx_desc_t                    rsp_desc_r;
-  // The modifier and IPv4 fields go to the modifier state straight from the
+  // The modifier and L3 fields go to the modifier state straight from the
   // table data, so this copy leaves them unused.
   /* verilator lint_off UNUSEDSIGNAL */
   bld_cfg_t                    rsp_cfg_r;
@@ -182,6 +182,8 @@ module vt_fbld_cfg
       .i_first    (read_desc_r[LAST_READ].first),
       .i_mods     (tbl_cfg.mods),
       .i_ip_en    (tbl_cfg.ip_en),
+      .i_ip_v6    (tbl_cfg.ip_v6),
+      .i_l4_en    (tbl_cfg.l4_en),
       .i_ip_offset(tbl_cfg.ip_offset),
       .o_valid    (mod_valid),
       .o_hdr      (mod_hdr)
@@ -206,6 +208,7 @@ module vt_fbld_cfg
     prep_frame_nxt.info.fcs_err = rsp_cfg_r.fcs_err;
     prep_frame_nxt.info.sig_valid = rsp_cfg_r.sig_en;
     prep_frame_nxt.info.sig_crc_part = '0;
+    prep_frame_nxt.info.l4 = '0;
 
     // A negative position becomes all ones, which never passes the fit rule.
     if (!rsp_cfg_r.sig_from_end) begin

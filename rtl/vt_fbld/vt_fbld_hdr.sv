@@ -1,4 +1,4 @@
-// Frame builder header stages: modifier fields and the IPv4 correction.
+// Frame builder header stages: modifier fields and the L3 correction.
 module vt_fbld_hdr
   import vt_pkg::*;
   import vt_fbld_pkg::*;
@@ -24,42 +24,56 @@ module vt_fbld_hdr
   localparam int GROUPS = 4;
   localparam int GROUP_W = 21;
   localparam int SUM_W = 23;
-  localparam logic [7:0] PROTO_UDP = 8'd17;
   localparam logic [3:0] IHL_MIN = 4'd5;
-  localparam logic [5:0] UDP_WORD_MAX = 6'd31;  // UDP length word, bytes 62 and 63
+  localparam int IP6_HDR_BYTES = 40;
+  localparam int IP4_PROTO_OFS = 9;
+  localparam int IP6_PROTO_OFS = 6;
 
   // PIPELINE
   logic                        pipe_en;
-  logic                        stage_valid_r                           [   STAGES];
-  fbld_beat_t                  stage_r                                 [   STAGES];
-  fbld_beat_t                  stage_nxt                               [   STAGES];
+  logic                        stage_valid_r                                    [   STAGES];
+  fbld_beat_t                  stage_r                                          [   STAGES];
+  fbld_beat_t                  stage_nxt                                        [   STAGES];
 
   // MODIFIER STAGE
   logic       [BEAT_BYTES-1:0] byte_ok;
   logic       [    BEAT_W-1:0] bit_ok;
-  logic       [    BEAT_W-1:0] field_bits                              [MOD_COUNT];
-  logic       [    BEAT_W-1:0] field_value                             [MOD_COUNT];
+  logic       [    BEAT_W-1:0] field_bits                                       [MOD_COUNT];
+  logic       [    BEAT_W-1:0] field_value                                      [MOD_COUNT];
   logic       [    BEAT_W-1:0] mod_data;
 
-  // IPV4 HEADER AND LENGTHS
+  // L3 HEADER AND LENGTHS
   logic                        ip_on;
   logic       [           5:0] ip_byte;
   logic       [           5:0] proto_byte;
+  logic       [           7:0] proto;
   logic       [           3:0] ihl;
   logic                        s0_ip_r;
+  logic                        s0_v6_r;
+  logic                        s0_l4_en_r;
   logic       [           4:0] s0_word_r;
   logic       [    BEAT_W-1:0] s0_orig_r;
   logic       [           3:0] s0_ihl_r;
   logic                        s0_udp_r;
+  logic                        s0_tcp_r;
   logic       [          15:0] s0_total_r;
   logic                        s1_ip_r;
+  logic                        s1_v6_r;
   logic       [           4:0] s1_word_r;
   logic       [    BEAT_W-1:0] s1_orig_r;
-  logic       [           5:0] s1_end_r;  // first word past the header
-  logic       [          15:0] s1_total_r;
+  logic       [           5:0] s1_end_r;  // first word past the IPv4 header
+  logic       [           5:0] s1_len_word_r;
+  logic       [          15:0] s1_len_r;
   logic                        s1_udp_r;
-  logic       [           5:0] s1_udp_word_r;
+  logic       [           5:0] s1_udp_word_r;  // frame word, beat 0 or 1
   logic       [          15:0] s1_udp_len_r;
+  l4_info_t                    s1_l4_r;
+  l4_info_t                    frame_l4_r;
+  l4_info_t                    beat_l4;
+  logic                        late_udp_r;  // UDP length due in the second beat
+  logic       [           4:0] late_word_r;
+  logic       [          15:0] late_len_r;
+  logic                        late_here;
   logic                        s2_ip_r;
   logic       [           4:0] s2_word_r;
   logic       [    BEAT_W-1:0] s2_orig_r;
@@ -68,15 +82,15 @@ module vt_fbld_hdr
 
   // CHECKSUM
   logic       [BEAT_BYTES-1:0] s2_byte_ok;
-  logic       [    TERM_W-1:0] term                                    [    WORDS];
+  logic       [    TERM_W-1:0] term                                             [    WORDS];
   logic       [          15:0] not_checksum;
   logic                        s3_ip_r;
   logic       [           4:0] s3_word_r;
-  logic       [    TERM_W-1:0] s3_term_r                               [    WORDS];
+  logic       [    TERM_W-1:0] s3_term_r                                        [    WORDS];
   logic       [          15:0] s3_not_checksum_r;
   logic                        s4_ip_r;
   logic       [           4:0] s4_word_r;
-  logic       [   GROUP_W-1:0] s4_group_r                              [   GROUPS];
+  logic       [   GROUP_W-1:0] s4_group_r                                       [   GROUPS];
   logic                        s5_ip_r;
   logic       [           4:0] s5_word_r;
   logic       [     SUM_W-1:0] s5_sum_r;
@@ -140,38 +154,70 @@ module vt_fbld_hdr
     end
   end
 
-  // IPV4 FIELDS
+  // L3 FIELDS
   // IHL and the protocol come from the frame before the modifiers.
   assign ip_on      = i_beat.sop && i_hdr.ip_en;
   assign ip_byte    = {i_hdr.ip_word, 1'b0};
   assign ihl        = i_beat.data[8*ip_byte+:4];
-  assign proto_byte = ip_byte + 6'd9;
+  assign proto_byte = ip_byte + 6'(i_hdr.ip_v6 ? IP6_PROTO_OFS : IP4_PROTO_OFS);
+  assign proto      = i_beat.data[8*proto_byte+:8];
 
   always_ff @(posedge i_clk) begin
     if (pipe_en) begin
       s0_ip_r    <= ip_on;
+      s0_v6_r    <= i_hdr.ip_v6;
+      s0_l4_en_r <= i_hdr.l4_en;
       s0_word_r  <= i_hdr.ip_word;
       s0_orig_r  <= i_beat.data;
       s0_ihl_r   <= (ihl < IHL_MIN) ? IHL_MIN : ihl;
-      s0_udp_r   <= (i_beat.data[8*proto_byte+:8] == PROTO_UDP);
+      s0_udp_r   <= (proto == PROTO_UDP);
+      s0_tcp_r   <= (proto == PROTO_TCP);
       s0_total_r <= 16'(i_info.desc.len) - 16'(FCS_BYTES) - 16'(ip_byte);
     end
   end
 
-  // The UDP header follows the IPv4 header, and its length word is written
-  // only when it lies in the first beat.
+  // The transport header follows the IPv4 header, or the fixed IPv6 header.
   always_ff @(posedge i_clk) begin
-    logic [6:0] udp_word;
-    udp_word = 7'(s0_word_r) + 7'({s0_ihl_r, 1'b0}) + 7'd2;
+    logic [HDR_POS_W-1:0] l3_bytes;
+    logic [HDR_POS_W-1:0] l4_pos;
+    l3_bytes = s0_v6_r ? HDR_POS_W'(IP6_HDR_BYTES) : HDR_POS_W'({s0_ihl_r, 2'b00});
+    l4_pos   = HDR_POS_W'({s0_word_r, 1'b0}) + l3_bytes;
     if (pipe_en) begin
-      s1_ip_r       <= s0_ip_r;
-      s1_word_r     <= s0_word_r;
-      s1_orig_r     <= s0_orig_r;
-      s1_end_r      <= 6'(s0_word_r) + 6'({s0_ihl_r, 1'b0});
-      s1_total_r    <= s0_total_r;
-      s1_udp_r      <= s0_udp_r && (udp_word <= 7'(UDP_WORD_MAX));
-      s1_udp_word_r <= udp_word[5:0];
-      s1_udp_len_r  <= s0_total_r - 16'({s0_ihl_r, 2'b00});
+      s1_ip_r <= s0_ip_r;
+      s1_v6_r <= s0_v6_r;
+      s1_word_r <= s0_word_r;
+      s1_orig_r <= s0_orig_r;
+      s1_end_r <= 6'(s0_word_r) + 6'({s0_ihl_r, 1'b0});
+      s1_len_word_r <= 6'(s0_word_r) + (s0_v6_r ? 6'd2 : 6'd1);
+      s1_len_r <= s0_v6_r ? s0_total_r - 16'(IP6_HDR_BYTES) : s0_total_r;
+      s1_udp_r <= s0_udp_r;
+      s1_udp_word_r <= 6'(l4_pos[HDR_POS_W-1:1]) + 6'd2;
+      s1_udp_len_r <= s0_total_r - 16'(l3_bytes);
+      s1_l4_r.kind   <= !(s0_ip_r && s0_l4_en_r) ? L4_NONE : s0_udp_r ? L4_UDP :
+          s0_tcp_r ? L4_TCP : L4_NONE;
+      s1_l4_r.v6 <= s0_v6_r;
+      s1_l4_r.l3_pos <= HDR_POS_W'({s0_word_r, 1'b0});
+      s1_l4_r.l4_pos <= l4_pos;
+    end
+  end
+
+  // A UDP length past byte 63 is written into the frame's second beat, which
+  // reaches this stage after the first one, bubbles aside.
+  assign late_here = late_udp_r && stage_valid_r[1] && !stage_r[1].beat.sop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_udp_r <= 1'b0;
+    end else if (pipe_en && stage_valid_r[1]) begin
+      late_udp_r <= stage_r[1].beat.sop && !stage_r[1].beat.eop && s1_ip_r && s1_udp_r &&
+          s1_udp_word_r[5];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pipe_en && stage_valid_r[1] && stage_r[1].beat.sop) begin
+      late_word_r <= s1_udp_word_r[4:0];
+      late_len_r  <= s1_udp_len_r;
     end
   end
 
@@ -179,21 +225,32 @@ module vt_fbld_hdr
     logic [BEAT_BYTES-1:0] keep;
     keep = {BEAT_BYTES{1'b1}} >> (7'(BEAT_BYTES) - stage_r[1].beat.nbytes);
     length_data = stage_r[1].beat.data;
-    if (s1_ip_r) begin
-      for (int word = 0; word < WORDS; word++) begin
-        if (5'(word) == s1_word_r + 5'd1) begin
-          length_data = word_write(length_data, word, s1_total_r, keep);
-        end
-        if (s1_udp_r && (6'(word) == s1_udp_word_r)) begin
-          length_data = word_write(length_data, word, s1_udp_len_r, keep);
-        end
+    for (int word = 0; word < WORDS; word++) begin
+      if (s1_ip_r && (6'(word) == s1_len_word_r)) begin
+        length_data = word_write(length_data, word, s1_len_r, keep);
+      end
+      if (s1_ip_r && s1_udp_r && (6'(word) == s1_udp_word_r)) begin
+        length_data = word_write(length_data, word, s1_udp_len_r, keep);
+      end
+      if (late_here && (5'(word) == late_word_r)) begin
+        length_data = word_write(length_data, word, late_len_r, keep);
       end
     end
   end
 
+  // Every beat of a frame carries the transport notes of its first beat.
+  always_ff @(posedge i_clk) begin
+    if (pipe_en && stage_valid_r[1] && stage_r[1].beat.sop) begin
+      frame_l4_r <= s1_l4_r;
+    end
+  end
+
+  assign beat_l4 = stage_r[1].beat.sop ? s1_l4_r : frame_l4_r;
+
+  // Only an IPv4 header has a checksum.
   always_ff @(posedge i_clk) begin
     if (pipe_en) begin
-      s2_ip_r   <= s1_ip_r;
+      s2_ip_r   <= s1_ip_r && !s1_v6_r;
       s2_word_r <= s1_word_r;
       s2_orig_r <= s1_orig_r;
       s2_end_r  <= s1_end_r;
@@ -297,6 +354,7 @@ module vt_fbld_hdr
       stage_nxt[stage] = stage_r[stage-1];
     end
     stage_nxt[2].beat.data = length_data;
+    stage_nxt[2].info.l4 = beat_l4;
     stage_nxt[LAST_STAGE].beat.data = checksum_data;
   end
 
@@ -343,12 +401,15 @@ module vt_fbld_hdr
   else $error("vt_fbld_hdr: byte count out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_beat_valid && ip_on |-> (i_hdr.ip_word <= 5'(IP_OFFSET_MAX / 2)))
-  else $error("vt_fbld_hdr: IPv4 header offset past the corrected range");
+  else $error("vt_fbld_hdr: L3 header offset past the corrected range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_beat_valid && i_beat.sop |-> !$isunknown(
       i_hdr.ip_en
   ))
-  else $error("vt_fbld_hdr: unknown IPv4 enable at a start of frame");
+  else $error("vt_fbld_hdr: unknown L3 enable at a start of frame");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      late_udp_r && stage_valid_r[1] |-> !stage_r[1].beat.sop)
+  else $error("vt_fbld_hdr: second-beat UDP length left over at a start of frame");
 `endif
 
 endmodule

@@ -11,6 +11,8 @@ module vt_fbld_mod
     input  logic                      i_first,      // frame 0 of a start: seed the values
     input  mod_cfg_t  [MOD_COUNT-1:0] i_mods,
     input  logic                      i_ip_en,
+    input  logic                      i_ip_v6,
+    input  logic                      i_l4_en,
     input  logic      [          5:0] i_ip_offset,
     output logic                      o_valid,
     output fbld_hdr_t                 o_hdr
@@ -36,6 +38,8 @@ module vt_fbld_mod
   logic                      s1_first_r;
   mod_prep_t [MOD_COUNT-1:0] s1_prep_r;
   logic                      s1_ip_en_r;
+  logic                      s1_ip_v6_r;
+  logic                      s1_l4_en_r;
   logic      [          4:0] s1_ip_word_r;
   mod_prep_t [MOD_COUNT-1:0] prep;
 
@@ -107,6 +111,8 @@ module vt_fbld_mod
       s1_first_r   <= i_first;
       s1_prep_r    <= prep;
       s1_ip_en_r   <= i_ip_en && (i_ip_offset <= 6'(IP_OFFSET_MAX + 1));
+      s1_ip_v6_r   <= i_ip_v6;
+      s1_l4_en_r   <= i_l4_en;
       s1_ip_word_r <= i_ip_offset[5:1];
     end
   end
@@ -201,6 +207,8 @@ module vt_fbld_mod
         o_hdr.mods[index].last  <= s1_prep_r[index].last;
       end
       o_hdr.ip_en   <= s1_ip_en_r;
+      o_hdr.ip_v6   <= s1_ip_v6_r;
+      o_hdr.l4_en   <= s1_l4_en_r;
       o_hdr.ip_word <= s1_ip_word_r;
     end
     if (s2_valid_r) begin

@@ -29,6 +29,8 @@ package vt_fbld_pkg;
   typedef struct packed {
     mod_write_t [MOD_COUNT-1:0] mods;
     logic                       ip_en;    // enabled and the offset in range
+    logic                       ip_v6;
+    logic                       l4_en;
     logic [4:0]                 ip_word;  // header offset in 16-bit words
   } fbld_hdr_t;
 

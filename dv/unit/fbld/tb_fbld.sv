@@ -14,7 +14,9 @@ module tb_fbld;
   localparam int TPL_LOAD_WORDS = (TPL_USED_ROWS + TPL_TOP_ROWS) * 16;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int WIN_WAIT_MAX = 4;
-  localparam int CRAFT_ROWS = 32;  // rows 0 to 31 hold Ethernet, IPv4 and UDP headers
+  localparam int CRAFT4_ROWS = 32;  // rows 0 to 31 hold Ethernet, IPv4 and UDP or TCP headers
+  localparam int CRAFT6_TEMPLATES = 16;  // then two rows each of Ethernet, IPv6 and UDP or TCP
+  localparam int CRAFT_ROWS = CRAFT4_ROWS + 2 * CRAFT6_TEMPLATES;
   localparam int ZERO_ROW = 30;  // header whose corrected checksum is 0x0000
   localparam int ONES_ROW = 31;  // header whose corrected checksum is 0xFFFF
   localparam int CORNER_LEN = 100;
@@ -41,6 +43,8 @@ module tb_fbld;
     int unsigned    sig_offset;
     bit [30:0]      prbs_seed;
     bit             ip_en;
+    bit             ip_v6;
+    bit             l4_en;
     int unsigned    ip_offset;
     mod_cfg_model_t mods[MOD_COUNT];
   } stream_cfg_t;
@@ -54,6 +58,7 @@ module tb_fbld;
     bit                  nofit;
     int                  sig_pos;
     bit           [31:0] crc_part;
+    l4_info_t            l4;
   endclass
 
   // CLOCK AND RESET
@@ -166,6 +171,9 @@ module tb_fbld;
   bit craft_valid[CRAFT_ROWS];  // template checksum correct
   int unsigned ip_frames;
   int unsigned udp_frames;
+  int unsigned udp_late;  // UDP lengths past byte 63
+  int unsigned ip6_frames;
+  int unsigned l4_checked;
   int unsigned ip_validated;
   int unsigned checksum_zero;
   int unsigned checksum_ones;
@@ -209,7 +217,9 @@ module tb_fbld;
     row[64+:14] = 14'(cfg.tpl_len);
     row[96+:14] = 14'(cfg.sig_offset);
     row[128+:31] = cfg.prbs_seed;
-    row[160+:32] = {$urandom, 2'b00, 6'(cfg.ip_offset), 7'($urandom), cfg.ip_en};
+    row[160+:32] = {
+      $urandom, 2'b00, 6'(cfg.ip_offset), 5'($urandom), cfg.l4_en, cfg.ip_v6, cfg.ip_en
+    };
     for (int index = 0; index < MOD_COUNT; index++) begin
       row[32*(6+index)+:32] = {
         11'($urandom),
@@ -253,14 +263,24 @@ module tb_fbld;
     endcase
     cfg.prbs_seed = (($urandom % 8) == 0) ? 31'h0 : 31'($urandom);
     cfg.ip_en = 1'b0;
+    cfg.ip_v6 = 1'($urandom % 8 == 0);
+    cfg.l4_en = 1'($urandom % 2);
     cfg.ip_offset = 14;
     if ($urandom % 100 < 45) begin
       cfg.ip_en = 1'b1;
       if (cfg.tpl_len > 1000) begin
         cfg.tpl_len = urange(0, 200);
       end
-      cfg.tpl_base  = urange(0, CRAFT_ROWS - 5);
+      cfg.tpl_base  = urange(0, CRAFT4_ROWS - 5);
       cfg.ip_offset = 14 + 4 * (cfg.tpl_base % 3);
+      cfg.ip_v6     = 1'b0;
+      if ($urandom % 100 < 40) begin
+        int unsigned template;
+        template      = urange(0, CRAFT6_TEMPLATES - 1);
+        cfg.tpl_base  = CRAFT4_ROWS + 2 * template;
+        cfg.ip_offset = 14 + 4 * (template % 3);
+        cfg.ip_v6     = 1'b1;
+      end
       case ($urandom % 10)
         0: cfg.ip_offset = urange(0, 63);
         1: cfg.ip_offset = cfg.ip_offset + 1;
@@ -408,17 +428,20 @@ module tb_fbld;
   endfunction
 
   function automatic void apply_ip(input tx_desc_t d, input stream_cfg_t cfg,
-                                   const ref byte unsigned orig[], ref byte unsigned data[]);
+                                   const ref byte unsigned orig[], ref byte unsigned data[],
+                                   output l4_info_t l4);
     int offset;
     int ihl;
     int header;
     int udp;
     int body;
+    int proto;
     longint unsigned total;
     bit [15:0] checksum;
     bit [15:0] inverted;
     offset = int'(cfg.ip_offset) & ~1;
     body   = data.size();
+    l4     = '0;
     if (!cfg.ip_en || offset > 44) begin
       return;
     end
@@ -427,12 +450,34 @@ module tb_fbld;
     if (ihl < 5) begin
       ihl = 5;
     end
-    header = 4 * ihl;
-    put_word(data, offset + 2, 16'(int'(d.len) - 4 - offset));
+    header = cfg.ip_v6 ? 40 : 4 * ihl;
+    proto = cfg.ip_v6 ? orig[offset+6] : orig[offset+9];
     udp = offset + header;
-    if (orig[offset+9] == 8'd17 && udp + 6 <= 64) begin
+    l4.v6 = cfg.ip_v6;
+    l4.l3_pos = HDR_POS_W'(offset);
+    l4.l4_pos = HDR_POS_W'(udp);
+    if (cfg.l4_en && proto == 17) begin
+      l4.kind = L4_UDP;
+    end else if (cfg.l4_en && proto == 6) begin
+      l4.kind = L4_TCP;
+    end
+    if (cfg.ip_v6) begin
+      ip6_frames++;
+      put_word(data, offset + 4, 16'(int'(d.len) - 44 - offset));
+    end else begin
+      put_word(data, offset + 2, 16'(int'(d.len) - 4 - offset));
+    end
+    if (proto == 17) begin
       put_word(data, udp + 4, 16'(int'(d.len) - 4 - udp));
-      udp_frames++;
+      if (udp + 5 < body) begin
+        udp_frames++;
+      end
+      if (udp + 4 >= 64 && udp + 5 < body) begin
+        udp_late++;
+      end
+    end
+    if (cfg.ip_v6) begin
+      return;
     end
     inverted = ~word_at(orig, offset + 10);
     total = 64'(inverted);
@@ -464,7 +509,7 @@ module tb_fbld;
     int header;
     longint unsigned total;
     offset = int'(cfg.ip_offset) & ~1;
-    if (!cfg.ip_en || offset > 44 || cfg.tpl_len < 64 || cfg.tpl_base >= CRAFT_ROWS ||
+    if (!cfg.ip_en || cfg.ip_v6 || offset > 44 || cfg.tpl_len < 64 || cfg.tpl_base >= CRAFT4_ROWS ||
         !craft_valid[cfg.tpl_base] ||
         (offset != 14 + 4 * (cfg.tpl_base % 3) && cfg.tpl_base != ZERO_ROW)) begin
       return;
@@ -486,7 +531,7 @@ module tb_fbld;
   // Ethernet, up to two VLAN tags, IPv4 with options now and then, and UDP or
   // TCP. Most rows carry a correct checksum.
   function automatic void craft_rows();
-    for (int row = 0; row < CRAFT_ROWS; row++) begin
+    for (int row = 0; row < CRAFT4_ROWS; row++) begin
       int base;
       int offset;
       int ihl;
@@ -536,6 +581,34 @@ module tb_fbld;
       end
       craft[base+offset+10] = checksum[15:8];
       craft[base+offset+11] = checksum[7:0];
+    end
+  endfunction
+
+  // Ethernet, up to two VLAN tags, the fixed IPv6 header and UDP, TCP or
+  // another next header, over two rows.
+  function automatic void craft6_rows();
+    for (int template = 0; template < CRAFT6_TEMPLATES; template++) begin
+      int base;
+      int offset;
+      base   = 64 * (CRAFT4_ROWS + 2 * template);
+      offset = 14 + 4 * (template % 3);
+      for (int index = 0; index < 128; index++) begin
+        craft[base+index] = $urandom;
+      end
+      if (offset > 14) begin
+        craft[base+12] = 8'h81;
+        craft[base+13] = 8'h00;
+      end
+      if (offset > 18) begin
+        craft[base+12] = 8'h88;
+        craft[base+13] = 8'hA8;
+        craft[base+16] = 8'h81;
+        craft[base+17] = 8'h00;
+      end
+      craft[base+offset-2] = 8'h86;
+      craft[base+offset-1] = 8'hDD;
+      craft[base+offset]   = 8'h60;
+      craft[base+offset+6] = (template % 4 == 3) ? 8'd6 : (template % 8 == 5) ? 8'd58 : 8'd17;
     end
   endfunction
 
@@ -632,7 +705,7 @@ module tb_fbld;
     // Header modifiers, then the IPv4 correction
     orig = item.data;
     apply_mods(d, cfg, item.data);
-    apply_ip(d, cfg, orig, item.data);
+    apply_ip(d, cfg, orig, item.data, item.l4);
     check_ip_valid(cfg, item.data);
 
     // Signature
@@ -967,6 +1040,24 @@ module tb_fbld;
       if (out_info.fcs_err !== cur.fcs_err) begin
         fail("FCS error flag mismatch");
       end
+      if (out_info.l4.kind !== cur.l4.kind || (cur.l4.kind != L4_NONE &&
+          (out_info.l4.v6 !== cur.l4.v6 || out_info.l4.l3_pos !== cur.l4.l3_pos ||
+           out_info.l4.l4_pos !== cur.l4.l4_pos))) begin
+        fail($sformatf(
+             "transport notes %0d %0b %0d %0d, expected %0d %0b %0d %0d",
+             out_info.l4.kind,
+             out_info.l4.v6,
+             out_info.l4.l3_pos,
+             out_info.l4.l4_pos,
+             cur.l4.kind,
+             cur.l4.v6,
+             cur.l4.l3_pos,
+             cur.l4.l4_pos
+             ));
+      end
+      if (cur.l4.kind != L4_NONE) begin
+        l4_checked++;
+      end
       if (out_info.sig_valid !== cur.sig_valid) begin
         fail($sformatf(
              "signature flag %0d, expected %0d (stream %0d len %0d pos %0d)",
@@ -1153,6 +1244,7 @@ module tb_fbld;
       for (int stream = 246; stream <= 247; stream++) begin
         cfg_tbl[bank][stream] = random_cfg();
         cfg_tbl[bank][stream].ip_en = 1'b1;
+        cfg_tbl[bank][stream].ip_v6 = 1'b0;
         cfg_tbl[bank][stream].ip_offset = 14;
         cfg_tbl[bank][stream].tpl_len = 64;
         cfg_tbl[bank][stream].sig_from_end = 1'b1;
@@ -1211,6 +1303,9 @@ module tb_fbld;
     mod_wraps = '{0, 0, 0, 0};
     ip_frames = 0;
     udp_frames = 0;
+    udp_late = 0;
+    ip6_frames = 0;
+    l4_checked = 0;
     ip_validated = 0;
     checksum_zero = 0;
     checksum_ones = 0;
@@ -1224,6 +1319,7 @@ module tb_fbld;
       cfg_tbl[1][stream] = random_cfg();
     end
     craft_rows();
+    craft6_rows();
     special_streams();
 
     wait_cycles(4);
@@ -1336,11 +1432,12 @@ module tb_fbld;
       fail("a modifier corner was not reached");
     end
     $display(
-        "IPv4: frames %0d, UDP lengths %0d, headers validated %0d, checksums 0x0000 %0d, 0xFFFF %0d",
-        ip_frames, udp_frames, ip_validated, checksum_zero, checksum_ones);
-    if (ip_frames == 0 || udp_frames == 0 || ip_validated == 0 || checksum_zero == 0 ||
-        checksum_ones == 0) begin
-      fail("an IPv4 corner was not reached");
+        "L3: frames %0d (IPv6 %0d), UDP lengths %0d (past byte 63 %0d), IPv4 headers validated %0d, checksums 0x0000 %0d, 0xFFFF %0d, transport notes %0d",
+        ip_frames, ip6_frames, udp_frames, udp_late, ip_validated, checksum_zero, checksum_ones,
+        l4_checked);
+    if (ip_frames == 0 || ip6_frames == 0 || udp_frames == 0 || udp_late == 0 ||
+        ip_validated == 0 || checksum_zero == 0 || checksum_ones == 0 || l4_checked == 0) begin
+      fail("an L3 corner was not reached");
     end
     if (errors == 0) begin
       $display("RESULT: PASS");
