@@ -50,9 +50,12 @@ rtl/vt_fbld/vt_fbld_beat.sv
 rtl/vt_fbld/vt_fbld_hdr.sv
 rtl/vt_fbld/vt_fbld.sv
 rtl/vt_sig_ins/vt_sig_ins.sv
+rtl/vt_csum/vt_csum.sv
 rtl/vt_tx_enc/vt_tx_enc_pkg.sv
+rtl/vt_tx_enc/vt_tx_enc_desc.sv
 rtl/vt_tx_enc/vt_tx_enc_fifo.sv
 rtl/vt_tx_enc/vt_tx_enc_launch.sv
+rtl/vt_tx_enc/vt_tx_enc_sum.sv
 rtl/vt_tx_enc/vt_tx_enc.sv
 rtl/vt_rx_dec/vt_rx_dec_delin.sv
 rtl/vt_rx_dec/vt_rx_dec_sig.sv

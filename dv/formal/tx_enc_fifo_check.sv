@@ -3,27 +3,31 @@ module tx_enc_fifo_check
   import vt_pkg::*;
   import vt_tx_enc_pkg::*;
 (
-    input logic              i_clk,
-    input logic              i_rst_n,
-    input logic              i_beat_valid,
-    input beat_t             i_beat,
-    input frame_info_t       i_info,
-    input logic        [1:0] i_half_pop,
-    input logic              i_info_pop,
-    input logic              i_pick         // tracks the beat accepted in this cycle
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_beat_valid,
+    input beat_t              i_beat,
+    input frame_info_t        i_info,
+    input logic         [1:0] i_half_pop,
+    input logic               i_info_pop,
+    input logic               i_desc_valid,
+    input launch_desc_t       i_desc,
+    input logic               i_pick         // tracks the beat accepted in this cycle
 );
 
   localparam int OUT_W = 12;
+  localparam int DESC_PTR_W = $clog2(LAUNCH_DESC_N);
   localparam logic [BEAT_W-1:0] DATA_MASK = ~{{(HALF_W - 2) {1'b0}}, 2'b11, {(HALF_W - 2) {1'b0}}, 2'b11};
 
-  logic                    o_beat_ready;
-  logic       [       4:0] o_half_count;
-  logic       [HALF_W-1:0] o_half_first;
-  logic       [HALF_W-1:0] o_half_second;
-  logic                    o_info_valid;
-  enc_info_t               o_info;
-  logic       [  NS_W-1:0] o_info_ns_prev;
-  logic                    o_frame_ready;
+  logic                     o_beat_ready;
+  logic        [       4:0] o_half_count;
+  logic        [HALF_W-1:0] o_half_first;
+  logic        [HALF_W-1:0] o_half_second;
+  logic                     o_info_valid;
+  enc_info_t                o_info;
+  logic        [  NS_W-1:0] o_info_ns_prev;
+  logic                     o_frame_ready;
+  frame_desc_t              o_desc;
 
   vt_tx_enc_fifo u_fifo (
       .i_clk         (i_clk),
@@ -40,7 +44,10 @@ module tx_enc_fifo_check
       .o_info        (o_info),
       .o_info_ns_prev(o_info_ns_prev),
       .i_info_pop    (i_info_pop),
-      .o_frame_ready (o_frame_ready)
+      .o_frame_ready (o_frame_ready),
+      .i_desc_valid  (i_desc_valid),
+      .i_desc        (i_desc),
+      .o_desc        (o_desc)
   );
 
   // RESET IN THE FIRST CYCLE
@@ -51,13 +58,14 @@ module tx_enc_fifo_check
   end
 
   // SENDER AND LAUNCH STAGE
-  logic        accept;
-  logic        in_frame_r;
-  logic        stalled_r;
-  beat_t       stalled_beat_r;
-  frame_info_t stalled_info_r;
+  logic                    accept;
+  logic                    in_frame_r;
+  logic                    stalled_r;
+  beat_t                   stalled_beat_r;
+  frame_info_t             stalled_info_r;
 
-  frame_info_t info_kept;
+  frame_info_t             info_kept;
+  logic        [OUT_W-1:0] desc_owed_r;  // frames ended and not yet described
 
   assign accept = i_beat_valid && o_beat_ready;
 
@@ -71,9 +79,13 @@ module tx_enc_fifo_check
     stalled_beat_r <= i_beat;
     stalled_info_r <= i_info;
     if (!i_rst_n) begin
-      in_frame_r <= 1'b0;
-    end else if (accept) begin
-      in_frame_r <= !i_beat.eop;
+      in_frame_r  <= 1'b0;
+      desc_owed_r <= '0;
+    end else begin
+      if (accept) begin
+        in_frame_r <= !i_beat.eop;
+      end
+      desc_owed_r <= desc_owed_r + OUT_W'(accept && i_beat.eop) - OUT_W'(i_desc_valid);
     end
   end
 
@@ -97,7 +109,11 @@ module tx_enc_fifo_check
       assume (o_info_valid && o_frame_ready);
     end
     if (!i_rst_n) begin
-      assume (!i_info_pop && (i_half_pop == '0));
+      assume (!i_info_pop && (i_half_pop == '0) && !i_desc_valid);
+    end
+    // A descriptor follows its frame's last beat by at least one cycle.
+    if (i_desc_valid) begin
+      assume (desc_owed_r != '0);
     end
   end
 
@@ -176,13 +192,25 @@ module tx_enc_fifo_check
       if (u_fifo.read2_valid_r && u_fifo.read2_row_r.meta.sop) begin
         assert (u_fifo.info_push_ready);
       end
+      if (i_desc_valid) begin
+        assert (32'(u_fifo.desc_count) < LAUNCH_DESC_N);
+      end
 
       // pointer and credit invariants
       assert (u_fifo.stage_cnt_r <= 2'd2);
       assert (ROW_PTR_W'(u_fifo.accept_ptr_r - u_fifo.commit_ptr_r) == ROW_PTR_W'(u_fifo.stage_cnt_r));
       assert (32'(ROW_PTR_W'(u_fifo.commit_ptr_r - u_fifo.read_ptr_r)) <= ROW_N);
       assert (u_fifo.ready_r == ((32'(ROW_PTR_W'(u_fifo.accept_ptr_r - u_fifo.read_ptr_r)) < ROW_N) &&
-                                 (u_fifo.stage_cnt_r < 2'd2)));
+                                 (u_fifo.stage_cnt_r < 2'd2) &&
+                                 (u_fifo.in_frame_r || (32'(u_fifo.frames_r) < LAUNCH_DESC_N))));
+      assert (u_fifo.in_frame_r == in_frame_r);
+      assert (32'(u_fifo.frames_r) <= LAUNCH_DESC_N);
+      assert (32'(u_fifo.desc_count) <= LAUNCH_DESC_N);
+      assert (32'(u_fifo.desc_count) + 32'(desc_owed_r) + 32'(in_frame_r) == 32'(u_fifo.frames_r));
+      assert (32'(u_fifo.u_desc_queue.far_count_r) <= LAUNCH_DESC_N);
+      assert (DESC_PTR_W'(u_fifo.u_desc_queue.far_wr_ptr_r - u_fifo.u_desc_queue.far_rd_ptr_r) ==
+              DESC_PTR_W'(u_fifo.u_desc_queue.far_count_r));
+      assert (32'(u_fifo.u_desc_queue.near_count) + 32'(u_fifo.u_desc_queue.read_r) <= 4);
       assert (32'(u_fifo.half_count_r) + 32'(u_fifo.in_flight) <= HALF_QUEUE_N);
       assert (32'(u_fifo.info_count) + 32'(u_fifo.read1_valid_r) + 32'(u_fifo.read2_valid_r) <=
               INFO_QUEUE_N);

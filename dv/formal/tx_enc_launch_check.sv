@@ -34,11 +34,13 @@ module tx_enc_launch_check
       .i_info_valid  (i_info_valid),
       .i_info        (i_info),
       .i_info_ns_prev('0),
+      .i_desc        ('0),
       .i_gate_time   ('0),
       .i_gate_free   ('0),
       .o_info_pop    (o_info_pop),
       .i_frame_ready (i_frame_ready),
       .o_word        (),
+      .o_start       (),
       .o_gate_launch (o_gate_launch)
   );
 

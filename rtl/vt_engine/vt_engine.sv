@@ -74,6 +74,9 @@ module vt_engine
   beat_t sig_beat;
   frame_info_t sig_info;
   logic sig_nofit;
+  logic launch_desc_valid;
+  launch_desc_t launch_desc;
+  logic csum_skip;
   logic [7:0] port_ipg;
   tx_evt_t tx_evt;
   logic tod_jump_go;
@@ -259,6 +262,16 @@ module vt_engine
       .o_nofit     (sig_nofit)
   );
 
+  vt_csum u_csum (
+      .i_clk       (i_clk),
+      .i_rst_n     (tx_rst_n),
+      .i_beat_valid(sig_beat_valid && sig_beat_ready),
+      .i_beat      (sig_beat),
+      .i_info      (sig_info),
+      .o_desc_valid(launch_desc_valid),
+      .o_desc      (launch_desc)
+  );
+
   vt_tx_enc u_tx_enc (
       .i_clk        (i_clk),
       .i_rst_n      (tx_rst_n),
@@ -266,6 +279,8 @@ module vt_engine
       .i_beat       (sig_beat),
       .i_info       (sig_info),
       .o_beat_ready (sig_beat_ready),
+      .i_desc_valid (launch_desc_valid),
+      .i_desc       (launch_desc),
       .i_stime      (stime),
       .i_col_ts     (tx_col_ts),
       .i_gate_time  (tx_gate_time),
@@ -274,7 +289,8 @@ module vt_engine
       .o_mii_data   (o_tx_mii_data),
       .o_mii_ctrl   (o_tx_mii_ctrl),
       .o_evt        (tx_evt),
-      .o_gate_launch(gate_launch)
+      .o_gate_launch(gate_launch),
+      .o_csum_skip  (csum_skip)
   );
 
   // RECEIVE PATH
@@ -334,17 +350,18 @@ module vt_engine
   );
 
   vt_pstat u_pstat (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_tx_evt    (tx_evt),
-      .i_tx_nofit  (sig_nofit),
-      .i_stat_valid(stat_valid),
-      .i_stat_rec  (stat_rec),
-      .i_sec_tick  (sec_tick),
-      .i_snapshot  (snapshot),
-      .i_clear     (cnt_clear),
-      .i_win_req   (cnt_win_req),
-      .o_win_rsp   (cnt_win_rsp)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tx_evt      (tx_evt),
+      .i_tx_nofit    (sig_nofit),
+      .i_tx_csum_skip(csum_skip),
+      .i_stat_valid  (stat_valid),
+      .i_stat_rec    (stat_rec),
+      .i_sec_tick    (sec_tick),
+      .i_snapshot    (snapshot),
+      .i_clear       (cnt_clear),
+      .i_win_req     (cnt_win_req),
+      .o_win_rsp     (cnt_win_rsp)
   );
 
 endmodule

@@ -6,8 +6,9 @@ module vt_pstat
     input  logic     i_rst_n,
     input  tx_evt_t  i_tx_evt,
     input  logic     i_tx_nofit,
-    input  logic     i_stat_valid[STAT_LANES],
-    input  rx_rec_t  i_stat_rec  [STAT_LANES],
+    input  logic     i_tx_csum_skip,
+    input  logic     i_stat_valid  [STAT_LANES],
+    input  rx_rec_t  i_stat_rec    [STAT_LANES],
     input  logic     i_sec_tick,
     input  logic     i_snapshot,
     input  logic     i_clear,
@@ -50,6 +51,7 @@ module vt_pstat
   localparam int TX_SIZE_INDEX = 16;
   localparam int RX_SIZE_INDEX = 32;
   localparam int GAP_INDEX = 48;
+  localparam int CSUM_SKIP_INDEX = 64;
 
   // Counters with a per-second rate, in the order of the LAST_SEC entries.
   localparam cnt_index_e RATE_SOURCE[RATE_N] = '{
@@ -62,11 +64,12 @@ module vt_pstat
   // INCREMENTS
   // Events, snapshot, clear and tick are registered together, so the counters
   // see them in one cycle.
-  logic [INC_W-1:0] inc_nxt    [LIVE_N];
-  logic [INC_W-1:0] inc_r      [LIVE_N];
+  logic [INC_W-1:0] inc_nxt     [LIVE_N];
+  logic [INC_W-1:0] inc_r       [LIVE_N];
   logic             snapshot_r;
   logic             clear_r;
   logic             tick_r;
+  logic             csum_skip_r;
 
   function automatic logic [INC_W-1:0] count_lanes(input logic [STAT_LANES-1:0] flags);
     logic [INC_W-1:0] count;
@@ -116,14 +119,16 @@ module vt_pstat
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int index = 0; index < LIVE_N; index++) inc_r[index] <= '0;
-      snapshot_r <= 1'b0;
-      clear_r    <= 1'b0;
-      tick_r     <= 1'b0;
+      snapshot_r  <= 1'b0;
+      clear_r     <= 1'b0;
+      tick_r      <= 1'b0;
+      csum_skip_r <= 1'b0;
     end else begin
-      inc_r      <= inc_nxt;
-      snapshot_r <= i_snapshot;
-      clear_r    <= i_clear;
-      tick_r     <= i_sec_tick;
+      inc_r       <= inc_nxt;
+      snapshot_r  <= i_snapshot;
+      clear_r     <= i_clear;
+      tick_r      <= i_sec_tick;
+      csum_skip_r <= i_tx_csum_skip;
     end
   end
 
@@ -140,6 +145,29 @@ module vt_pstat
         .i_restart(clear_r),
         .o_value  (live_value[index])
     );
+  end
+
+  // CHECKSUM SKIP COUNTER
+  // It lies beyond the histograms, so it has its own snapshot copy.
+  logic [63:0] csum_skip_value;
+  logic [63:0] csum_skip_snap_r;
+
+  vt_pstat_counter #(
+      .INC_W(1)
+  ) u_csum_skip (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_inc    (csum_skip_r),
+      .i_restart(clear_r),
+      .o_value  (csum_skip_value)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      csum_skip_snap_r <= '0;
+    end else if (snapshot_r) begin
+      csum_skip_snap_r <= csum_skip_value;
+    end
   end
 
   // LAST SECOND
@@ -243,6 +271,10 @@ module vt_pstat
         win_value = hist_snap[2*SIZE_BINS+bin];
       end
     end
+    if (win_index == WIN_INDEX_W'(CSUM_SKIP_INDEX)) begin
+      win_slot  = 1'b1;
+      win_value = csum_skip_snap_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -279,6 +311,7 @@ module vt_pstat
       {
         i_tx_evt.valid,
         i_tx_nofit,
+        i_tx_csum_skip,
         i_stat_valid[0],
         i_stat_valid[1],
         i_stat_valid[2],

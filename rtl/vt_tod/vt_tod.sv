@@ -25,11 +25,13 @@ module vt_tod
 );
 
   // PIPELINE OFFSETS
-  // The master counter runs MASTER_LEAD cycles ahead of T. It feeds the
-  // normalize stage, which feeds the transmit column adders directly and the
-  // host view, receive adders and PPS capture through one delay line.
+  // The master counter runs MASTER_LEAD cycles ahead of T. It feeds the gate
+  // view, from which the transmit stamps are rounded, and the normalize
+  // stage, which feeds the host view, receive adders and PPS capture through
+  // one delay line.
   localparam int COL_STAGES = 3;  // vt_tod_col latency
-  localparam int MASTER_LEAD = TX_STAMP_LEAD + COL_STAGES + 1;
+  localparam int STAMP_STAGES = 2;  // gate view to transmit stamps
+  localparam int MASTER_LEAD = TX_STAMP_LEAD + STAMP_STAGES + 1;
   localparam int HOST_DEPTH = MASTER_LEAD - 1;
   localparam int RX_DEPTH = MASTER_LEAD - 1 - COL_STAGES + RX_STAMP_LAG;
   localparam int PPS_DEPTH = HOST_DEPTH + PPS_SYNC_LAG - 1;
@@ -46,7 +48,7 @@ module vt_tod
   localparam logic [NS_W:0] NEG_NS_WRAP = -NS_WRAP;
   localparam int STIME_STEP = WORD_BYTES;
 
-  if (MASTER_LEAD - 1 != TX_GATE_LEAD) begin : g_gate_lead
+  if (TX_STAMP_LEAD + STAMP_STAGES != TX_GATE_LEAD) begin : g_gate_lead
     $error("vt_tod: the gate view does not match TX_GATE_LEAD");
   end
 
@@ -399,6 +401,45 @@ module vt_tod
 
   assign o_gate_time = gate_r;
 
+  // TRANSMIT STAMPS
+  // Each column of the gate view is rounded to the nanosecond and then
+  // normalized. A column stays below 2 * 10^9 ns in the seconds of column 0,
+  // so one subtraction of 10^9 is enough.
+  logic [SEC_W-1:0] stamp_sec_r;
+  logic [SEC_W-1:0] stamp_sec_next_r;
+  logic [   NS_W:0] stamp_ns_r       [COL_N];
+  logic [   NS_W:0] stamp_wrapped    [COL_N];
+  ts_t              tx_stamp_r       [COL_N];
+
+  always_ff @(posedge i_clk) begin
+    stamp_sec_r      <= gate_r.sec;
+    stamp_sec_next_r <= gate_r.sec_next;
+    for (int col = 0; col < COL_N; col++) begin
+      stamp_ns_r[col] <= gate_r.col[col].ns[gate_r.col[col].carry] +
+          (NS_W + 1)'(gate_r.col[col].frac[FRAC_W-1]);
+    end
+  end
+
+  always_comb begin
+    for (int col = 0; col < COL_N; col++) begin
+      stamp_wrapped[col] = stamp_ns_r[col] - NS_WRAP;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int col = 0; col < COL_N; col++) begin
+      if (stamp_wrapped[col][NS_W]) begin
+        tx_stamp_r[col].sec <= stamp_sec_r;
+        tx_stamp_r[col].ns  <= stamp_ns_r[col][NS_W-1:0];
+      end else begin
+        tx_stamp_r[col].sec <= stamp_sec_next_r;
+        tx_stamp_r[col].ns  <= stamp_wrapped[col][NS_W-1:0];
+      end
+    end
+  end
+
+  assign o_tx_col_ts = tx_stamp_r;
+
   // NORMALIZE
   logic  [SEC_W-1:0] norm_sec_base;
   logic  [SEC_W-1:0] norm_sec_over;
@@ -447,27 +488,8 @@ module vt_tod
     end
   end
 
-  // COLUMN VIEWS
+  // RECEIVE COLUMN VIEWS
   for (genvar col = 0; col < COL_N; col++) begin : g_col
-    // Transmit stamps are whole nanoseconds.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [RX_FRAC_W-1:0] tx_frac;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    vt_tod_col #(
-        .COL      (col),
-        .ROUND    (1'b1),
-        .QUARTER_W(QUARTER_W)
-    ) u_tx_col (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_time   (norm_r.time_),
-        .i_quarter(norm_r.quarter),
-        .o_sec    (o_tx_col_ts[col].sec),
-        .o_ns     (o_tx_col_ts[col].ns),
-        .o_frac   (tx_frac)
-    );
-
     vt_tod_col #(
         .COL      (col),
         .ROUND    (1'b0),
@@ -607,6 +629,12 @@ module vt_tod
   else $error("vt_tod: SET or STEP during the merge of the one before");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slew_active_nxt |-> !slew_hi[INC_HI_W-1])
   else $error("vt_tod: slewed increment below zero");
+  for (genvar col = 0; col < COL_N; col++) begin : g_stamp_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        stamp_ns_r[col]
+    ) |-> stamp_ns_r[col] < {NS_PER_SEC, 1'b0})
+    else $error("vt_tod: transmit stamp more than one second over");
+  end
   assert property (@(posedge i_clk) disable iff (!i_rst_n) norm_r.time_.ns < NS_PER_SEC)
   else $error("vt_tod: normalized nanoseconds out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !load_r |-> ns_r <= NS_PER_SEC + 32'd512)

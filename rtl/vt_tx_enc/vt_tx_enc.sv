@@ -1,4 +1,4 @@
-// Transmit MII encoder: FIFO, launch gate, DIC, timestamp patch and FCS.
+// Transmit MII encoder: FIFO, launch gate, DIC, launch-time patch and FCS.
 module vt_tx_enc
   import vt_pkg::*;
   import vt_crc32_pkg::*;
@@ -10,6 +10,11 @@ module vt_tx_enc
     input beat_t i_beat,
     input frame_info_t i_info,
     output logic o_beat_ready,
+    // One launch descriptor per frame, in frame order, after the frame's last
+    // beat was taken. The encoder holds room for it from the frame's first
+    // beat on, so it has no ready.
+    input logic i_desc_valid,
+    input launch_desc_t i_desc,
     input stime_t i_stime,
     input ts_t i_col_ts[COL_N],
     input gate_time_t i_gate_time,
@@ -20,18 +25,21 @@ module vt_tx_enc
     output tx_evt_t o_evt,
     // A frame with tod_gate was launched: one cycle, LAUNCH_LEAD - 1 cycles
     // before the word with its start is at the port.
-    output logic o_gate_launch
+    output logic o_gate_launch,
+    // A frame left without its transport correction starts at the port: one
+    // cycle, with its o_evt.
+    output logic o_csum_skip
 );
 
   // The patch stage, the FCS engines, the merge and the output register must
-  // fit in TX_STAMP_LEAD cycles. Spare cycles are padded ahead of the engines.
-  localparam int STAMP_PAD = TX_STAMP_LEAD - CRC_LAT - 2;
-  localparam logic signed [LANE_OFF_W-1:0] TS_END = LANE_OFF_W'($bits(ts_t) / 8);
+  // fit in PLACE_LEAD cycles. Spare cycles are padded ahead of the engines.
+  localparam int STAMP_PAD = PLACE_LEAD - CRC_LAT - 2;
+  localparam logic signed [LANE_OFF_W-1:0] TS_END = LANE_OFF_W'(SIG_STAMP_BYTES);
   localparam logic signed [LANE_OFF_W-1:0] CRC_START = LANE_OFF_W'(SIG_CRC_SPAN);
-  localparam logic signed [LANE_OFF_W-1:0] CRC_END = LANE_OFF_W'(SIG_BYTES);
+  localparam logic signed [LANE_OFF_W-1:0] SIG_END = LANE_OFF_W'(SIG_BYTES);
 
   if (STAMP_PAD < 0) begin : g_lead_short
-    $error("vt_tx_enc: TX_STAMP_LEAD too small for the FCS latency");
+    $error("vt_tx_enc: PLACE_LEAD too small for the FCS latency");
   end
 
   // FIFO
@@ -44,7 +52,9 @@ module vt_tx_enc
   logic         [  NS_W-1:0] info_ns_prev;
   logic                      info_pop;
   logic                      frame_ready;
+  frame_desc_t               head_desc;
   placed_word_t              place_word;
+  start_t                    start;
 
   vt_tx_enc_fifo u_fifo (
       .i_clk         (i_clk),
@@ -61,7 +71,10 @@ module vt_tx_enc
       .o_info        (info),
       .o_info_ns_prev(info_ns_prev),
       .i_info_pop    (info_pop),
-      .o_frame_ready (frame_ready)
+      .o_frame_ready (frame_ready),
+      .i_desc_valid  (i_desc_valid),
+      .i_desc        (i_desc),
+      .o_desc        (head_desc)
   );
 
   // LAUNCH AND PLACEMENT
@@ -77,83 +90,59 @@ module vt_tx_enc
       .i_info_valid  (info_valid),
       .i_info        (info),
       .i_info_ns_prev(info_ns_prev),
+      .i_desc        (head_desc),
       .i_gate_time   (i_gate_time),
       .i_gate_free   (i_gate_free),
       .o_info_pop    (info_pop),
       .i_frame_ready (frame_ready),
       .o_word        (place_word),
+      .o_start       (start),
       .o_gate_launch (o_gate_launch)
   );
 
-  // TIMESTAMP PATCH
-  // This stage samples i_col_ts, exactly TX_STAMP_LEAD cycles before the port.
-  // The stamp term of the signature CRC is linear in the stamp, so it is
-  // formed from one constant mask per CRC bit. Each bit is then a balanced XOR
-  // tree rather than the serial chain of the bit-wise form.
-  typedef logic [31:0][63:0] stamp_mask_t;
+  // LAUNCH-TIME SUMS
+  // The placement stage samples i_col_ts, exactly TX_STAMP_LEAD cycles before
+  // the port. Stamp and signature CRC are ready for the start word, the
+  // checksum for the word after it.
+  logic [63:0] stamp  [SLOT_N];
+  logic [31:0] sig_crc[SLOT_N];
+  logic [15:0] csum   [SLOT_N];
 
-  function automatic stamp_mask_t stamp_crc_masks();
-    stamp_mask_t masks;
-    logic [31:0] column;
-    masks = '0;
-    for (int index = 0; index < 64; index++) begin
-      column = crc32_sig_ts_delta(64'(1) << index);
-      for (int row = 0; row < 32; row++) begin
-        masks[row][index] = column[row];
-      end
-    end
-    return masks;
-  endfunction
+  vt_tx_enc_sum u_sum (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (start),
+      .i_col_ts (i_col_ts),
+      .o_stamp  (stamp),
+      .o_sig_crc(sig_crc),
+      .o_csum   (csum)
+  );
 
-  localparam stamp_mask_t STAMP_CRC_MASK = stamp_crc_masks();
-
-  function automatic logic [31:0] stamp_crc(input logic [63:0] stamp);
-    logic [31:0] crc;
-    for (int row = 0; row < 32; row++) begin
-      crc[row] = ^(stamp & STAMP_CRC_MASK[row]);
-    end
-    return crc;
-  endfunction
-
-  function automatic logic [63:0] sig_ts_bytes(input ts_t ts);
-    logic [63:0] bytes;
-    for (int index = 0; index < 4; index++) begin
-      bytes[8*index+:8]     = ts.sec[8*(3-index)+:8];
-      bytes[8*(4+index)+:8] = ts.ns[8*(3-index)+:8];
-    end
-    return bytes;
-  endfunction
-
-  logic         [63:0] stamp_r    [SLOT_N];
-  logic         [31:0] sig_crc_r  [SLOT_N];
-  logic         [63:0] stamp_use  [SLOT_N];
-  logic         [31:0] sig_crc_use[SLOT_N];
-  placed_word_t        patch_nxt;
-  placed_word_t        patch_r;
-
-  always_comb begin
-    for (int slot = 0; slot < SLOT_N; slot++) begin
-      stamp_use[slot]   = stamp_r[slot];
-      sig_crc_use[slot] = sig_crc_r[slot];
-      if (place_word.slot[slot].ts_take) begin
-        stamp_use[slot]   = sig_ts_bytes(i_col_ts[place_word.slot[slot].ts_col]);
-        sig_crc_use[slot] = place_word.slot[slot].sig_part ^ stamp_crc(stamp_use[slot]);
-      end
-    end
-  end
+  // LAUNCH-TIME PATCH
+  // The signature's stamp and CRC go first, and the checksum field takes only
+  // bytes that the signature does not cover.
+  placed_word_t patch_nxt;
+  placed_word_t patch_r;
 
   always_comb begin
     logic signed [LANE_OFF_W-1:0] index;
+    logic signed [LANE_OFF_W-1:0] field;
+    logic                         in_sig;
 
     patch_nxt = place_word;
     for (int lane = 0; lane < WORD_BYTES; lane++) begin
       for (int slot = 0; slot < SLOT_N; slot++) begin
-        index = LANE_OFF_W'(lane) - place_word.slot[slot].sig_off;
-        if (place_word.slot[slot].sig_here && (index >= 0) && (index < TS_END)) begin
-          patch_nxt.data[8*lane+:8] = stamp_use[slot][8*index[2:0]+:8];
-        end else if (place_word.slot[slot].sig_here && (index >= CRC_START) &&
-                     (index < CRC_END)) begin
-          patch_nxt.data[8*lane+:8] = sig_crc_use[slot][8*index[1:0]+:8];
+        index  = LANE_OFF_W'(lane) - place_word.slot[slot].sig_off;
+        field  = LANE_OFF_W'(lane) - place_word.slot[slot].csum_off;
+        in_sig = place_word.slot[slot].sig_here && (index >= 0) && (index < SIG_END);
+        if (in_sig && (index < TS_END)) begin
+          patch_nxt.data[8*lane+:8] = stamp[slot][8*index[2:0]+:8];
+        end else if (in_sig && (index >= CRC_START)) begin
+          patch_nxt.data[8*lane+:8] = sig_crc[slot][8*index[1:0]+:8];
+        end else if (!in_sig && place_word.slot[slot].csum_here && (field == 0)) begin
+          patch_nxt.data[8*lane+:8] = csum[slot][15:8];
+        end else if (!in_sig && place_word.slot[slot].csum_here && (field == 1)) begin
+          patch_nxt.data[8*lane+:8] = csum[slot][7:0];
         end
       end
     end
@@ -164,15 +153,6 @@ module vt_tx_enc
       patch_r <= idle_word();
     end else begin
       patch_r <= patch_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < SLOT_N; slot++) begin
-      if (place_word.slot[slot].ts_take) begin
-        stamp_r[slot]   <= stamp_use[slot];
-        sig_crc_r[slot] <= sig_crc_use[slot];
-      end
     end
   end
 
@@ -285,6 +265,7 @@ module vt_tx_enc
   logic    [MII_DW-1:0] out_data_r;
   logic    [MII_CW-1:0] out_ctrl_r;
   tx_evt_t              out_evt_r;
+  logic                 out_skip_r;
   logic                 open_r;  // a frame is open at the port
   logic                 open_nxt;
   logic                 has_start;
@@ -313,18 +294,21 @@ module vt_tx_enc
       end
       out_ctrl_r <= '1;
       out_evt_r  <= '0;
+      out_skip_r <= 1'b0;
       open_r     <= 1'b0;
     end else begin
       out_data_r <= merge_data;
       out_ctrl_r <= merge_word.ctrl;
       out_evt_r  <= merge_word.evt;
+      out_skip_r <= merge_word.csum_skip;
       open_r     <= open_nxt;
     end
   end
 
-  assign o_mii_data = out_data_r;
-  assign o_mii_ctrl = out_ctrl_r;
-  assign o_evt      = out_evt_r;
+  assign o_mii_data  = out_data_r;
+  assign o_mii_ctrl  = out_ctrl_r;
+  assign o_evt       = out_evt_r;
+  assign o_csum_skip = out_skip_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -369,6 +353,31 @@ module vt_tx_enc
   else $error("vt_tx_enc: terminate outside a frame");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.valid |-> port_start)
   else $error("vt_tx_enc: event without a start");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_csum_skip |-> o_evt.valid)
+  else $error("vt_tx_enc: checksum skip without its frame's start");
+  // A slot's checksum is written in the cycle after its start word was
+  // patched, before any word that carries the field.
+  logic [SLOT_N-1:0] csum_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      csum_ready_r <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOT_N; slot++) begin
+        if (start.valid && (start.slot == 1'(slot))) begin
+          csum_ready_r[slot] <= 1'b0;
+        end else if (u_sum.sum_valid_r && (u_sum.sum_slot_r == 1'(slot))) begin
+          csum_ready_r[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOT_N; slot++) begin : g_csum_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) place_word.slot[slot].csum_here |->
+        csum_ready_r[slot])
+    else $error("vt_tx_enc: checksum field reached the patch before its sum");
+  end
   assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_word.fcs_valid &&
       (merge_word.fcs_rem > 6'(FCS_BYTES + 1)) |-> crc_valid[merge_word.fcs_slot])
   else $error("vt_tx_enc: FCS result missing at merge");

@@ -3,21 +3,27 @@ module vt_tx_enc_fifo
   import vt_pkg::*;
   import vt_tx_enc_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_beat_valid,
-    input  beat_t                    i_beat,
-    input  frame_info_t              i_info,
-    output logic                     o_beat_ready,
-    output logic        [       4:0] o_half_count,
-    output logic        [HALF_W-1:0] o_half_first,
-    output logic        [HALF_W-1:0] o_half_second,
-    input  logic        [       1:0] i_half_pop,
-    output logic                     o_info_valid,
-    output enc_info_t                o_info,
-    output logic        [  NS_W-1:0] o_info_ns_prev,  // key nanoseconds plus 10^9
-    input  logic                     i_info_pop,
-    output logic                     o_frame_ready
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_beat_valid,
+    input  beat_t                     i_beat,
+    input  frame_info_t               i_info,
+    output logic                      o_beat_ready,
+    output logic         [       4:0] o_half_count,
+    output logic         [HALF_W-1:0] o_half_first,
+    output logic         [HALF_W-1:0] o_half_second,
+    input  logic         [       1:0] i_half_pop,
+    output logic                      o_info_valid,
+    output enc_info_t                 o_info,
+    output logic         [  NS_W-1:0] o_info_ns_prev,  // key nanoseconds plus 10^9
+    input  logic                      i_info_pop,
+    output logic                      o_frame_ready,
+    input  logic                      i_desc_valid,
+    // The PTP offset has no writer in the encoder yet.
+    // verilator lint_off UNUSEDSIGNAL
+    input  launch_desc_t              i_desc,
+    // verilator lint_on UNUSEDSIGNAL
+    output frame_desc_t               o_desc           // head frame's launch descriptor
 );
 
   localparam int BANK_DEPTH = ROW_N / 2;
@@ -33,27 +39,24 @@ module vt_tx_enc_fifo
   fifo_row_t in_row;
 
   always_comb begin
-    in_row                        = '0;
-    in_row.data                   = i_beat.data;
-    in_row.meta.sop               = i_beat.sop;
-    in_row.meta.eop               = i_beat.eop;
-    in_row.meta.nbytes            = i_beat.nbytes;
-    in_row.meta.info.key          = i_info.desc.key;
-    in_row.meta.info.tod_gate     = i_info.desc.tod_gate;
-    in_row.meta.info.tod_key      = i_info.desc.tod_key;
-    in_row.meta.info.len          = i_info.desc.len;
-    in_row.meta.info.fcs_err      = i_info.fcs_err;
-    in_row.meta.info.sig_valid    = i_info.sig_valid;
-    in_row.meta.info.sig_pos      = i_info.sig_pos;
-    in_row.meta.info.sig_crc_part = i_info.sig_crc_part;
+    in_row                    = '0;
+    in_row.data               = i_beat.data;
+    in_row.meta.sop           = i_beat.sop;
+    in_row.meta.eop           = i_beat.eop;
+    in_row.meta.nbytes        = i_beat.nbytes;
+    in_row.meta.info.key      = i_info.desc.key;
+    in_row.meta.info.tod_gate = i_info.desc.tod_gate;
+    in_row.meta.info.tod_key  = i_info.desc.tod_key;
+    in_row.meta.info.len      = i_info.desc.len;
+    in_row.meta.info.fcs_err  = i_info.fcs_err;
   end
 
   // POINTERS AND STAGING
   // A write waits in staging while the read uses its bank. Reads run on
   // consecutive rows and so alternate banks, which bounds the wait to one
   // cycle.
-  fifo_row_t                  stage_row_r                                   [     STAGE_N];
-  fifo_row_t                  stage_row_nxt                                 [     STAGE_N];
+  fifo_row_t                  stage_row_r                                       [     STAGE_N];
+  fifo_row_t                  stage_row_nxt                                     [     STAGE_N];
   logic      [           1:0] stage_cnt_r;
   logic      [           1:0] stage_cnt_nxt;
   logic      [ ROW_PTR_W-1:0] accept_ptr_r;  // rows accepted
@@ -67,6 +70,10 @@ module vt_tx_enc_fifo
   logic                       ready_r;
   logic                       ready_nxt;
   logic                       accept;
+  logic                       in_frame_r;  // the last beat taken was not an eop
+  logic                       in_frame_nxt;
+  logic      [DESC_CNT_W-1:0] frames_r;  // frames begun and not yet launched
+  logic      [DESC_CNT_W-1:0] frames_nxt;
   logic                       commit;
   logic                       read_en;
   logic                       read_bank;
@@ -78,7 +85,7 @@ module vt_tx_enc_fifo
   logic                       read1_bank_r;
   logic                       read2_valid_r;
   fifo_row_t                  read2_row_r;
-  fifo_row_t                  bank_rdata                                    [           2];
+  fifo_row_t                  bank_rdata                                        [           2];
   logic      [           1:0] push_halves;
   logic      [  HQ_CNT_W-1:0] in_flight;
   logic      [INFO_CNT_W-1:0] info_count;
@@ -86,7 +93,7 @@ module vt_tx_enc_fifo
   logic                       credit_ok;
 
   // HALF QUEUE
-  logic      [    HALF_W-1:0] half_mem                                      [HALF_QUEUE_N];
+  logic      [    HALF_W-1:0] half_mem                                          [HALF_QUEUE_N];
   logic      [  HQ_PTR_W-1:0] half_head_r;
   logic      [  HQ_CNT_W-1:0] half_count_r;
   logic      [  HQ_PTR_W-1:0] half_tail;
@@ -134,8 +141,13 @@ module vt_tx_enc_fifo
       complete_nxt = complete_nxt - 1'b1;
     end
 
-    used_nxt  = accept_ptr_nxt - read_ptr_nxt;
-    ready_nxt = (used_nxt < ROW_PTR_W'(ROW_N)) && (stage_cnt_nxt < 2'(STAGE_N));
+    // A frame is begun only while its launch descriptor will find room.
+    in_frame_nxt = accept ? !i_beat.eop : in_frame_r;
+    frames_nxt = frames_r + DESC_CNT_W'(accept && i_beat.sop) - DESC_CNT_W'(i_info_pop);
+
+    used_nxt = accept_ptr_nxt - read_ptr_nxt;
+    ready_nxt = (used_nxt < ROW_PTR_W'(ROW_N)) && (stage_cnt_nxt < 2'(STAGE_N)) &&
+        (in_frame_nxt || (frames_nxt < DESC_CNT_W'(LAUNCH_DESC_N)));
   end
 
   always_ff @(posedge i_clk) begin
@@ -146,6 +158,8 @@ module vt_tx_enc_fifo
       read_ptr_r   <= '0;
       complete_r   <= '0;
       ready_r      <= 1'b1;
+      in_frame_r   <= 1'b0;
+      frames_r     <= '0;
     end else begin
       stage_cnt_r  <= stage_cnt_nxt;
       accept_ptr_r <= accept_ptr_nxt;
@@ -153,6 +167,8 @@ module vt_tx_enc_fifo
       read_ptr_r   <= read_ptr_nxt;
       complete_r   <= complete_nxt;
       ready_r      <= ready_nxt;
+      in_frame_r   <= in_frame_nxt;
+      frames_r     <= frames_nxt;
     end
   end
 
@@ -161,8 +177,39 @@ module vt_tx_enc_fifo
   end
 
   // No beat is taken in a reset cycle, because the sender sees ready low.
-  assign o_beat_ready  = ready_r && i_rst_n;
-  assign o_frame_ready = (complete_r != '0);
+  assign o_beat_ready = ready_r && i_rst_n;
+
+  // LAUNCH DESCRIPTORS
+  // A descriptor comes a few cycles after its frame's last beat. The head
+  // frame is complete once its last row is stored and its descriptor is here.
+  logic                         desc_valid;
+  logic        [DESC_CNT_W-1:0] desc_count;
+  frame_desc_t                  desc_in;
+
+  always_comb begin
+    desc_in.sig_valid     = i_desc.sig_valid;
+    desc_in.sig_pos       = i_desc.sig_pos;
+    desc_in.sig_crc_part  = i_desc.sig_crc_part;
+    desc_in.csum_kind     = i_desc.csum_kind;
+    desc_in.csum_pos      = i_desc.csum_pos[CSUM_POS_W-1:0];
+    desc_in.csum_part     = i_desc.csum_part;
+    desc_in.csum_sig_mask = i_desc.csum_sig_mask;
+    desc_in.csum_sig_odd  = i_desc.csum_sig_odd;
+    desc_in.csum_skip     = i_desc.csum_skip;
+  end
+
+  vt_tx_enc_desc u_desc_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_desc_valid),
+      .i_desc (desc_in),
+      .o_valid(desc_valid),
+      .o_desc (o_desc),
+      .i_pop  (i_info_pop),
+      .o_count(desc_count)
+  );
+
+  assign o_frame_ready = (complete_r != '0) && desc_valid;
 
   // BANKS
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -290,6 +337,19 @@ module vt_tx_enc_fifo
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> (stage_cnt_r < 2'(STAGE_N)))
   else $error("vt_tx_enc_fifo: staging overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_valid |->
+      (int'(desc_count) < LAUNCH_DESC_N))
+  else $error("vt_tx_enc_fifo: launch descriptor queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_valid &&
+      (i_desc.csum_kind != L4_NONE) |-> (i_desc.csum_pos < LEN_W'(1 << CSUM_POS_W)))
+  else $error("vt_tx_enc_fifo: checksum field beyond the header bytes");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_valid |-> !i_desc.ptp_valid)
+  else $error("vt_tx_enc_fifo: PTP fields in a launch descriptor");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      DESC_CNT_W'(desc_count + DESC_CNT_W'(in_frame_r)) <= frames_r)
+  else $error("vt_tx_enc_fifo: launch descriptor without its frame");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frames_r <= DESC_CNT_W'(LAUNCH_DESC_N))
+  else $error("vt_tx_enc_fifo: more frames than launch descriptors");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |->
       (int'(ROW_PTR_W'(accept_ptr_r - read_ptr_r)) < ROW_N))
   else $error("vt_tx_enc_fifo: row overflow");

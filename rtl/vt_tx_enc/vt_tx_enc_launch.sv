@@ -14,11 +14,13 @@ module vt_tx_enc_launch
     input logic i_info_valid,
     input enc_info_t i_info,
     input logic [NS_W-1:0] i_info_ns_prev,
+    input frame_desc_t i_desc,  // launch descriptor of the head frame
     input gate_time_t i_gate_time,
     input logic [GATE_NUM_W-1:0] i_gate_free,  // gated frames numbered below it are freed
     output logic o_info_pop,
     input logic i_frame_ready,
     output placed_word_t o_word,
+    output start_t o_start,  // frame started by the placement stage
     output logic o_gate_launch
 );
 
@@ -33,6 +35,7 @@ module vt_tx_enc_launch
   localparam int PREAMBLE_LAST = PREAMBLE_BYTES - 1;
   localparam int HALF_SHIFT = $clog2(HALF_BYTES);
   localparam logic signed [SIG_OFF_W-1:0] SIG_GONE = -SIG_OFF_W'(SIG_BYTES);
+  localparam logic signed [SIG_OFF_W-1:0] CSUM_GONE = -SIG_OFF_W'(2);
   localparam logic signed [SIG_OFF_W-1:0] WORD_SPAN = SIG_OFF_W'(WORD_BYTES);
 
   if (LAUNCH_LEAD + 1 != TX_GATE_LEAD) begin : g_gate_lead
@@ -123,16 +126,17 @@ module vt_tx_enc_launch
 
   // Decision register
   typedef struct packed {
-    logic       cur_valid;
-    logic [5:0] cur_rem;
-    logic [1:0] cur_col;
-    logic       cur_pop;
-    logic       cur_slot;
-    logic       cur_sof;
-    logic       new_valid;
-    logic [1:0] new_col;
-    logic       new_slot;
-    enc_info_t  new_info;
+    logic        cur_valid;
+    logic [5:0]  cur_rem;
+    logic [1:0]  cur_col;
+    logic        cur_pop;
+    logic        cur_slot;
+    logic        cur_sof;
+    logic        new_valid;
+    logic [1:0]  new_col;
+    logic        new_slot;
+    enc_info_t   new_info;
+    frame_desc_t new_desc;
   } decision_t;
 
   decision_t              dec_nxt;
@@ -418,6 +422,7 @@ module vt_tx_enc_launch
     dec_nxt.new_col   = start_col;
     dec_nxt.new_slot  = slot_r;
     dec_nxt.new_info  = i_info;
+    dec_nxt.new_desc  = i_desc;
   end
 
   always_ff @(posedge i_clk) begin
@@ -446,7 +451,12 @@ module vt_tx_enc_launch
   logic signed  [SIG_OFF_W-1:0] sig_off_nxt                                           [SLOT_N];
   logic                         fcs_err_r                                             [SLOT_N];
   logic                         fcs_err_nxt                                           [SLOT_N];
+  logic                         csum_act_r                                            [SLOT_N];
+  logic                         csum_act_nxt                                          [SLOT_N];
+  logic signed  [SIG_OFF_W-1:0] csum_off_r                                            [SLOT_N];
+  logic signed  [SIG_OFF_W-1:0] csum_off_nxt                                          [SLOT_N];
   logic signed  [SIG_OFF_W-1:0] new_sig_off;
+  logic signed  [SIG_OFF_W-1:0] new_csum_off;
   placed_word_t                 place_nxt;
   logic         [   MII_DW-1:0] lane_data;
   logic         [   MII_CW-1:0] lane_ctrl;
@@ -455,7 +465,8 @@ module vt_tx_enc_launch
   assign cur_shift = 5'({dec_r.cur_col + 2'd1, 3'b000});
   assign new_shift = 6'(dec_r.new_col) * 6'(COL_BYTES) + 6'(COL_BYTES);
   assign new_half = dec_r.cur_pop ? dec_second_r : dec_first_r;
-  assign new_sig_off = SIG_OFF_W'(new_shift) + SIG_OFF_W'(dec_r.new_info.sig_pos);
+  assign new_sig_off = SIG_OFF_W'(new_shift) + SIG_OFF_W'(dec_r.new_desc.sig_pos);
+  assign new_csum_off = SIG_OFF_W'(new_shift) + SIG_OFF_W'(dec_r.new_desc.csum_pos);
 
   // LANES
   always_comb begin
@@ -505,8 +516,10 @@ module vt_tx_enc_launch
   // NOTES AND SLOT STATE
   always_comb begin
     logic signed [SIG_OFF_W-1:0] off;
+    logic signed [SIG_OFF_W-1:0] field_off;
 
     off            = '0;
+    field_off      = '0;
     place_nxt      = '0;
     place_nxt.data = lane_data;
     place_nxt.ctrl = lane_ctrl;
@@ -515,6 +528,8 @@ module vt_tx_enc_launch
       sig_act_nxt[slot] = sig_act_r[slot];
       sig_off_nxt[slot] = sig_off_r[slot];
       fcs_err_nxt[slot] = fcs_err_r[slot];
+      csum_act_nxt[slot] = csum_act_r[slot];
+      csum_off_nxt[slot] = csum_off_r[slot];
       place_nxt.slot[slot] = '0;
     end
 
@@ -534,6 +549,14 @@ module vt_tx_enc_launch
       if (off - WORD_SPAN <= SIG_GONE) begin
         sig_act_nxt[dec_r.cur_slot] = 1'b0;
       end
+      field_off = csum_off_r[dec_r.cur_slot];
+      place_nxt.slot[dec_r.cur_slot].csum_here = csum_act_r[dec_r.cur_slot] &&
+          (field_off > CSUM_GONE) && (field_off < WORD_SPAN);
+      place_nxt.slot[dec_r.cur_slot].csum_off = LANE_OFF_W'(field_off);
+      csum_off_nxt[dec_r.cur_slot] = field_off - WORD_SPAN;
+      if (field_off - WORD_SPAN <= CSUM_GONE) begin
+        csum_act_nxt[dec_r.cur_slot] = 1'b0;
+      end
       place_nxt.fcs_valid = (dec_r.cur_rem >= 6'd2) &&
           (dec_r.cur_rem <= 6'(WORD_BYTES + FCS_BYTES));
       place_nxt.fcs_rem = dec_r.cur_rem;
@@ -549,18 +572,20 @@ module vt_tx_enc_launch
       place_nxt.slot[dec_r.new_slot].crc_valid = (dec_r.new_col != 2'd3);
       place_nxt.slot[dec_r.new_slot].sof = 1'b1;
       place_nxt.slot[dec_r.new_slot].first = 5'(new_shift);
-      place_nxt.slot[dec_r.new_slot].sig_here = dec_r.new_info.sig_valid &&
+      place_nxt.slot[dec_r.new_slot].sig_here = dec_r.new_desc.sig_valid &&
           (new_sig_off < WORD_SPAN);
       place_nxt.slot[dec_r.new_slot].sig_off = LANE_OFF_W'(new_sig_off);
-      place_nxt.slot[dec_r.new_slot].ts_take = 1'b1;
-      place_nxt.slot[dec_r.new_slot].ts_col = dec_r.new_col;
-      place_nxt.slot[dec_r.new_slot].sig_part = dec_r.new_info.sig_crc_part;
-      sig_act_nxt[dec_r.new_slot] = dec_r.new_info.sig_valid;
+      sig_act_nxt[dec_r.new_slot] = dec_r.new_desc.sig_valid;
       sig_off_nxt[dec_r.new_slot] = new_sig_off - WORD_SPAN;
       fcs_err_nxt[dec_r.new_slot] = dec_r.new_info.fcs_err;
+      // The checksum field is never in the start word, whose sum is not
+      // ready when it is patched.
+      csum_act_nxt[dec_r.new_slot] = (dec_r.new_desc.csum_kind != L4_NONE);
+      csum_off_nxt[dec_r.new_slot] = new_csum_off - WORD_SPAN;
       place_nxt.evt.valid = 1'b1;
       place_nxt.evt.len = dec_r.new_info.len;
       place_nxt.evt.fcs_err = dec_r.new_info.fcs_err;
+      place_nxt.csum_skip = dec_r.new_desc.csum_skip;
       if (dec_r.new_col != 2'd3) begin
         prev_half_nxt = new_half;
       end
@@ -571,16 +596,20 @@ module vt_tx_enc_launch
     if (!i_rst_n) begin
       place_r <= idle_word();
       for (int slot = 0; slot < SLOT_N; slot++) begin
-        sig_act_r[slot] <= 1'b0;
-        sig_off_r[slot] <= '0;
-        fcs_err_r[slot] <= 1'b0;
+        sig_act_r[slot]  <= 1'b0;
+        sig_off_r[slot]  <= '0;
+        fcs_err_r[slot]  <= 1'b0;
+        csum_act_r[slot] <= 1'b0;
+        csum_off_r[slot] <= '0;
       end
     end else begin
       place_r <= place_nxt;
       for (int slot = 0; slot < SLOT_N; slot++) begin
-        sig_act_r[slot] <= sig_act_nxt[slot];
-        sig_off_r[slot] <= sig_off_nxt[slot];
-        fcs_err_r[slot] <= fcs_err_nxt[slot];
+        sig_act_r[slot]  <= sig_act_nxt[slot];
+        sig_off_r[slot]  <= sig_off_nxt[slot];
+        fcs_err_r[slot]  <= fcs_err_nxt[slot];
+        csum_act_r[slot] <= csum_act_nxt[slot];
+        csum_off_r[slot] <= csum_off_nxt[slot];
       end
     end
   end
@@ -590,6 +619,13 @@ module vt_tx_enc_launch
   end
 
   assign o_word = place_r;
+
+  always_comb begin
+    o_start.valid = dec_r.new_valid;
+    o_start.col   = dec_r.new_col;
+    o_start.slot  = dec_r.new_slot;
+    o_start.desc  = dec_r.new_desc;
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -640,6 +676,15 @@ module vt_tx_enc_launch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cur_act_r && (cur_rem_r <=
       REM_W'(WORD_BYTES)) |-> (cur_halves_r <= HALF_CNT_W'(1)))
   else $error("vt_tx_enc_launch: frame ended with halves left");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_r.new_valid &&
+      (dec_r.new_desc.csum_kind != L4_NONE) |-> (new_csum_off >= WORD_SPAN))
+  else $error("vt_tx_enc_launch: checksum field in the start word");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_r.new_valid &&
+      (dec_r.new_desc.csum_kind != L4_NONE) |-> (32'(dec_r.new_desc.csum_pos) + 2 <= 32'(dec_r.new_info.len) - FCS_BYTES))
+  else $error("vt_tx_enc_launch: checksum field past the frame data");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_r.new_valid &&
+      dec_r.new_desc.sig_valid |-> (32'(dec_r.new_desc.sig_pos) + SIG_BYTES <= 32'(dec_r.new_info.len) - FCS_BYTES))
+  else $error("vt_tx_enc_launch: signature past the frame data");
 `endif
 
 endmodule

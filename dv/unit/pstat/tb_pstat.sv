@@ -6,6 +6,7 @@ module tb_pstat;
   localparam int CNT_N = 16;
   localparam int LIVE_N = 12;
   localparam int HIST_N = 27;  // transmit sizes, receive sizes, receive gaps
+  localparam int CSUM_SKIP_INDEX = 64;
   // verilog_format: off
   localparam int HIST_INDEX[HIST_N] = '{
       16, 17, 18, 19, 20, 21, 22, 23, 24,
@@ -19,6 +20,7 @@ module tb_pstat;
   logic     rst_n;
   tx_evt_t  tx_evt;
   logic     tx_nofit;
+  logic     tx_csum_skip;
   logic     stat_valid[STAT_LANES];
   rx_rec_t  stat_rec  [STAT_LANES];
   logic     sec_tick;
@@ -32,6 +34,7 @@ module tb_pstat;
       .i_rst_n     (rst_n),
       .i_tx_evt    (tx_evt),
       .i_tx_nofit  (tx_nofit),
+      .i_tx_csum_skip(tx_csum_skip),
       .i_stat_valid(stat_valid),
       .i_stat_rec  (stat_rec),
       .i_sec_tick  (sec_tick),
@@ -53,6 +56,8 @@ module tb_pstat;
   longint unsigned snap         [ CNT_N];
   longint unsigned hist         [HIST_N];
   longint unsigned hist_snap    [HIST_N];
+  longint unsigned skip_live;
+  longint unsigned skip_snap;
   int unsigned     hist_hits    [HIST_N];
   int              errors;
   int              reads;
@@ -67,6 +72,8 @@ module tb_pstat;
     foreach (snap[index]) snap[index] = 0;
     foreach (hist[index]) hist[index] = 0;
     foreach (hist_snap[index]) hist_snap[index] = 0;
+    skip_live = 0;
+    skip_snap = 0;
   endfunction
 
   // Bins as the specification lists them
@@ -101,8 +108,10 @@ module tb_pstat;
       for (int index = 0; index < LIVE_N; index++) snap[index] = live[index];
       for (int index = 0; index < 4; index++) snap[LIVE_N+index] = last_sec[index];
       hist_snap = hist;
+      skip_snap = skip_live;
     end
     if (clear) begin
+      skip_live = 0;
       foreach (hist[index]) hist[index] = 0;
       foreach (live[index]) live[index] = 0;
       foreach (second[index]) second[index] = 0;
@@ -121,6 +130,7 @@ module tb_pstat;
       hist_add(size_bin(int'(tx_evt.len), tx_evt.len < 64, tx_evt.len > FRAME_MAX));
     end
     add[3] = tx_nofit;
+    skip_live += tx_csum_skip;
     for (int lane = 0; lane < STAT_LANES; lane++) begin
       if (stat_valid[lane]) begin
         rx_rec_t rec;
@@ -194,6 +204,7 @@ module tb_pstat;
       tx_evt.len = LEN_W'($urandom_range(FRAME_MAX + 1, 16383));
     tx_evt.fcs_err = ($urandom % 8 == 0);
     tx_nofit = ($urandom % 100) < traffic_pct / 4;
+    tx_csum_skip = tx_evt.valid && (($urandom % 4) == 0);
     for (int lane = 0; lane < STAT_LANES; lane++) begin
       stat_valid[lane] = ($urandom % 100) < traffic_pct;
       stat_rec[lane]   = random_rec();
@@ -239,6 +250,13 @@ module tb_pstat;
       if (snap[index] > 64'hFFFF_FFFF) carries_seen++;
       reads++;
     end
+    win_access(1'b0, WIN_AW'(8 * CSUM_SKIP_INDEX), err, low);
+    win_access(1'b0, WIN_AW'(8 * CSUM_SKIP_INDEX + 4), err, high);
+    if (err || {high, low} !== skip_snap) begin
+      errors++;
+      $error("TX_CSUM_SKIP reads %h (err %0b), expected %h", {high, low}, err, skip_snap);
+    end
+    reads++;
     for (int bin = 0; bin < HIST_N; bin++) begin
       win_access(1'b0, WIN_AW'(8 * HIST_INDEX[bin]), err, low);
       win_access(1'b0, WIN_AW'(8 * HIST_INDEX[bin] + 4), err, high);
@@ -258,7 +276,7 @@ module tb_pstat;
   endtask
 
   task automatic check_errors();
-    int          RESERVED[6] = '{25, 31, 41, 47, 57, 127};
+    int          RESERVED[8] = '{25, 31, 41, 47, 57, 63, 65, 127};
     logic        err;
     logic [31:0] rdata;
     win_access(1'b1, WIN_AW'(8), err, rdata);

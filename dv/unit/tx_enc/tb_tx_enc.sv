@@ -1,12 +1,21 @@
 // Unit testbench of the transmit MII encoder against a port-rule model.
 module tb_tx_enc;
   import vt_pkg::*;
+  import vt_tx_enc_pkg::LAUNCH_DESC_N;
 
   import "DPI-C" function int unsigned tb_tx_crc32(
     input int unsigned crc,
     input longint unsigned data,
     input int nbytes
   );
+
+  import "DPI-C" function int unsigned tb_tx_sum16(
+    input int unsigned sum,
+    input longint unsigned data,
+    input int nbytes
+  );
+
+  import "DPI-C" function int unsigned tb_tx_fold16(input int unsigned sum);
 
   localparam int WATCHDOG_CYCLES = 1_000_000;
   localparam int DRAIN_CYCLES = 20_000;
@@ -49,6 +58,9 @@ module tb_tx_enc;
   gate_time_t gate_time;
   logic gate_launch;
   logic [GATE_NUM_W-1:0] gate_free;
+  logic desc_valid = 1'b0;
+  launch_desc_t desc = '0;
+  logic csum_skip;
 
   vt_tx_enc u_dut (
       .i_clk        (clk),
@@ -57,6 +69,8 @@ module tb_tx_enc;
       .i_beat       (beat),
       .i_info       (info),
       .o_beat_ready (beat_ready),
+      .i_desc_valid (desc_valid),
+      .i_desc       (desc),
       .i_stime      (stime),
       .i_col_ts     (col_ts),
       .i_gate_time  (gate_time),
@@ -65,7 +79,8 @@ module tb_tx_enc;
       .o_mii_data   (mii_data),
       .o_mii_ctrl   (mii_ctrl),
       .o_evt        (evt),
-      .o_gate_launch(gate_launch)
+      .o_gate_launch(gate_launch),
+      .o_csum_skip  (csum_skip)
   );
 
   // TIME MODEL
@@ -223,6 +238,16 @@ module tb_tx_enc;
     bit gate_held;  // the model's start set by tod_key
     bit freed;  // gated, but numbered below the freed count
     int edge_phase;  // key this many units after the column before, or 0
+    // Transport header and the launch descriptor's checksum fields
+    l4_kind_e l4_kind;  // asked for, before the skip rule
+    bit l4_v6;
+    int l3_pos;  // o
+    int l4_pos;  // u
+    int csum_pos;  // c
+    bit csum_skip;
+    bit [15:0] csum_part;
+    bit [SIG_LAUNCH_BYTES-1:0] csum_mask;
+    bit csum_odd;
   endclass
 
   function automatic bit [31:0] crc_bytes(input byte unsigned bytes[$]);
@@ -247,11 +272,63 @@ module tb_tx_enc;
     return crc;
   endfunction
 
+  // TRANSPORT CHECKSUM MODEL
+  // One's-complement sum as the specification defines it: 0 for an integer
+  // total of 0, otherwise the value from 1 to 0xFFFF equal to the total
+  // modulo 0xFFFF.
+  function automatic bit [15:0] ones_sum(input longint unsigned total);
+    if (total == 0) return 16'h0000;
+    return 16'(((total - 1) % 64'hFFFF) + 1);
+  endfunction
+
+  function automatic int l4_proto(input frame_c frame);
+    return (frame.l4_kind == L4_UDP) ? 17 : 6;
+  endfunction
+
+  function automatic bit l4_active(input frame_c frame);
+    return (frame.l4_kind != L4_NONE) && !frame.csum_skip;
+  endfunction
+
+  // Byte at frame position pos is a launch-time byte of the signature
+  function automatic bit launch_byte(input frame_c frame, input int pos);
+    int index;
+    index = pos - frame.sig_pos;
+    return frame.sig_valid && (((index >= 0) && (index < SIG_STAMP_BYTES)) ||
+                               ((index >= SIG_CRC_SPAN) && (index < SIG_BYTES)));
+  endfunction
+
+  // Integer total of the pseudo-header words and the segment words of
+  // bytes (frame bytes 0 to L-5), the checksum field taken as zero. With
+  // zero_launch, the launch-time signature bytes are taken as zero too.
+  function automatic longint unsigned l4_total(input frame_c frame, input byte unsigned bytes[$],
+                                               input bit zero_launch);
+    longint unsigned total;
+    int first;
+    int last;
+    int value;
+    total = 0;
+    first = frame.l4_v6 ? frame.l3_pos + 8 : frame.l3_pos + 12;
+    last  = frame.l4_v6 ? frame.l3_pos + 39 : frame.l3_pos + 19;
+    for (int pos = first; pos <= last; pos += 2) begin
+      total += {bytes[pos], bytes[pos+1]};
+    end
+    total += l4_proto(frame);
+    total += frame.len - FCS_BYTES - frame.l4_pos;
+    for (int pos = frame.l4_pos; pos <= frame.len - 5; pos++) begin
+      value = bytes[pos];
+      if ((pos == frame.csum_pos) || (pos == frame.csum_pos + 1)) value = 0;
+      if (zero_launch && launch_byte(frame, pos)) value = 0;
+      total += ((pos - frame.l4_pos) % 2 == 0) ? (value << 8) : value;
+    end
+    return total;
+  endfunction
+
   // Expected wire bytes of a frame, FCS included.
   function automatic void expected_bytes(input frame_c frame, output byte unsigned bytes[$]);
     byte unsigned sig[$];
     ts_t ts;
     bit [31:0] crc;
+    bit [15:0] field;
     bytes = {};
     for (int index = 0; index < frame.len - FCS_BYTES; index++) begin
       bytes.push_back(frame.data[index]);
@@ -270,6 +347,12 @@ module tb_tx_enc;
       for (int index = 0; index < 4; index++) begin
         bytes[frame.sig_pos+SIG_CRC_SPAN+index] = crc[8*index+:8];
       end
+    end
+    if (l4_active(frame)) begin
+      field = ~ones_sum(l4_total(frame, bytes, 1'b0));
+      if ((frame.l4_kind == L4_UDP) && (field == 16'h0000)) field = 16'hFFFF;
+      bytes[frame.csum_pos]   = field[15:8];
+      bytes[frame.csum_pos+1] = field[7:0];
     end
     crc = crc_bytes(bytes);
     if (frame.fcs_err) begin
@@ -363,7 +446,9 @@ module tb_tx_enc;
     LEN_SHORT,
     LEN_MIX,
     LEN_RAMP,
-    LEN_LONG_SHORT
+    LEN_LONG_SHORT,
+    LEN_HEADERS,  // 64 to 200 bytes, around the shortest corrected frames
+    LEN_JUMBO_BEHIND  // as many 64-byte frames as the encoder holds, then 9,216
   } len_kind_e;
 
   frame_c drive_q[$];
@@ -389,6 +474,10 @@ module tb_tx_enc;
   longint gated_launched = 0;  // gate pulses seen
   longint free_until = 0;  // gated frames numbered below it start without the gate
   int edge_phase = 0;  // fraction units after the column before, for edge keys
+  int gen_l4_pct = 0;  // frames with a UDP or TCP header that ask for the correction
+  int gen_sig_pct = -1;  // frames with a signature, or the gap kind's default when negative
+  int gen_zero_pct = 0;  // corrected frames whose sum is made 0xFFFF
+  int zero_forced = 0;
 
   // Time-of-day key of a gated frame, placed against its schedule-time key
   function automatic mtime_t pick_tod_key(input frame_c frame);
@@ -451,6 +540,13 @@ module tb_tx_enc;
     if (gen_len_kind == LEN_LONG_SHORT) begin
       return (((frames_generated - phase_first_frame) % 2) == 0) ? FRAME_MAX : FRAME_MIN;
     end
+    if (gen_len_kind == LEN_HEADERS) begin
+      return $urandom_range(200, 64);
+    end
+    if (gen_len_kind == LEN_JUMBO_BEHIND) begin
+      return (((frames_generated - phase_first_frame) % (LAUNCH_DESC_N + 1)) == LAUNCH_DESC_N) ?
+          FRAME_MAX : FRAME_MIN;
+    end
     roll = $urandom_range(99);
     if (roll < 10) begin
       return (roll < 3) ? 64 : (roll < 5) ? 65 : (roll < 7) ? 68 : (roll < 9) ? 69 : FRAME_MAX;
@@ -462,6 +558,117 @@ module tb_tx_enc;
       return $urandom_range(4000, 1519);
     end
     return $urandom_range(FRAME_MAX, 4001);
+  endfunction
+
+  // TRANSPORT HEADERS
+  // Network header at o (mostly 14, 18 or 22, else any even offset up to
+  // 44), IPv4 with a header of 20 to 60 bytes or IPv6, then UDP or TCP. Only
+  // the bytes that decide the stack are written, the rest stay random.
+  function automatic void add_l4_header(input frame_c frame);
+    int ihl;
+    frame.l4_kind = ($urandom_range(1) == 0) ? L4_UDP : L4_TCP;
+    frame.l4_v6 = ($urandom_range(1) == 0);
+    frame.l3_pos = ($urandom_range(9) < 6) ? 14 + 4 * $urandom_range(2) : 2 * $urandom_range(22);
+    ihl = ($urandom_range(3) == 0) ? $urandom_range(15, 6) : 5;
+    frame.l4_pos = frame.l3_pos + (frame.l4_v6 ? 40 : 4 * ihl);
+    frame.csum_pos = frame.l4_pos + ((frame.l4_kind == L4_UDP) ? 6 : 16);
+    if (frame.l3_pos + 9 < frame.len - FCS_BYTES) begin
+      frame.data[frame.l3_pos] = frame.l4_v6 ? 8'h60 : {4'h4, 4'(ihl)};
+      frame.data[frame.l3_pos+(frame.l4_v6?6 : 9)] = 8'(l4_proto(frame));
+    end
+  endfunction
+
+  // Signature bytes cover frame bytes first to last
+  function automatic bit sig_covers(input frame_c frame, input int first, input int last);
+    return frame.sig_valid && (frame.sig_pos <= last) && (frame.sig_pos + SIG_BYTES - 1 >= first);
+  endfunction
+
+  // Makes the sum of a frame that will be corrected 0xFFFF by changing one
+  // payload word that neither the signature nor the checksum field covers.
+  // The stamp is that of the model's start.
+  function automatic void force_zero_sum(input frame_c frame);
+    byte unsigned bytes[$];
+    ts_t ts;
+    bit [31:0] crc;
+    byte unsigned sig[$];
+    bit [15:0] sum;
+    int pos;
+    int value;
+    pos = frame.csum_pos + 2 + ((frame.csum_pos + 2 - frame.l4_pos) % 2);
+    while ((pos + 1 <= frame.len - 5) && sig_covers(frame, pos, pos + 1)) pos += 2;
+    if (pos + 1 > frame.len - 5) return;
+    bytes = {};
+    foreach (frame.data[index]) bytes.push_back(frame.data[index]);
+    if (frame.sig_valid) begin
+      ts = ts_of_pos(frame.start);
+      for (int index = 0; index < 4; index++) begin
+        bytes[frame.sig_pos+index]   = ts.sec[8*(3-index)+:8];
+        bytes[frame.sig_pos+4+index] = ts.ns[8*(3-index)+:8];
+      end
+      sig = {};
+      for (int index = 0; index < SIG_CRC_SPAN; index++) sig.push_back(bytes[frame.sig_pos+index]);
+      crc = crc_bytes(sig);
+      for (int index = 0; index < 4; index++)
+      bytes[frame.sig_pos+SIG_CRC_SPAN+index] = crc[8*index+:8];
+    end
+    sum = ones_sum(l4_total(frame, bytes, 1'b0));
+    value = ({frame.data[pos], frame.data[pos+1]} + 32'hFFFF - sum) % 32'hFFFF;
+    frame.data[pos] = value[15:8];
+    frame.data[pos+1] = value[7:0];
+    zero_forced++;
+  endfunction
+
+  // The launch descriptor's checksum fields of a frame, by the rules of the
+  // specification: the skip, the launch-time bytes in the segment and the
+  // partial sum.
+  function automatic void l4_fields(input frame_c frame);
+    byte unsigned bytes[$];
+    int o;
+    int u;
+    int c;
+    if (frame.l4_kind == L4_NONE) return;
+    o = frame.l3_pos;
+    u = frame.l4_pos;
+    c = frame.csum_pos;
+    frame.csum_skip = (c + 1 > frame.len - 5) || sig_covers(frame, c, c + 1) ||
+        (frame.l4_v6 ? sig_covers(frame, o + 8, o + 39) : sig_covers(frame, o + 12, o + 19)) ||
+        sig_covers(frame, o + (frame.l4_v6 ? 6 : 9), o + (frame.l4_v6 ? 6 : 9)) ||
+        (frame.l4_v6 ? sig_covers(frame, o + 4, o + 5) : sig_covers(frame, o + 2, o + 3)) ||
+        ((frame.l4_kind == L4_UDP) && sig_covers(frame, u + 4, u + 5));
+    if (frame.csum_skip) return;
+    frame.csum_mask = '0;
+    for (int index = 0; index < SIG_LAUNCH_BYTES; index++) begin
+      int pos;
+      pos = frame.sig_pos + ((index < SIG_STAMP_BYTES) ? index : index - SIG_STAMP_BYTES + SIG_CRC_SPAN);
+      frame.csum_mask[index] = frame.sig_valid && (pos >= u) && (pos <= frame.len - 5);
+    end
+    frame.csum_odd = frame.sig_valid && (((frame.sig_pos - u) % 2) != 0);
+    bytes = {};
+    foreach (frame.data[index]) bytes.push_back(frame.data[index]);
+    frame.csum_part = ones_sum(l4_total(frame, bytes, 1'b1));
+  endfunction
+
+  // The descriptor that the checksum accumulator pushes for a frame. Fields
+  // that the frame does not use carry random values.
+  function automatic launch_desc_t make_desc(input frame_c frame);
+    launch_desc_t value;
+    value = '0;
+    value.sig_valid = frame.sig_valid;
+    value.sig_pos = LEN_W'(frame.sig_pos);
+    value.sig_crc_part = frame.sig_crc_part;
+    value.csum_pos = LEN_W'($urandom);
+    value.csum_part = 16'($urandom);
+    value.csum_sig_mask = SIG_LAUNCH_BYTES'($urandom);
+    value.csum_sig_odd = 1'($urandom);
+    value.csum_skip = frame.csum_skip;
+    if (l4_active(frame)) begin
+      value.csum_kind = frame.l4_kind;
+      value.csum_pos = LEN_W'(frame.csum_pos);
+      value.csum_part = frame.csum_part;
+      value.csum_sig_mask = frame.csum_mask;
+      value.csum_sig_odd = frame.csum_odd;
+    end
+    return value;
   endfunction
 
   function automatic void generate_frame();
@@ -489,7 +696,12 @@ module tb_tx_enc;
     frame.data = new[frame.len - FCS_BYTES];
     foreach (frame.data[index]) frame.data[index] = 8'($urandom);
     frame.fcs_err = (gen_gap_kind != 0) && ($urandom_range(99) < 10);
-    frame.sig_valid = (gen_gap_kind == 0) ? 1'b1 : ($urandom_range(99) < 80);
+    frame.sig_valid = (gen_sig_pct >= 0) ?
+        ($urandom_range(99) < gen_sig_pct) : (gen_gap_kind == 0) ? 1'b1 : ($urandom_range(99) < 80);
+    frame.l4_kind = L4_NONE;
+    if ($urandom_range(99) < gen_l4_pct) begin
+      add_l4_header(frame);
+    end
     sig_room = frame.len - FCS_BYTES - SIG_BYTES;
     frame.sig_pos = $urandom_range(sig_room, 0);
     if ($urandom_range(99) < 20) begin
@@ -508,6 +720,11 @@ module tb_tx_enc;
         sig.push_back((index < 8) ? 8'h00 : frame.data[frame.sig_pos+index]);
       end
       frame.sig_crc_part = crc_bytes(sig);
+    end
+    l4_fields(frame);
+    if (l4_active(frame) && frame.exact && ($urandom_range(99) < gen_zero_pct)) begin
+      force_zero_sum(frame);
+      l4_fields(frame);
     end
     drive_q.push_back(frame);
     expect_q.push_back(frame);
@@ -531,6 +748,13 @@ module tb_tx_enc;
   endfunction
 
   // DRIVER
+  typedef struct {
+    frame_c frame;
+    longint due;
+  } desc_wait_t;
+
+  desc_wait_t desc_wait_q[$];  // descriptors of frames whose last beat was taken
+  int desc_delay_max = 6;  // cycles from the last beat to the descriptor, beyond the first
   frame_c drive_frame = null;
   int drive_beat = 0;
   int ready_low_cycles = 0;
@@ -587,6 +811,7 @@ module tb_tx_enc;
       beats = (drive_frame.len - FCS_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
       drive_beat++;
       if (drive_beat == beats) begin
+        desc_wait_q.push_back('{frame: drive_frame, due: cycle + $urandom_range(desc_delay_max)});
         drive_frame = null;
       end
     end
@@ -598,6 +823,19 @@ module tb_tx_enc;
       present_beat();
     end else begin
       beat_valid <= 1'b0;
+    end
+  endtask
+
+  // Launch descriptors follow their frames in order, one cycle or more after
+  // the last beat, and the port carries random values between them.
+  task automatic desc_step();
+    if (tx_rst_n && (desc_wait_q.size() != 0) && (desc_wait_q[0].due <= cycle)) begin
+      desc_valid <= 1'b1;
+      desc <= make_desc(desc_wait_q[0].frame);
+      void'(desc_wait_q.pop_front());
+    end else begin
+      desc_valid <= 1'b0;
+      desc <= launch_desc_t'({$urandom, $urandom, $urandom, $urandom});
     end
   endtask
 
@@ -622,6 +860,80 @@ module tb_tx_enc;
   int edge_seen[COL_N] = '{default: 0};  // edge keys one unit after the column before
   int cut_words = 0;
   longint phase_starts[$];
+  // Checksum cases seen at the port
+  int csum_frames = 0;
+  int csum_next_word[COL_N] = '{default: 0};  // field in the word after the start word
+  int csum_odd = 0;  // launch-time bytes summed swapped
+  int csum_udp_ffff = 0;  // UDP sum 0xFFFF, sent as 0xFFFF
+  int csum_tcp_zero = 0;  // TCP sum 0xFFFF, sent as 0x0000
+  int csum_shared = 0;  // field in the word where the next frame starts
+  int csum_both = 0;  // word with the end and the start of two corrected frames
+  int skip_frames = 0;
+  int skip_pulses = 0;
+  longint last_field_word = -1;
+  bit last_active = 1'b0;  // the frame checked last was corrected
+
+  // Pseudo-header and segment of a frame as it left the port, summed by the
+  // C model with the checksum field in place.
+  function automatic bit [15:0] port_sum(input frame_c frame, input byte unsigned bytes[$]);
+    byte unsigned stream[$];
+    int unsigned sum;
+    longint unsigned chunk;
+    int count;
+    int length;
+    int first;
+    int last;
+    first = frame.l4_v6 ? frame.l3_pos + 8 : frame.l3_pos + 12;
+    last  = frame.l4_v6 ? frame.l3_pos + 39 : frame.l3_pos + 19;
+    for (int pos = first; pos <= last; pos++) stream.push_back(bytes[pos]);
+    length = frame.len - FCS_BYTES - frame.l4_pos;
+    stream.push_back(8'h00);
+    stream.push_back(8'(l4_proto(frame)));
+    stream.push_back(8'(length >> 8));
+    stream.push_back(8'(length));
+    for (int pos = frame.l4_pos; pos <= frame.len - 5; pos++) stream.push_back(bytes[pos]);
+    sum   = 0;
+    chunk = 0;
+    count = 0;
+    foreach (stream[index]) begin
+      chunk[8*count+:8] = stream[index];
+      count++;
+      if (count == 8) begin
+        sum   = tb_tx_sum16(sum, chunk, 8);
+        chunk = 0;
+        count = 0;
+      end
+    end
+    if (count != 0) sum = tb_tx_sum16(sum, chunk, count);
+    return 16'(tb_tx_fold16(sum));
+  endfunction
+
+  // Checksum checks and cases of a frame whose bytes matched
+  function automatic void check_csum(input frame_c frame, input byte unsigned bytes[$]);
+    longint field_word;
+    bit [15:0] field;
+    last_active = l4_active(frame);
+    if (frame.csum_skip) skip_frames++;
+    if (!l4_active(frame)) return;
+    csum_frames++;
+    if (port_sum(frame, bytes) != 16'hFFFF) begin
+      fail($sformatf(
+           "frame at %0d: transport sum %04h at the port", mon_start, port_sum(frame, bytes)));
+    end
+    field_word = (mon_start + PREAMBLE_BYTES + frame.csum_pos) / WORD_BYTES;
+    if (field_word == mon_start / WORD_BYTES + 1) begin
+      csum_next_word[(mon_start%WORD_BYTES)/COL_BYTES]++;
+    end
+    if ((frame.csum_mask != '0) && frame.csum_odd) csum_odd++;
+    field = {bytes[frame.csum_pos], bytes[frame.csum_pos+1]};
+    if ((frame.l4_kind == L4_UDP) && (field == 16'hFFFF) && (ones_sum(
+            l4_total(frame, bytes, 1'b0)
+        ) == 16'hFFFF)) begin
+      csum_udp_ffff++;
+    end
+    if ((frame.l4_kind == L4_TCP) && (field == 16'h0000)) csum_tcp_zero++;
+    last_field_word = field_word;
+  endfunction
 
   function automatic void fail(input string text);
     errors++;
@@ -699,18 +1011,24 @@ module tb_tx_enc;
     foreach (bytes[index]) begin
       if (mon_bytes[index] != bytes[index]) begin
         fail($sformatf(
-             "frame at %0d (len %0d, sig %0d at %0d) byte %0d is %02h, expected %02h",
+             "frame at %0d (len %0d, sig %0d at %0d, checksum %s at %0d) byte %0d is %02h, expected %02h",
              mon_start,
              frame.len,
              frame.sig_valid,
              frame.sig_pos,
+             l4_active(
+                 frame
+             ) ? frame.l4_kind.name() : "none",
+             frame.csum_pos,
              index,
              mon_bytes[index],
              bytes[index]
              ));
-        break;
+        frames_sent++;
+        return;
       end
     end
+    check_csum(frame, mon_bytes);
     frames_sent++;
   endfunction
 
@@ -718,6 +1036,7 @@ module tb_tx_enc;
     byte unsigned value;
     bit control;
     bit saw_start;
+    bit term_here;
 
     // Reset words
     if (!rst_prev) begin
@@ -740,6 +1059,9 @@ module tb_tx_enc;
       if (evt.valid) begin
         fail("event in reset");
       end
+      if (csum_skip) begin
+        fail("checksum skip pulse in reset");
+      end
       mon_state   = MON_IDLE;
       gate_pulses = '0;
       return;
@@ -748,6 +1070,7 @@ module tb_tx_enc;
     if (gate_launch) gate_pulse_count++;
 
     saw_start = 1'b0;
+    term_here = 1'b0;
     for (int lane = 0; lane < WORD_BYTES; lane++) begin
       value   = mii_data[8*lane+:8];
       control = mii_ctrl[lane];
@@ -762,6 +1085,10 @@ module tb_tx_enc;
             mon_start = longint'(stime) + lane;
             mon_bytes = {};
             saw_start = 1'b1;
+            if (last_field_word == mon_start / WORD_BYTES) csum_shared++;
+            if (term_here && last_active && (expect_q.size() != 0) && l4_active(expect_q[0])) begin
+              csum_both++;
+            end
             if (gate_pulses[GATE_PULSE_LEAD] != ((expect_q.size() != 0) && expect_q[0].gated)) begin
               fail($sformatf(
                    "gate pulse %0b %0d cycles before a start",
@@ -789,6 +1116,7 @@ module tb_tx_enc;
           end else if (value == CC_TERM) begin
             check_frame();
             mon_state = MON_IDLE;
+            term_here = 1'b1;
           end else begin
             fail($sformatf("control %02h inside a frame", value));
             mon_state = MON_IDLE;
@@ -810,6 +1138,10 @@ module tb_tx_enc;
         fail("event does not match the starting frame");
       end
     end
+    if (csum_skip != (evt.valid && (expect_q.size() != 0) && expect_q[0].csum_skip)) begin
+      fail($sformatf("checksum skip pulse %0b with start %0b", csum_skip, evt.valid));
+    end
+    if (csum_skip) skip_pulses++;
   endtask
 
   // RESET OF THE TRANSMIT PATH
@@ -818,8 +1150,10 @@ module tb_tx_enc;
       expect_cut = (mon_state != MON_IDLE);
       drive_q.delete();
       expect_q.delete();
+      desc_wait_q.delete();
       drive_frame = null;
       beat_valid <= 1'b0;
+      desc_valid <= 1'b0;
       gen_left   = 0;
       model_prev = 1'b0;
       model_dic  = 0;
@@ -837,6 +1171,7 @@ module tb_tx_enc;
         generate_frame();
       end
       drive_step();
+      desc_step();
     end
     // The freed count follows the gate pulses outside a freed phase, as the
     // scheduler keeps it, and restarts with the transmit path.
@@ -988,6 +1323,36 @@ module tb_tx_enc;
     start_phase(400, LEN_MIX, 1, 0, 64'd200_000);
     drain("full FIFO");
 
+    // Transport checksums over random stacks and lengths, then short frames
+    // at line rate so that two frames share a word, then sums of 0xFFFF
+    gen_l4_pct = 100;
+    start_phase(3000, LEN_HEADERS, 1, 10, LOOKAHEAD_BYTES);
+    drain("checksums, short frames");
+    start_phase(1500, LEN_MIX, 1, 10, LOOKAHEAD_BYTES);
+    drain("checksums, mixed lengths");
+    gen_sig_pct = 50;
+    start_phase(4000, LEN_HEADERS, 0, 0, LOOKAHEAD_BYTES);
+    drain("checksums at line rate");
+    gen_zero_pct = 100;
+    start_phase(600, LEN_HEADERS, 1, 0, LOOKAHEAD_BYTES);
+    drain("checksums with a sum of 0xFFFF");
+    $display("checksum sums forced to 0xFFFF: %0d", zero_forced);
+    gen_zero_pct = 0;
+    gen_sig_pct  = -1;
+    gen_l4_pct   = 0;
+
+    // A frame of 9,216 bytes behind as many 64-byte frames as the encoder
+    // holds is stored whole before it is due, at the 12-byte gap and back to
+    // back at the 8-byte gap
+    start_phase(3 * (LAUNCH_DESC_N + 1), LEN_JUMBO_BEHIND, 0, 0, LOOKAHEAD_BYTES);
+    drain("9,216 bytes behind 64-byte frames");
+    @(negedge clk);
+    ipg = 8'd8;
+    start_phase(3 * (LAUNCH_DESC_N + 1), LEN_JUMBO_BEHIND, 2, 0, LOOKAHEAD_BYTES);
+    drain("9,216 bytes behind 64-byte frames at the 8-byte gap");
+    @(negedge clk);
+    ipg = 8'd12;
+
     // Frames of 64 to 69 bytes in turn, each key one byte after the one
     // before, so that every start is set by the port rule at the shortest gap
     foreach (short_ipgs[index]) begin
@@ -1089,6 +1454,7 @@ module tb_tx_enc;
     gen_gate_pct = 30;
 
     // Reset in the middle of a frame, then traffic from the first cycle after
+    gen_l4_pct   = 50;
     for (int round = 0; round < 3; round++) begin
       start_phase(200, LEN_MIX, 1, 20, LOOKAHEAD_BYTES);
       do begin
@@ -1130,6 +1496,20 @@ module tb_tx_enc;
     end
 
     // Summary
+    $display("corrected frames %0d; field in the word after the start by column %p", csum_frames,
+             csum_next_word);
+    $display("odd signatures %0d; UDP 0xFFFF %0d; TCP 0x0000 %0d; field in a shared word %0d",
+             csum_odd, csum_udp_ffff, csum_tcp_zero, csum_shared);
+    $display("two corrected frames in one word %0d; skipped frames %0d, skip pulses %0d",
+             csum_both, skip_frames, skip_pulses);
+    foreach (csum_next_word[col]) begin
+      if (csum_next_word[col] == 0)
+        fail($sformatf("no field in the word after a start in column %0d", col));
+    end
+    if ((csum_odd == 0) || (csum_udp_ffff == 0) || (csum_tcp_zero == 0) ||
+        (csum_shared == 0) || (csum_both == 0) || (skip_frames == 0) || (skip_pulses == 0)) begin
+      fail("a checksum case was not reached");
+    end
     if (cut_mid != 3) begin
       fail($sformatf("%0d error words at reset, expected 3", cut_mid));
     end

@@ -37,6 +37,31 @@ uint32_t tb_tx_crc32(uint32_t crc, uint64_t data, int32_t nbytes)
     return (uint32_t)zlib_crc32()((uLong)crc, bytes, (uInt)nbytes);
 }
 
+/* Adds the big-endian 16-bit words of up to eight bytes to a running sum.
+   Byte 0 is in bits 7:0 and is the high byte of the first word. A last odd
+   byte is the high byte of a word whose low byte is zero. */
+uint32_t tb_tx_sum16(uint32_t sum, uint64_t data, int32_t nbytes)
+{
+    for (int index = 0; index < nbytes; index += 2) {
+        uint32_t high = (uint32_t)(data >> (8 * index)) & 0xFFu;
+        uint32_t low = 0;
+        if (index + 1 < nbytes) {
+            low = (uint32_t)(data >> (8 * (index + 1))) & 0xFFu;
+        }
+        sum += (high << 8) | low;
+    }
+    return sum;
+}
+
+/* Folds the carries of a running sum back into 16 bits. */
+uint32_t tb_tx_fold16(uint32_t sum)
+{
+    while (sum > 0xFFFFu) {
+        sum = (sum & 0xFFFFu) + (sum >> 16);
+    }
+    return sum;
+}
+
 #ifdef __cplusplus
 }
 #endif
