@@ -37,7 +37,8 @@ seed_runs = $(foreach unit,$(1),unit_$(unit).2 unit_$(unit).3)
 UNIT_RUNS := $(addprefix unit_,$(UNIT_NAMES)) $(call seed_runs,$(UNIT_SEEDS))
 
 PCAP_TEST := all_streams.1 fbld_streams.1 fbld_streams.2 sched_mixed.1 \
-  mix_traffic.1 mix_traffic.2 mix_traffic.3 mix_traffic.4 mix_traffic.5 mix_traffic.6
+  mix_traffic.1 mix_traffic.2 mix_traffic.3 mix_traffic.4 mix_traffic.5 mix_traffic.6 \
+  l4_stacks.1 dr_c1_long_end.1 line_rate.7
 REGRESS_PCAP := sched_mixed.2
 # The RAM wrappers mapped to the PDK's macros, with behavioural macro models.
 MACRO_MODELS := dv/unit/ram_macros/asap7_ram_models.sv

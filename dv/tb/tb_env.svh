@@ -28,6 +28,7 @@ class tb_env;
     tx_mon = new();
     channel = new();
     tx_sb = new(model);
+    tx_sb.vif = vif;
     cap = new();
     tx_mon.sinks.push_back(tx_sb);
     tx_mon.sinks.push_back(channel);
@@ -198,6 +199,14 @@ class tb_env;
           value[i] == model.counter[i], $sformatf(
           "[counters] %s reads %0d, model %0d", index.name(), value[i], model.counter[i]));
     end
+    if (model.csum_used) begin
+      bit [63:0] skipped;
+      regs.read64(REG_PORT_COUNTERS + 20'(8 * PC_TX_CSUM_SKIP), skipped);
+      tb_report::check(skipped == model.csum_skip, $sformatf(
+                       "[counters] TX_CSUM_SKIP reads %0d, model %0d", skipped, model.csum_skip));
+      $display("[counters] TX_CSUM_SKIP %0d, %0d transport checksums validated", skipped,
+               tx_sb.csum_checked);
+    end
     if (!check_last_second) return;
 
     // last-second counters, a range where a frame may be counted on either side of a tick
@@ -324,6 +333,13 @@ class tb_env;
   function void print_tx_summary();
     $display("[tx] frames %0d, start errors %0d, byte errors %0d, crc errors %0d, early %0d",
              tx_sb.matched, tx_sb.start_errors, tx_sb.byte_errors, tx_sb.crc_errors, tx_sb.early);
+    if (model.csum_used)
+      $display(
+          "[tx] transport checksums validated %0d, failed %0d, skipped and counted %0d",
+          tx_sb.csum_checked,
+          tx_sb.csum_errors,
+          model.csum_skip
+      );
     $display(
         "[tx] launches on a free port %0d, largest error %0d bytes (%0.2f ns), largest DIC %0d",
         tx_sb.free_launches, tx_sb.max_free_error, real'(tx_sb.max_free_error) * 0.08,

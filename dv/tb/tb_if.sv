@@ -70,4 +70,17 @@ interface tb_if (
       r_cycle <= cyc;
     end
   end
+
+  // TRANSPORT CHECKSUM COVER
+  // Written by the scoreboard for each frame whose stream asks for the correction
+  int unsigned             csum_frames;  // advances once a frame
+  logic            [  3:0] csum_stack;  // 2 * (3 * IPv6 + tags) + TCP, 15 for other offsets
+  logic                    csum_written;
+  logic            [  1:0] csum_column;  // of the start character
+  logic                    csum_next_word;  // field in the word after the start word
+  logic                    csum_odd_signature;
+  logic                    csum_udp_ffff;
+  logic                    csum_tcp_zero;
+  logic            [  5:0] csum_cause;
+  logic                    csum_shared_word;  // the last word of a corrected frame starts it
 endinterface

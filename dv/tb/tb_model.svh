@@ -428,6 +428,9 @@ class tb_model;
   int unsigned rollover_frames;  // tracked frames whose stamps lie in different seconds
   int unsigned sig_split_one;  // good signatures with one byte in the next receive word
   bit [63:0] counter[PC_COUNT];
+  bit [63:0] csum_skip;  // TX_CSUM_SKIP
+  bit csum_used;  // a frame asked for the transport correction since the whole reset
+  tb_csum_result csum;  // of the frame built last
   tb_last_second last_second;
   tb_an_model an;
 
@@ -447,6 +450,8 @@ class tb_model;
     an_max_len = 9216;
     an_sig_offset = 0;
     foreach (counter[i]) counter[i] = 0;
+    csum_skip = 0;
+    csum_used = 0;
     last_second.reset();
     sched_reset();
     rx_state_clear();
@@ -554,6 +559,7 @@ class tb_model;
     int length = d.len;
     int tpl_len = c.tpl_len();
     bit [30:0] prbs;
+    tb_l3_layout layout;
     data = new[length];
     prbs = (c.word[W_PRBS_SEED][30:0] == 0) ? '1 : c.word[W_PRBS_SEED][30:0];
     for (int i = 0; i < length - 4; i++) begin
@@ -568,6 +574,7 @@ class tb_model;
         data[i] = value;
       end else data[i] = 8'(i);
     end
+    layout = l3_layout(c, data);
     build_header(d, data);
     sig_fit = 1;
     if (c.sig_en()) begin
@@ -579,6 +586,8 @@ class tb_model;
         put_signature(data, signature_pos(c, length), sec, ns, 16'(d.stream), d.seq);
       end
     end
+    csum =
+        transport_correct(c, layout, data, (c.sig_en() && sig_fit) ? signature_pos(c, length) : -1);
     put_fcs(data, c.fcs_err());
     return data;
   endfunction
@@ -720,4 +729,5 @@ class tb_model;
   endfunction
 
   `include "tb_model_fbld.svh"
+  `include "tb_model_l4.svh"
 endclass

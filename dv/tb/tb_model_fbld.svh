@@ -77,13 +77,39 @@ static function void put_field(ref tb_bytes_t data, input int length, input int 
   end
 endfunction
 
-// IPV4 CORRECTION
+// L3 CORRECTION
 static function bit ip_enabled(tb_stream_cfg c);
   return c.word[W_IP_CTRL][0] && ip_offset(c) <= 44;
 endfunction
 
 static function int ip_offset(tb_stream_cfg c);
   return int'(c.word[W_IP_CTRL][13:8]) & ~1;
+endfunction
+
+static function bit ip_v6(tb_stream_cfg c);
+  return c.word[W_IP_CTRL][1];
+endfunction
+
+static function bit l4_enabled(tb_stream_cfg c);
+  return c.word[W_IP_CTRL][2];
+endfunction
+
+// Network and transport header positions, read from the frame before the modifiers
+static function tb_l3_layout l3_layout(tb_stream_cfg c, const ref tb_bytes_t data);
+  tb_l3_layout layout;
+  layout.acting = ip_enabled(c);
+  layout.ipv6 = ip_v6(c);
+  layout.o = ip_offset(c);
+  if (!layout.acting) return layout;
+  if (layout.ipv6) begin
+    layout.h = 40;
+    layout.protocol = data[layout.o+6];
+  end else begin
+    layout.h = 4 * ((data[layout.o][3:0] < 5) ? 5 : int'(data[layout.o][3:0]));
+    layout.protocol = data[layout.o+9];
+  end
+  layout.u = layout.o + layout.h;
+  return layout;
 endfunction
 
 static function bit [15:0] word16(const ref tb_bytes_t data, input int position);
@@ -117,12 +143,14 @@ function void build_header(tb_tx_desc d, ref tb_bytes_t data);
   int length = data.size();
   bit [31:0] state[NUM_MODIFIERS];
   byte unsigned original[64];
+  tb_l3_layout layout;
   int o;
   int h;
   bit any_mod = 0;
   for (int m = 0; m < NUM_MODIFIERS; m++) if (mod_mode(c, m) != MOD_OFF) any_mod = 1;
   if (!any_mod && !ip_enabled(c)) return;
   for (int i = 0; i < 64; i++) original[i] = data[i];
+  layout = l3_layout(c, data);
 
   if (d.mod_given) state = d.mod_state;
   else mod_states(d.stream, c, d.index, state);
@@ -138,12 +166,13 @@ function void build_header(tb_tx_desc d, ref tb_bytes_t data);
     endcase
   end
 
-  if (!ip_enabled(c)) return;
-  o = ip_offset(c);
-  h = 4 * ((original[o][3:0] < 5) ? 5 : int'(original[o][3:0]));
-  put16(data, length, o + 2, 16'(length - 4 - o));
-  if (original[o+9] == 8'd17 && o + h + 6 <= 64)
-    put16(data, length, o + h + 4, 16'(length - 4 - o - h));
+  if (!layout.acting) return;
+  o = layout.o;
+  h = layout.h;
+  if (layout.ipv6) put16(data, length, o + 4, 16'(length - 44 - o));
+  else put16(data, length, o + 2, 16'(length - 4 - o));
+  if (layout.protocol == 8'd17) put16(data, length, layout.u + 4, 16'(length - 4 - layout.u));
+  if (layout.ipv6) return;
   begin
     bit [15:0] old_words[$];
     bit [15:0] new_words[$];
@@ -163,43 +192,67 @@ function void build_header(tb_tx_desc d, ref tb_bytes_t data);
   end
 endfunction
 
-// Header fields of a built frame for the dissection check, empty for a plain template
-function string header_fields(tb_stream_cfg c, const ref tb_bytes_t data);
+// Header fields of a built frame for the dissection check, empty for a plain template. A
+// transport checksum that must hold is marked with its protocol.
+function string header_fields(tb_stream_cfg c, const ref tb_bytes_t data,
+                              input tb_csum_result result);
   int position = 12;
   bit [15:0] ether_type;
   bit any_mod = 0;
   string text;
+  byte unsigned protocol;
+  int u;
   for (int m = 0; m < NUM_MODIFIERS; m++) if (mod_mode(c, m) != MOD_OFF) any_mod = 1;
   if (!any_mod && !ip_enabled(c)) return "";
-  text = $sformatf(" ipv4=%0d eth.dst=%s eth.src=%s", ip_enabled(c), mac_text(data, 0),
+  text = $sformatf(" ipv4=%0d eth.dst=%s eth.src=%s", ip_enabled(c) && !ip_v6(c), mac_text(data, 0),
                    mac_text(data, 6));
+  if (ip_enabled(c) && ip_v6(c)) text = {text, " ipv6=1"};
+  if (result.receiver_valid) text = {text, result.tcp ? " l4sum=tcp" : " l4sum=udp"};
   ether_type = word16(data, position);
   while ((ether_type == 16'h8100 || ether_type == 16'h88A8) && position < 40) begin
     position += 4;
     ether_type = word16(data, position);
   end
-  if (ether_type != 16'h0800) return text;
   position += 2;
-  text = {
-    text,
-    $sformatf(
-        " ip.src=%0d.%0d.%0d.%0d ip.dst=%0d.%0d.%0d.%0d",
-        data[position+12],
-        data[position+13],
-        data[position+14],
-        data[position+15],
-        data[position+16],
-        data[position+17],
-        data[position+18],
-        data[position+19]
-    )
-  };
-  if (data[position+9] == 8'd17) begin
-    int u = position + 4 * int'(data[position][3:0]);
+  // addresses that lie before the FCS
+  if (ether_type == 16'h0800 && position + 20 <= data.size() - 4) begin
+    text = {
+      text,
+      $sformatf(
+          " ip.src=%0d.%0d.%0d.%0d ip.dst=%0d.%0d.%0d.%0d",
+          data[position+12],
+          data[position+13],
+          data[position+14],
+          data[position+15],
+          data[position+16],
+          data[position+17],
+          data[position+18],
+          data[position+19]
+      )
+    };
+    protocol = data[position+9];
+    u = position + 4 * int'(data[position][3:0]);
+  end else if (ether_type == 16'h86DD && position + 40 <= data.size() - 4) begin
+    text = {
+      text,
+      " ipv6.src=",
+      hex_bytes(data, position + 8, 16),
+      " ipv6.dst=",
+      hex_bytes(data, position + 24, 16)
+    };
+    protocol = data[position+6];
+    u = position + 40;
+  end else return text;
+  // ports that lie before the FCS
+  if (u + 4 > data.size() - 4) return text;
+  if (protocol == 8'd17)
     text = {
       text, $sformatf(" udp.srcport=%0d udp.dstport=%0d", word16(data, u), word16(data, u + 2))
     };
-  end
+  if (protocol == 8'd6)
+    text = {
+      text, $sformatf(" tcp.srcport=%0d tcp.dstport=%0d", word16(data, u), word16(data, u + 2))
+    };
   return text;
 endfunction
 

@@ -22,10 +22,12 @@ package tb_pkg;
   typedef class tb_tests_mix;
   typedef class tb_tests_rx;
   typedef class tb_tests_release;
+  typedef class tb_tests_l4;
   `include "tb_tests_cap.svh"
   `include "tb_tests.svh"
   `include "tb_tests_an.svh"
   `include "tb_tests_mix.svh"
   `include "tb_tests_rx.svh"
   `include "tb_tests_release.svh"
+  `include "tb_tests_l4.svh"
 endpackage

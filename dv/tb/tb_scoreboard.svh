@@ -23,6 +23,15 @@ class tb_tx_scoreboard extends tb_frame_sink;
   longint unsigned max_free_error;  // bytes
   longint unsigned idle_bytes;
   longint unsigned float_delta;
+  int unsigned csum_checked;  // frames whose transport checksum a receiver validated
+  int unsigned csum_errors;
+  int unsigned csum_stack_written[16];  // by the stack number of the cover signals
+  int unsigned csum_events[string];  // frames of each transport cover event
+  bit keep_stamps;
+  bit [31:0] stamp_seconds[$];  // of every frame with a signature, with keep_stamps
+  virtual tb_if vif;  // cover signals
+  bit last_corrected;  // the previous frame had its checksum written
+  longint unsigned last_word;  // the word of the previous frame's last byte
   bit check_starts;
   bit check_bytes;
 
@@ -49,6 +58,7 @@ class tb_tx_scoreboard extends tb_frame_sink;
 
   function void reset_port();
     port_first = 1;
+    last_corrected = 0;
     dic = 0;
     place_first = 1;
     place_dic = 0;
@@ -96,6 +106,7 @@ class tb_tx_scoreboard extends tb_frame_sink;
     bit sig_fit;
     bit port_free;
     tb_bytes_t want;
+    tb_csum_result csum;
     int length;
     if (f.aborted) return;
     length = f.data.size();
@@ -199,6 +210,7 @@ class tb_tx_scoreboard extends tb_frame_sink;
 
     // contents
     want = model.build_frame(d, f.start, sig_fit);
+    csum = model.csum;
     if (check_bytes) begin
       if (length != d.len) begin
         byte_errors++;
@@ -230,6 +242,11 @@ class tb_tx_scoreboard extends tb_frame_sink;
       end
     end
 
+    if (keep_stamps && d.cfg.sig_en() && sig_fit && length == d.len) begin
+      int pos = model.signature_pos(d.cfg, length);
+      stamp_seconds.push_back({f.data[pos], f.data[pos+1], f.data[pos+2], f.data[pos+3]});
+    end
+
     // CRCs of what was seen, against zlib
     if (length >= 4) begin
       bit [31:0] fcs = crc32_of(f.data, 0, length - 4);
@@ -250,7 +267,16 @@ class tb_tx_scoreboard extends tb_frame_sink;
       end
     end
 
+    // transport checksum of what was seen, by a receiver's rules
+    if (csum.receiver_valid && length == d.len) check_transport(f, d, csum);
+    if (tb_model::l4_enabled(d.cfg)) cover_transport(f, csum);
+    last_corrected = csum.outcome == CSUM_WRITTEN;
+    last_word = (f.cycle * WORD_BYTES + longint'(f.column * COLUMN_BYTES + 8 + length - 1)) /
+        WORD_BYTES;
+
     // port counters
+    if (tb_model::l4_enabled(d.cfg)) model.csum_used = 1;
+    if (csum.outcome inside {CSUM_SKIP_FIELD, CSUM_SKIP_SIGNATURE}) model.csum_skip++;
     model.counter[PC_TX_FRAMES]++;
     model.counter[PC_TX_BYTES] += d.len;
     if (d.cfg.fcs_err()) model.counter[PC_TX_FCS_ERR]++;
@@ -277,11 +303,67 @@ class tb_tx_scoreboard extends tb_frame_sink;
                 want, model.signature_pos(d.cfg, length), 20
             ) : "-",
             model.header_fields(
-                d.cfg, want
+                d.cfg, want, csum
             )
         );
       pcap_index++;
     end
     matched++;
+  endfunction
+
+  function void cover_transport(tb_frame f, tb_csum_result csum);
+    int tags = (csum.o - 14) / 4;
+    bit [3:0] stack = (csum.o inside {14, 18, 22}) ? 4'(2 * (3 * csum.ipv6 + tags) + csum.tcp) : 4'hF;
+    bit written = csum.outcome == CSUM_WRITTEN;
+    bit next_word = (f.column * COLUMN_BYTES + 8 + csum.field) / WORD_BYTES == 1;
+    bit udp_ffff = written && !csum.tcp && csum.value == 16'hFFFF;
+    bit tcp_zero = written && csum.tcp && csum.value == 16'h0000;
+    bit shared_word = written && last_corrected && last_word == f.cycle;
+    string causes[6] = '{
+        "field_past_end",
+        "sig_field",
+        "sig_addresses",
+        "sig_protocol",
+        "sig_l3_length",
+        "sig_udp_length"
+    };
+
+    // the cover points' events, counted for the tests' own checks
+    if (written) csum_stack_written[stack]++;
+    if (written && next_word) csum_events[$sformatf("next_word_column_%0d", f.column)]++;
+    if (written && csum.odd_signature) csum_events["odd_signature"]++;
+    if (udp_ffff) csum_events["udp_ffff"]++;
+    if (tcp_zero) csum_events["tcp_zero"]++;
+    if (shared_word) csum_events["shared_word"]++;
+    foreach (causes[i]) if (csum.cause[i]) csum_events[causes[i]]++;
+
+    if (vif == null) return;
+    vif.csum_stack = stack;
+    vif.csum_written = written;
+    vif.csum_column = 2'(f.column);
+    vif.csum_next_word = next_word;
+    vif.csum_odd_signature = csum.odd_signature;
+    vif.csum_udp_ffff = udp_ffff;
+    vif.csum_tcp_zero = tcp_zero;
+    vif.csum_cause = csum.cause;
+    vif.csum_shared_word = shared_word;
+    vif.csum_frames++;
+  endfunction
+
+  function void check_transport(tb_frame f, tb_tx_desc d, tb_csum_result csum);
+    int sum = transport_sum_of(f.data, f.data.size() - 4, csum.o);
+    csum_checked++;
+    if (sum == 16'hFFFF) return;
+    csum_errors++;
+    tb_report::error($sformatf(
+                     "[tx] stream %0d seq %0d len %0d: %s checksum 0x%02x%02x does not hold for a receiver (sum %0d)",
+                     d.stream,
+                     d.seq,
+                     f.data.size(),
+                     csum.tcp ? "TCP" : "UDP",
+                     f.data[csum.field],
+                     f.data[csum.field+1],
+                     sum
+                     ));
   endfunction
 endclass

@@ -11,6 +11,8 @@ class tb_seq_checker extends tb_frame_sink;
   int frames[int];
   int switches[int];
   int unsigned unmatched;
+  int unsigned csum_checked;  // transport checksums that a receiver validated
+  int unsigned csum_errors;
 
   function new(tb_model model);
     this.model = model;
@@ -53,6 +55,7 @@ class tb_seq_checker extends tb_frame_sink;
     if (f.aborted) return;
     foreach (current[stream]) begin
       if (frame_matches(f, stream, current[stream])) begin
+        check_transport(f);
         mod_state[stream] = candidate_state;
         next_index[stream]++;
         next_seq[stream]++;
@@ -60,6 +63,7 @@ class tb_seq_checker extends tb_frame_sink;
         return;
       end
       if (next_cfg.exists(stream) && frame_matches(f, stream, next_cfg[stream])) begin
+        check_transport(f);
         current[stream] = next_cfg[stream];
         next_cfg.delete(stream);
         mod_state[stream] = candidate_state;
@@ -79,6 +83,18 @@ class tb_seq_checker extends tb_frame_sink;
                          f.data, f.data.size() - 24, 20
                      )
                      ));
+  endfunction
+
+  // The frame just matched, as the model built it last
+  function void check_transport(tb_frame f);
+    if (!model.csum.receiver_valid) return;
+    csum_checked++;
+    if (transport_sum_of(f.data, f.data.size() - 4, model.csum.o) == 16'hFFFF) return;
+    csum_errors++;
+    tb_report::error(
+        $sformatf(
+        "[tx] frame of %0d bytes at %0d: transport checksum does not hold", f.data.size(), f.start
+        ));
   endfunction
 
   function void report();

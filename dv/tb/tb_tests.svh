@@ -117,10 +117,12 @@ class tb_tests;
         tb_tests_an analyzer_tests = new(this);
         tb_tests_rx rx_tests = new(this);
         tb_tests_release release_tests = new(this);
+        tb_tests_l4 transport_tests = new(this);
         bit known;
         analyzer_tests.run(name, known);
         if (!known) rx_tests.run(name, known);
         if (!known) release_tests.run(name, known);
+        if (!known) transport_tests.run(name, known);
         if (!known) tb_report::error($sformatf("unknown test %s", name));
       end
     endcase
@@ -563,6 +565,7 @@ class tb_tests;
     int effective_ipg;
     bit [31:0] inc_frac;
     bit loop;
+    bit transport = $test$plusargs("TRANSPORT");
     if (!$value$plusargs("FRAMES=%d", frames)) frames = 100000;
     if (!$value$plusargs("LEN=%d", length)) length = 64;
     if (!$value$plusargs("GAP=%d", stream_gap)) stream_gap = 12;
@@ -584,13 +587,31 @@ class tb_tests;
     env.set_port_ipg(ipg);
     effective_ipg = (ipg < 8) ? 8 : ipg;
     c = fixed_gap_cfg(length, stream_gap, frames);
+    // UDP checksums over the untagged IPv4 template, whose end signature covers the field
+    // below 66 bytes
+    if (transport) c.word[W_IP_CTRL] = {18'd0, 6'd14, 5'd0, 3'b101};
+    if ($test$plusargs("PCAP"))
+      env.tx_sb.open_pcap({env.out_dir, "/line_rate.pcap"}, {env.out_dir, "/line_rate.list"});
     env.program_stream(0, c);
     env.regs.commit_streams();
     key = env.safe_start_key();
     expect_streams('{0}, '{key}, '{frames});
     env.start_stream(0, key);
     env.drain(frames * (length + stream_gap + ipg + 16) / 16 + 20000);
+    env.tx_sb.close_pcap();
     env.print_tx_summary();
+    if (transport) begin
+      int corrected = (length >= 66) ? frames : 0;
+      tb_report::check(env.tx_sb.csum_checked == corrected && env.tx_sb.csum_errors == 0, $sformatf(
+                       "%0d UDP checksums validated and %0d failed, expected %0d and 0",
+                       env.tx_sb.csum_checked,
+                       env.tx_sb.csum_errors,
+                       corrected
+                       ));
+      tb_report::check(
+          env.model.csum_skip == frames - corrected, $sformatf(
+          "model skipped %0d corrections, expected %0d", env.model.csum_skip, frames - corrected));
+    end
     tb_report::check(env.tx_sb.matched == frames, $sformatf(
                      "%0d frames sent, model %0d", env.tx_sb.matched, frames));
     tb_report::check(env.tx_sb.dic_max <= 7, "deficit idle count above 7");

@@ -155,11 +155,11 @@ class tb_tests_an;
     env.regs.write(HIST_BASE + 20'h1FFFC, 32'h1, RESP_SLVERR);
     env.regs.read(HIST_BASE + 20'h2, data, RESP_SLVERR);
 
-    // port histograms: zero, reserved indices answer SLVERR
+    // port histograms and TX_CSUM_SKIP: zero, reserved indices answer SLVERR
     env.regs.write(REG_CMD, CMD_SNAPSHOT);
     for (int i = PH_TX_SIZE; i <= PH_LAST; i++) begin
       bit [63:0] unused;
-      if (env.model.an.hist.bin_of_index(i, unused) < 0) begin
+      if (env.model.an.hist.bin_of_index(i, unused) < 0 && i != PC_TX_CSUM_SKIP) begin
         env.regs.read(REG_PORT_COUNTERS + 20'(8 * i), data, RESP_SLVERR);
         env.regs.read(REG_PORT_COUNTERS + 20'(8 * i + 4), data, RESP_SLVERR);
       end else begin

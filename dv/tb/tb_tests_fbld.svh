@@ -292,7 +292,7 @@ task test_fbld_modes();
   for (int i = 18; i < 20; i++) put_template_byte(64 * 6 + i, 8'hFF);
   for (int i = 24; i < 26; i++) put_template_byte(64 * 6 + i, 8'hFF);
 
-  // IHL 15 in slot 7: the header reaches past byte 63 and the UDP length is left alone
+  // IHL 15 in slot 7: the header reaches past byte 63, the UDP length lies at bytes 78 and 79
   for (int i = 0; i < 64; i++) put_template_byte(64 * 7 + i, env.model.template_mem[i]);
   put_template_byte(64 * 7 + 14, 8'h4F);
   env.write_templates(16 * 8);
@@ -403,10 +403,16 @@ task test_fbld_modes();
                      ));
   end
   for (int k = 0; k < recorder.frames[12].size(); k++) begin
-    bit [15:0] udp_length = field_of(recorder.frames[12][k], 39, 16);
+    bit [15:0] option_word = field_of(recorder.frames[12][k], 39, 16);
+    bit [15:0] udp_length = field_of(recorder.frames[12][k], 79, 16);
     tb_report::check(
-        udp_length == {env.model.template_mem[38], env.model.template_mem[39]}, $sformatf(
-        "[fbld] IHL 15 frame %0d: bytes 38 and 39 changed to 0x%04x", k, udp_length));
+        option_word == {env.model.template_mem[38], env.model.template_mem[39]}, $sformatf(
+        "[fbld] IHL 15 frame %0d: bytes 38 and 39 changed to 0x%04x", k, option_word));
+    tb_report::check(udp_length == 16'(128 - 4 - 74), $sformatf(
+                     "[fbld] IHL 15 frame %0d: UDP length %0d at bytes 78 and 79, expected 50",
+                     k,
+                     udp_length
+                     ));
   end
   env.check_port_counters();
 endtask

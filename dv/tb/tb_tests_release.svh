@@ -414,7 +414,8 @@ class tb_tests_release;
       env.regs.check_read(REG_AN_LAT_EDGE + 20'(4 * i), 0, '1, "AN_LAT_EDGE");
     for (int i = 0; i <= PH_LAST; i++) begin
       bit [63:0] unused;
-      if (i >= PH_TX_SIZE && env.model.an.hist.bin_of_index(i, unused) < 0) continue;
+      if (i >= PH_TX_SIZE && env.model.an.hist.bin_of_index(i, unused) < 0 && i != PC_TX_CSUM_SKIP)
+        continue;
       env.regs.check_read(REG_PORT_COUNTERS + 20'(8 * i), 0, '1, $sformatf("port counter %0d", i));
       env.regs.check_read(REG_PORT_COUNTERS + 20'(8 * i + 4), 0, '1, $sformatf(
                           "port counter %0d high", i));

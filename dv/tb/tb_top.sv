@@ -47,12 +47,27 @@ module tb_top;
       .i_rx_mii_ctrl (vif.rx_ctrl)
   );
 
+  tb_cover_csum u_cover_csum (
+      .i_clk          (clk),
+      .i_frames       (vif.csum_frames),
+      .i_stack        (vif.csum_stack),
+      .i_written      (vif.csum_written),
+      .i_column       (vif.csum_column),
+      .i_next_word    (vif.csum_next_word),
+      .i_odd_signature(vif.csum_odd_signature),
+      .i_udp_ffff     (vif.csum_udp_ffff),
+      .i_tcp_zero     (vif.csum_tcp_zero),
+      .i_cause        (vif.csum_cause),
+      .i_shared_word  (vif.csum_shared_word)
+  );
+
   // TEST
   initial begin
     tb_tests tests;
     string   name;
     vif.rst_n = 1'b0;
-    vif.cyc   = 0;
+    vif.cyc = 0;
+    vif.csum_frames = 0;
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no +TEST given");
     tests = new(vif);
     tests.run(name);

@@ -55,6 +55,7 @@ localparam bit [19:0] REG_PPS_NS = 20'h00078;
 localparam bit [19:0] REG_PPS_FRAC = 20'h0007C;
 localparam bit [19:0] REG_STREAM_RUNNING = 20'h00080;
 localparam bit [19:0] REG_PORT_COUNTERS = 20'h00400;
+localparam int PC_TX_CSUM_SKIP = 64;  // counter index beyond the histogram bins
 
 // ANALYZER CONFIGURATION
 localparam bit [19:0] REG_AN_FIRST_SEQ = 20'h01000;
@@ -100,7 +101,7 @@ localparam int W_TPL_BASE = 17;
 localparam int W_TPL_LEN = 18;
 localparam int W_SIG_OFFSET = 19;
 localparam int W_PRBS_SEED = 20;
-localparam int W_IP_CTRL = 21;
+localparam int W_IP_CTRL = 21;  // [0] IP_EN, [1] IP_V6, [2] L4_EN, [13:8] IP_OFFSET
 localparam int W_MOD_CTRL = 22;  // + modifier
 localparam int W_MOD_MASK = 26;  // + modifier
 localparam int X_MOD_START = 16;  // extension word, + 4 * modifier
@@ -152,6 +153,45 @@ typedef enum int {
 } tb_port_counter_e;
 
 typedef byte unsigned tb_bytes_t[];
+
+// Headers that the L3 correction found, read before the modifiers
+typedef struct {
+  bit acting;
+  bit ipv6;
+  int o;
+  int h;
+  int u;
+  byte unsigned protocol;
+} tb_l3_layout;
+
+// Transport correction of one built frame
+typedef enum int {
+  CSUM_NONE,  // not asked for, or no UDP or TCP segment
+  CSUM_WRITTEN,
+  CSUM_SKIP_FIELD,  // the field does not lie before L-4
+  CSUM_SKIP_SIGNATURE  // the signature covers a field that the sum depends on
+} tb_csum_e;
+
+typedef struct {
+  tb_csum_e outcome;
+  bit ipv6;
+  int o;
+  bit tcp;
+  int u;
+  int field;
+  bit [15:0] value;
+  bit from_zero;  // UDP's computed 0x0000, sent as 0xFFFF
+  bit receiver_valid;  // a receiver finds the segment and its checksum holds
+  bit [5:0] cause;  // CAUSE_* bits of a skipped frame
+  bit odd_signature;  // written, a signature byte in the segment at an odd distance from u
+} tb_csum_result;
+
+localparam int CAUSE_FIELD_PAST_END = 0;
+localparam int CAUSE_SIG_FIELD = 1;
+localparam int CAUSE_SIG_ADDRESSES = 2;
+localparam int CAUSE_SIG_PROTOCOL = 3;
+localparam int CAUSE_SIG_L3_LENGTH = 4;
+localparam int CAUSE_SIG_UDP_LENGTH = 5;
 typedef class tb_stream_cfg;
 typedef class tb_rx_verdict;
 
@@ -159,6 +199,11 @@ typedef class tb_rx_verdict;
 import "DPI-C" function int unsigned tb_zlib_crc32(
   input byte unsigned data  [],
   input int unsigned  length
+);
+import "DPI-C" function int tb_transport_sum(
+  input byte unsigned data  [],
+  input int unsigned  length,
+  input int unsigned  ip
 );
 import "DPI-C" function int tb_pcap_open(input string path);
 import "DPI-C" function void tb_pcap_write(
@@ -178,6 +223,15 @@ function automatic bit [31:0] crc32_of(const ref tb_bytes_t data, input int firs
   byte unsigned buffer[DPI_BUFFER_BYTES];
   for (int i = 0; i < length; i++) buffer[i] = data[first+i];
   return tb_zlib_crc32(buffer, length);
+endfunction
+
+// A receiver's sum over the transport segment of a frame without its FCS, its IP header at
+// byte ip: 0xFFFF when the checksum holds, -2 for UDP over IPv4 without a checksum, -1 for no
+// UDP or TCP segment
+function automatic int transport_sum_of(const ref tb_bytes_t data, input int length, input int ip);
+  byte unsigned buffer[DPI_BUFFER_BYTES];
+  for (int i = 0; i < length; i++) buffer[i] = data[i];
+  return tb_transport_sum(buffer, length, ip);
 endfunction
 
 function automatic void pcap_write(const ref tb_bytes_t data, input int length,
