@@ -456,9 +456,12 @@ who had no part in it.
        length past the first beat, and an odd offset splits every header word
        across two frame words.
      - Low
-     - Only even offsets up to 44 are corrected, and the UDP length only when
-       it lies in bytes 0 to 63 (``vt_fbld_mod``, ``vt_fbld_hdr``).
-     - ``unit_fbld`` (random offsets)
+     - Only even offsets up to 44 are corrected (``vt_fbld_mod``,
+       ``vt_fbld_hdr``). The UDP length was first written only in bytes 0 to
+       63. The L3 correction for IPv6 writes it wherever it lies, in the
+       second beat past byte 63.
+     - ``unit_fbld`` (random offsets, two-tag IPv6 templates),
+       ``top_fbld_modes.1`` (the UDP length of an IHL 15 header)
 
 Capture
 -------
@@ -907,3 +910,94 @@ issues.
        register unit does), ``unit_regs`` (the commit held and COMMIT_BUSY
        set in the pass after a transmit reset, neither after the block
        reset), ``top_sched_cmd_order_reset.1``
+
+Review of the transport checksums
+---------------------------------
+
+The plan for transport checksums and one-step PTP was reviewed by one reviewer
+who had no part in it and got only the requirements and the plan. These parts
+were found sound: the byte swap for a signature at an odd offset (the transport
+header always starts at an even byte), the pad byte of an odd segment, a UDP
+result of 0 sent as 0xFFFF, the seconds carry in the rounding and in the PTP
+departure time, two frames in one word with the FCS taken after the patch, the
+rate of the builder and of the accumulator, and four stages from the launch
+decision to the field.
+
+Each row below was shown by a failing case, and each fix is part of the
+specification. The last row was found by the encoder testbench while the
+launch descriptor queue was sized, and its second case by
+``top_sched_abs_commit_all``. The PTP correction is not built yet, so
+DR-C3 and DR-C4 are covered only where they touch the transport checksum, and
+the README lists the rest as later work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 7 31 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-C1
+     - A 1,518-byte untagged UDP over IPv4 frame with an end signature starts
+       in column 0 and needs its checksum in the word after the start word.
+       The known-field CRC and the signature position came with the last beat,
+       about 46 words later (287 at 9,216 bytes), so the encoder had to write
+       the field without the CRC term or hold the launch.
+     - High
+     - The partial sum, the known-field CRC, the signature position and
+       present flag, and the checksum and PTP field positions travel in a
+       launch descriptor per frame. A frame is eligible for launch only once
+       its descriptor is in the encoder (``vt_csum``, ``vt_tx_enc_desc``,
+       ``vt_tx_enc_sum``).
+     - ``top_dr_c1_long_end.1`` and ``pcap_dr_c1_long_end.1`` (1,518, 9,215
+       and 9,216 bytes, every stack, each start column), ``top_l4_stacks.1``,
+       ``unit_tx_enc`` (the field in the word after the start word)
+   * - DR-C2
+     - An untagged 64-byte UDP over IPv4 frame has 18 payload bytes. An end
+       signature covers the checksum field, and an earlier one covers the
+       addresses. Whichever writer won, either the analyzer lost the frame or
+       the device under test dropped it for a bad checksum.
+     - Medium
+     - The signature wins, such a frame is counted in ``TX_CSUM_SKIP``, and
+       the specification gives the shortest frame of each stack with both
+       correct (66 bytes for untagged UDP over IPv4).
+     - ``top_dr_c2_line_rate.1``, ``top_line_rate.6``, ``top_line_rate.7``
+       and ``pcap_line_rate.7`` (66 bytes), ``top_l4_edges.1``
+   * - DR-C3
+     - A 128-byte PTP Sync over untagged UDP over IPv6 with an end signature
+       shares bytes 104 and 105 between the originTimestamp and the stamp's
+       seconds, and the sum added both values.
+     - Medium
+     - A fixed priority (signature, then the PTP fields, then the checksum
+       field) with per-byte masks, so each byte is written and summed once,
+       and the cut is counted. The descriptor holds the PTP field position,
+       which stays unused until the PTP correction is built.
+     - Signature over the checksum field: ``unit_tx_enc``,
+       ``top_l4_edges.1``. The PTP fields: not built, no test yet
+   * - DR-C4
+     - PTP over UDP with the transport correction off sent the template's
+       nonzero checksum after the PTP fields were written, so a receiver
+       would drop every Sync.
+     - Low
+     - PTP over UDP turns the transport correction on.
+     - Not built, no test yet
+   * - DR-C5
+     - A 9,216-byte frame at line rate behind 64 frames of 64 bytes had to
+       wait for room in a launch descriptor queue of 64 entries and started
+       9 cycles after its time. With 32 entries it started 76 cycles late.
+       A queue of 128 entries was still short of the lookahead, which holds
+       up to 341 frames of 64 bytes. With 256 absolute-time streams moved by
+       one commit from a 2 us to a 1 us period, the full queue held back the
+       release of frames keyed inside the lookahead at the commit, and three
+       frames started before the keys that the release rule gives them.
+     - High
+     - The queue holds one descriptor for each of the 512 rows of the
+       transmit FIFO, a RAM behind a head of four in flip-flops, and a frame
+       is begun only while its descriptor will fit. Every frame takes at
+       least one row, so the count never holds back the builder before the
+       rows do (``vt_tx_enc_desc``, ``vt_tx_enc_fifo``).
+     - ``unit_tx_enc`` (the 9,216-byte frame behind 512 frames of 64 bytes,
+       at the 12-byte and the 8-byte gap), ``top_sched_abs_commit_all.1``,
+       ``.2``, ``tx_enc_fifo.fill``

@@ -35,8 +35,22 @@ carried across commits, then the IPv4 length fields and the incremental
 checksum, in the order the specification gives. FCS and signature CRCs are
 checked over DPI against zlib's ``crc32``. Templates are built by a scapy
 script in ``dv/tests/cases``, and the frames of ``all_streams``,
-``fbld_streams``, ``sched_mixed`` and ``mix_traffic`` are written to pcap and
-dissected by tshark.
+``fbld_streams``, ``sched_mixed``, ``mix_traffic``, ``l4_stacks``,
+``dr_c1_long_end`` and ``line_rate.7`` are written to pcap and dissected by
+tshark.
+
+The transport checksum is computed by the model over the frame as it leaves
+the port, after the stamp and the signature CRC, from the pseudo-header and
+the segment with the field taken as zero. The model also decides whether a
+frame is left uncorrected and counted in ``TX_CSUM_SKIP``. Every frame whose
+checksum the model holds valid is checked a second time by a receiver's sum
+written in C (``tb_dpi.c``), which finds the segment from the frame's own
+version, header length, protocol and length fields and must give 0xFFFF.
+The pcap list marks these frames, and the dissection then requires tshark,
+with UDP and TCP checksum validation on, to report the checksum as good. The
+scapy script builds one template for each of the twelve stacks (IPv4 and
+IPv6, no, one and two VLAN tags, UDP and TCP) from slot 8 on, with a zero
+checksum field.
 
 For the scheduler modes the model keeps each stream's generation state as the
 scheduler commits it (key, rate remainder, burst position, length generator,
@@ -99,7 +113,12 @@ Top-level tests
        (seed 1): every start, byte and stamp against the model, the count of
        frames and idle bytes, the DIC bound, the measured frame rate. Seeds 2
        to 5 vary the port gap, the length, the loopback through the analyzers
-       and the increment (a port clock 20 ppm fast)
+       and the increment (a port clock 20 ppm fast). Seeds 6 and 7 turn on the
+       UDP checksum correction of the untagged IPv4 template and loop back
+       through the analyzers: 10,000 frames of 64 bytes, whose end signature
+       covers the field, so every frame is counted in ``TX_CSUM_SKIP`` and
+       once by the analyzer, and 3,000 frames of 66 bytes, the shortest with
+       both correct, every checksum valid by the receiver's sum and by tshark
    * - ``launch``
      - Rate streams at many phases and periods, keys inside the previous
        frame: first legal column at or after the key, never early, error under
@@ -548,6 +567,60 @@ Top-level tests
        of that frame, or another frame sent where it was due with the old
        configuration, shows which one the engine took. The frames after it
        must follow that outcome. Both outcomes occur, four times each
+   * - ``l4_stacks``
+     - All 256 streams over the twelve stacks with the L3 and transport
+       correction, lengths from 64 to 9,216 bytes with odd ones (fixed,
+       stepped by an odd step, random, the shortest correct length of the
+       stack, 9,215 and 9,216), signatures from the start and from the end at
+       even and odd offsets, modifiers on a MAC address, both IP addresses
+       and a port, PRBS and incrementing payload. Every frame's bytes against
+       the model, every valid checksum by the receiver's sum, each stack with
+       written checksums, ``TX_CSUM_SKIP`` against the model, and the pcap
+       dissected by tshark with UDP and TCP checksum validation. The model's
+       sum is also checked against the receiver's sum on 96 random frames
+       before the traffic
+   * - ``l4_edges``
+     - Side by side: each stack at its shortest length with an end signature
+       (checksum valid) and one byte shorter (counted); untagged UDP and TCP
+       over IPv4 moved to byte 2, which puts the field in the word after the
+       start word from every start column; a template word that brings the
+       sum to 0xFFFF, so UDP sends 0xFFFF and TCP 0x0000; signatures from the
+       start over the IPv4 total length, the protocol, the addresses, one
+       byte of the field, the UDP length behind an IHL 15 header and the
+       IPv6 payload length, each counted, and odd starts across the TCP
+       header that are not; L4_EN without IP_EN, with an offset past 44, with
+       ICMP, and UDP over IPv6 with L4_EN clear, none counted; modifiers on
+       the protocol, the UDP length and the checksum field; a 64-byte frame
+       whose field lies past ``L-5``; two corrected frames in one word. Every
+       event of the transport cover points must occur, counted by the
+       scoreboard, so the coverage list runs this test for them
+   * - ``dr_c1_long_end``
+     - 1,518-, 9,215- and 9,216-byte frames of every stack with the
+       signature at the end, started in each column, through the analyzers:
+       every checksum valid by the receiver's sum and by tshark (design
+       review DR-C1)
+   * - ``dr_c2_line_rate``
+     - Twelve streams of 64-byte frames, one a stack, with an end signature,
+       keyed to fill the port at the 12-byte gap: every start against the
+       model, the idle bytes within the DIC bound, every frame counted in
+       ``TX_CSUM_SKIP`` and once in order by the analyzer (design review
+       DR-C2)
+   * - ``l4_commit_reset``
+     - TX_RESET inside a 9,216-byte UDP over IPv6 frame, which counts in
+       TX_FRAMES, and after the restart every frame correct. Then three
+       commits while about 30 frames of one stream and 11 of the other are
+       released: the correction off and on, the stack changed, IP_EN cleared
+       under L4_EN. Every frame must be the next of its stream built whole
+       from the old or the new bank, switching once a commit, and every valid
+       checksum must hold
+   * - ``l4_stamps``
+     - Three stacks with signatures at the end, two bytes before it at an odd
+       position, and from the start on the last byte of the TCP header, while
+       the increment runs 90 ppm fast and 90 ppm slow, through two slews and
+       two SETs that roll the seconds over at launch, once through the 32-bit
+       wrap. Each command is placed by a PPS capture between two frames, so
+       every stamp is known exactly, and every frame's bytes and checksum
+       must follow it
    * - ``an_lone_commands``
      - AN_COMMIT, RX_COUNT_CLEAR and RX_STATE_CLEAR each written alone during
        traffic near line rate, each followed by a SNAPSHOT. The command's cut
@@ -748,10 +821,33 @@ share its build.
        mid-frame. Gated frames keyed one to four fraction units after the
        column before, in every column, at the reset increment, with the
        largest lateness required to stay under 0.64 ns, and gated frames
-       freed from the gate starting at their schedule-time key
+       freed from the gate starting at their schedule-time key. Launch
+       descriptors a random 1 to 7 cycles after each frame's last beat.
+       UDP and TCP over IPv4 (IHL 5 to 15) and IPv6 at any even network
+       offset up to 44, with the descriptor's fields and the expected
+       checksum field computed by the testbench from the specification,
+       and every corrected frame's sum checked again at the port by the C
+       model. The run requires a field in the word after the start word for
+       a start in each column, a field in the word where the next frame
+       starts, two corrected frames in one word, signatures an odd number of
+       bytes from the transport header, UDP sums sent as 0xFFFF, TCP fields
+       of 0x0000, and skipped frames with their pulse. A frame of 9,216
+       bytes behind 512 frames of 64 bytes, at the 12-byte gap and back to
+       back at the 8-byte gap, starts on time
    * - ``fbld``
      - Builder and signature inserter: template, payload, PRBS31, signature
-       placement and fit, the template window during traffic
+       placement and fit, the template window during traffic, the L3
+       correction of IPv4 and IPv6 templates with up to two tags (a UDP
+       length past byte 63 included) and each frame's transport notes
+   * - ``csum``
+     - The checksum accumulator against a reference written from the
+       specification: about 6,200 frames of every kind and length, beats with
+       and without gaps, the partial sum and every descriptor field, the skip
+       rule for every guarded field and for a field past ``L - 5``, and the
+       launch step applied to random stamp and CRC bytes against the checksum
+       of the frame as sent, with UDP results of 0xFFFF, TCP results of
+       0x0000 and signatures at odd offsets and across the transport header,
+       and a reset in mid-frame
    * - ``rx_dec``
      - Delineation at every start column, runts inside a word, five frame ends
        in one word, error characters, missing terminates, the length limit,
@@ -851,8 +947,9 @@ one stream with its model.
      - k-induction
    * - ``tx_enc_fifo.fill``
      - ``vt_tx_enc_fifo`` at full size
-     - Staging, row, half-queue and frame-detail queue never overflow, with
-       the pointer and credit invariants that close the induction
+     - Staging, row, half-queue, frame-detail and launch descriptor queues
+       never overflow, with the pointer, credit and frame count invariants
+       that close the induction
      - k-induction
    * - ``tx_enc_fifo.order``
      - ``vt_tx_enc_fifo`` at full size, two data bits per half
@@ -1151,8 +1248,11 @@ Cover points
 
 The cover points are covergroups and ``cover property`` statements in
 ``dv/tb/tb_cover.sv``, in checker modules bound to the ports of the engine's
-units. They are compiled into the top-level testbench for both tools and
-counted from the Verilator data, because ``get_coverage()`` returns 0 there.
+units. Those of the transport checksums sit in a module of the testbench's
+top, fed by the transmit scoreboard with each frame's stack and outcome from
+the model, since the top's ports alone do not show them. The cover points
+are compiled into the top-level testbench for both tools and counted from
+the Verilator data, because ``get_coverage()`` returns 0 there.
 
 .. list-table::
    :header-rows: 1
@@ -1212,6 +1312,30 @@ counted from the Verilator data, because ``get_coverage()`` returns 0 there.
        ``c_reset_access_after``
      - a bus request in the first cycle after each reset ends
      - ``vt_engine``
+   * - ``cg_csum_stack.cp_stack`` (12 bins)
+     - a transport checksum written for each stack
+     - transmit scoreboard
+   * - ``cg_csum_field_word.cp_column`` (4 bins)
+     - a written checksum field in the word after the start word, for each
+       start column
+     - transmit scoreboard
+   * - ``c_csum_odd_signature``
+     - a written checksum over a signature that starts an odd number of bytes
+       from the transport header
+     - transmit scoreboard
+   * - ``c_csum_udp_ffff``, ``c_csum_tcp_zero``
+     - a UDP checksum computed as 0x0000 and sent as 0xFFFF, a TCP checksum
+       sent as 0x0000
+     - transmit scoreboard
+   * - ``c_csum_skip_*`` (6 points)
+     - a frame counted in ``TX_CSUM_SKIP`` for a field past ``L-5`` and for a
+       signature over the field, the addresses, the protocol, the L3 length
+       and the UDP length
+     - transmit scoreboard
+   * - ``c_csum_shared_word``
+     - a corrected frame that starts in the word holding the last byte of
+       the corrected frame before it
+     - transmit scoreboard
 
 Differences for Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1387,6 +1511,13 @@ fixed buffer took about 2 µs, and an expected 128-byte frame 9 to 17 µs to
 build. The rest is the engine, in traffic and in the register reads that
 check the results. After its traffic ``an_loopback_all`` reads about 45,000
 result and bin words of the 1,024 streams, one read at a time.
+
+The transport checksum tests add eight simulator runs and three pcap checks,
+which took 744 s of CPU together, measured by their result targets of ``make
+test`` on the tree with the transport checksum RTL while other jobs loaded
+the machine: ``l4_stacks`` 210, ``dr_c1_long_end`` 94, ``dr_c2_line_rate``
+88, ``l4_stamps`` 76, ``l4_commit_reset`` 75, ``line_rate.6`` 70,
+``l4_edges`` 64, ``line_rate.7`` 52 and the pcap checks 14.
 
 Make test and make regress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

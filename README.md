@@ -21,8 +21,8 @@ minor 0).
    +------------+--+  +--+----------+  +---------+--+  |
    |   vt_sched    |->|  vt_fbld    |->| vt_sig_ins |  |
    | launch queue, |  | template,   |  | signature  |  |
-   | modes, length |  | modifiers,  |  | fields     |  |
-   | timed start   |  | IPv4        |  |            |  |
+   | modes, length |  | modifiers,  |  | fields,    |  |
+   | timed start   |  | L3 lengths  |  | vt_csum    |  |
    +---------------+  +-------------+  +-----+------+  |
                                              |         |
                                       +------+-------+ |
@@ -98,16 +98,23 @@ Built and tested at the top level and in the unit testbenches:
   and 512-bit beats. Four header modifiers per stream (increment, decrement,
   random within a mask) on fields of 1 to 32 bits in the first 64 bytes, with
   values set by the frame number since the start and seeded only by the first
-  frame after a start. IPv4 total length, UDP
-  length and an incremental header checksum for untagged, VLAN and
-  stacked-VLAN templates.
+  frame after a start. An L3 correction of IPv4 and IPv6 templates, untagged,
+  VLAN or stacked-VLAN: the IPv4 total length or IPv6 payload length, the UDP
+  length wherever it lies, and an incremental IPv4 header checksum.
 - Signature inserter (stream, sequence, constant, partial CRC) at any offset
   from the start or the end.
+- Checksum accumulator at the inserter's output, keeping up with 512-bit
+  beats: the partial UDP or TCP sum of every frame with its pseudo-header,
+  the overlap rules of the signature, and one launch descriptor per frame
+  into the encoder's descriptor FIFO.
 - Transmit encoder with a 32 KiB store-and-forward FIFO, the port gap with the
   deficit idle count, a launch gate on the column grid with the pipeline
   latency compensated and on the time of day for gated frames (compared
   exactly with the fraction and across the seconds wrap), the transmit stamp patched at launch, two pipelined FCS
-  engines and FCS error injection.
+  engines and FCS error injection. UDP and TCP checksums over IPv4 and IPv6
+  are written at launch from each frame's launch descriptor, which waits in a
+  queue of 512 frames, and frames that the signature leaves uncorrected are
+  counted in TX_CSUM_SKIP.
 - Receive decoder working on MII words without realignment: start stamps at
   column resolution, FCS check, runt, oversize and code errors, gap in bytes,
   signature extraction from the end across words.
@@ -151,6 +158,8 @@ every test and leaves the logs in `build/logs/`.
 | Snapshot as of one record | every word and bin read during traffic equals the model at the snapshot's RX_FRAMES, also with clears, AN_COMMIT and PORT_CLEAR in the same write | `top_an_snapshot_traffic.1`, `.2`, `top_an_commit_traffic.1`, `top_an_port_clear_traffic.1` |
 | Every frame of a stream counted once | per-stream results and port counters equal the model with drops, duplicates, reorders and corruption | `top_loopback.1`, `.5`, `.9`, `top_an_loopback_all.1` (and `top_loopback.7` in `make regress`) |
 | Header modifiers and IPv4 correction | 256 streams, 1,024 frames per seed, every byte equal to the model, dissected by tshark with IPv4 checksum validation | `top_fbld_streams.1`, `.2`, `pcap_fbld_streams.*` |
+| Transport checksums written at launch, twelve stacks (UDP and TCP over IPv4 and IPv6, 0 to 2 VLAN tags) | 1,024 frames of 64 to 9,216 bytes on 256 streams: every byte equal to the model, 880 checksums valid by the receiver's sum and by tshark, 144 frames counted in TX_CSUM_SKIP as the model counts them; 72 frames of 1,518 to 9,216 bytes with end signatures from each start column, all valid | `top_l4_stacks.1`, `pcap_l4_stacks.1`, `top_dr_c1_long_end.1`, `pcap_dr_c1_long_end.1` |
+| Shortest frame with both signature and checksum correct, at line rate | 3,000 frames of 66 bytes (untagged UDP over IPv4), every checksum valid by tshark; 10,000 frames of 64 bytes all counted in TX_CSUM_SKIP and each counted once by the analyzer | `top_line_rate.7`, `pcap_line_rate.7`, `top_line_rate.6` |
 | Mixed traffic, 256 streams on IPv4 templates with random and weighted lengths | each mode alone and all four mixed, about 1,000 frames a seed, every start, byte and stamp equal to the model, a STREAM_COMMIT during traffic, every frame dissected by tshark with a valid IPv4 checksum and IPv4 and UDP lengths equal to the frame's | `top_mix_traffic.1` to `.6`, `pcap_mix_traffic.*` |
 | Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
@@ -302,9 +311,11 @@ final tree).
 - The per-stream snapshot doubles the analyzers' RAM, and capture's queue of
   28 held records took vt_cap from 28,399 to 56,567 cells (`make
   synth_units`).
-- Transport checksums are not corrected, so templates carry a zero UDP
-  checksum. A signature placed over the IPv4 header leaves its checksum
-  invalid.
+- The one-step PTP correction is not built. The launch descriptor has room
+  for its field position, but no frame carries PTP fields yet, so the
+  design review's DR-C3 (PTP fields under the signature) and DR-C4 (PTP over
+  UDP turning the transport correction on) have no test.
+- A signature placed over the IPv4 header leaves its header checksum invalid.
 - Near a second tick the last-second receive counters are checked against a
   range, because a record is counted up to 64 cycles after its frame ends.
 - The port delays of the layout follow one flip-flop's clock, so a unit's
