@@ -178,13 +178,28 @@ COV_RESULTS := $(addprefix $(COV)/results/,$(shell dv/bin/longest_first $(RUN_SE
 # The C++ of the per-cycle code is compiled at -O1. The code that runs once at
 # start (constructors, coverage set-up, the first settle) is left unoptimized,
 # because in the top-level build it is large and its -O1 compile took minutes.
-# Verilator writes the C++ and its makefile, and the compile runs as a
-# sub-make, so that its jobs take make's free slots like the runs do. Verilator
-# keeps the files whose text is unchanged, so a testbench that does not read
-# the changed RTL is not compiled again, and its binary is only touched.
+# So are the files that hold only a testbench's initial processes (most of the
+# analyzer testbench), which took 1 % of its run. Verilator writes the C++ and
+# its makefile, and the compile runs as a sub-make, so that its jobs take
+# make's free slots like the runs do. Verilator keeps the files whose text is
+# unchanged, so a testbench that does not read the changed RTL is not compiled
+# again, and its binary is only touched.
+# Verilator joins its small C++ files into 6 larger ones. Each compile reads
+# the precompiled header of the whole model first, which took over a second
+# for each of the 200 files of the top level.
 VERILATOR_COV := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
-  -O1 --x-assign fast --x-initial fast -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -LDFLAGS -lz
+  -O1 --output-groups 6 --x-assign fast --x-initial fast -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
+  -LDFLAGS -lz
 COV_CXX := OPT_FAST=-O1
+COV_MODEL := $(abspath dv/coverage/model.mk)
+
+# Verilator's run-time library is the same for every testbench, so it is
+# compiled once from the makefile of an empty model built with the same
+# options, and each testbench links the archive in place of its own copy.
+COV_RUNTIME := verilated verilated_cov verilated_covergroup verilated_dpi verilated_random \
+  verilated_threads verilated_timing
+COV_RUNTIME_LIB := $(COV)/runtime/libverilated.a
+COV_LINK := VM_GLOBAL_FAST= USER_LDLIBS=$(abspath $(COV_RUNTIME_LIB))
 
 # A run is repeated when its testbench is rebuilt or when it did not pass.
 coverage_check:
@@ -201,20 +216,30 @@ coverage_build_check:
 	@$(MAKE) --no-print-directory -k $(PAR) $(COV)/top/Vtb_top \
 	  $(addprefix $(COV)/unit_,$(addsuffix /Vtb,$(COV_BENCHES)))
 
-$(COV)/top/Vtb_top: $(COV_RTL) $(wildcard dv/tb/*)
+$(COV_RUNTIME_LIB):
+	@mkdir -p $(COV)/runtime
+	@echo "build coverage runtime"
+	@printf 'module cov_runtime;\n  initial #1 $$finish;\nendmodule\n' > $(COV)/runtime/cov_runtime.sv
+	@{ $(VERILATOR_COV) --top-module cov_runtime -Mdir $(COV)/runtime $(COV)/runtime/cov_runtime.sv && \
+	  $(MAKE) --no-print-directory -C $(COV)/runtime -f Vcov_runtime.mk $(COV_CXX) \
+	    VM_GLOBAL_FAST="$(COV_RUNTIME)" $(COV_RUNTIME:%=%.o) && \
+	  rm -f $@ && $(AR) rcs $@ $(COV_RUNTIME:%=$(COV)/runtime/%.o); } \
+	  > $(COV)/runtime/build.log 2>&1 || { tail -40 $(COV)/runtime/build.log; exit 1; }
+
+$(COV)/top/Vtb_top: $(COV_RTL) $(wildcard dv/tb/*) | $(COV_RUNTIME_LIB)
 	@mkdir -p $(COV)/top
 	@echo "build coverage top"
 	@{ $(VERILATOR_COV) --top-module tb_top -Mdir $(COV)/top -f dv/tb/tb_top.f $(TOP_C) && \
-	  $(MAKE) --no-print-directory -C $(COV)/top -f Vtb_top.mk $(COV_CXX); } \
+	  $(MAKE) --no-print-directory -C $(COV)/top -f $(COV_MODEL) MODEL=Vtb_top $(COV_CXX) $(COV_LINK); } \
 	  > $(COV)/top/build.log 2>&1 || { tail -40 $(COV)/top/build.log; exit 1; }
 	@touch $@
 
-$(COV)/unit_%/Vtb: $(COV_RTL) $(wildcard dv/unit/*/*)
+$(COV)/unit_%/Vtb: $(COV_RTL) $(wildcard dv/unit/*/*) | $(COV_RUNTIME_LIB)
 	@mkdir -p $(COV)/unit_$*
 	@echo "build coverage unit_$*"
 	@{ $(VERILATOR_COV) --top-module tb_$* -Mdir $(COV)/unit_$* -o Vtb \
 	  -f dv/unit/$*/$*.f $(wildcard dv/unit/$*/*.c) && \
-	  $(MAKE) --no-print-directory -C $(COV)/unit_$* -f Vtb_$*.mk $(COV_CXX); } \
+	  $(MAKE) --no-print-directory -C $(COV)/unit_$* -f $(COV_MODEL) MODEL=Vtb_$* $(COV_CXX) $(COV_LINK); } \
 	  > $(COV)/unit_$*/build.log 2>&1 || { tail -40 $(COV)/unit_$*/build.log; exit 1; }
 	@touch $@
 
