@@ -201,9 +201,11 @@ COV_RUNTIME := verilated verilated_cov verilated_covergroup verilated_dpi verila
 COV_RUNTIME_LIB := $(COV)/runtime/libverilated.a
 COV_LINK := VM_GLOBAL_FAST= USER_LDLIBS=$(abspath $(COV_RUNTIME_LIB))
 
-# A run is repeated when its testbench is rebuilt or when it did not pass.
+# A run is repeated when its testbench is rebuilt or when it did not pass. A
+# passed run keeps its time file, so that a second call still sums every run.
 coverage_check:
-	@for result in $(wildcard $(COV)/results/*); do grep -qx pass $$result || rm -f $$result; done
+	@for result in $(filter-out %.time,$(wildcard $(COV)/results/*)); do \
+	  grep -qx pass $$result || rm -f $$result $$result.time; done
 	@$(MAKE) --no-print-directory -k $(PAR) coverage_run || true
 	@dv/bin/summarize $(COV)/results "$(COV_KNOWN_FAIL)" $(COV_RESULTS); runs=$$?; \
 	  dv/bin/coverage_report $(COV) $(COV_EXCLUDE) $(COV_RESULTS:$(COV)/results/%=$(COV)/dat/%.dat) && \
