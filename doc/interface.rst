@@ -1671,8 +1671,8 @@ Control and status
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
-     - [31:16] major and [15:0] minor release number (1.0)
+     - 0x00010001
+     - [31:16] major and [15:0] minor release number (1.1)
    * - 0x008
      - CTRL
      - RW

@@ -177,7 +177,7 @@ class tb_tests;
 
     // identification and reset values
     env.regs.check_read(REG_ID, 32'h56544741, '1, "ID");
-    env.regs.check_read(REG_VERSION, 32'h00010000, '1, "VERSION");
+    env.regs.check_read(REG_VERSION, 32'h00010001, '1, "VERSION");
     env.regs.check_read(REG_CTRL, 0, 32'h3, "CTRL");
     env.regs.check_read(REG_STATUS, 0, 32'hF, "STATUS");
     env.regs.check_read(REG_START_KEY_LO, 0, '1, "START_KEY_LO");

@@ -383,7 +383,7 @@ class tb_tests_release;
 
     // every register at its reset value
     env.regs.check_read(REG_ID, 32'h5654_4741, '1, "ID");
-    env.regs.check_read(REG_VERSION, 32'h0001_0000, '1, "VERSION");
+    env.regs.check_read(REG_VERSION, 32'h0001_0001, '1, "VERSION");
     env.regs.check_read(REG_CTRL, 0, 32'h3, "CTRL");
     env.regs.check_read(REG_STATUS, 0, 32'h1F, "STATUS");
     env.regs.check_read(REG_START_KEY_LO, 0, '1, "START_KEY_LO");

@@ -35,7 +35,7 @@ module vt_regs_csr
   // CONSTANTS
   localparam int DATA_W = 32;
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h5654_4741;
-  localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0001;
   localparam logic [13:0] AN_MAX_LEN_DEFAULT = 14'(FRAME_MAX);
 
   // Host-writable state and read latches

@@ -423,7 +423,7 @@ module tb_regs;
       end
       case (addr)
         32'h000: data = 32'h5654_4741;
-        32'h004: data = 32'h0001_0000;
+        32'h004: data = 32'h0001_0001;
         32'h010: begin
           data = {28'd0, active, rw[32'h008][1:0], 1'b0};
           care = 32'hFFFF_FFFE;
@@ -1039,7 +1039,7 @@ module tb_regs;
     axi_read(20'h000, data);
     expect_eq("ID", data, 32'h5654_4741);
     axi_read(20'h004, data);
-    expect_eq("VERSION", data, 32'h0001_0000);
+    expect_eq("VERSION", data, 32'h0001_0001);
     axi_read(20'h028, data);
     expect_eq("PORT_IPG reset", data, 32'd12);
     axi_read(20'h050, data);
