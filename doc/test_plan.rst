@@ -1581,7 +1581,41 @@ the run goes on. Copies of the testbench with the model or its loops over
 the 256 streams cut out took about the same CPU. The largest
 case is ``lengths``, whose two streams of random lengths up to 9,216 bytes
 at a 2,000-byte gap need about 200,000 cycles for their 1,000 frames, once
-with the reset mix table and once with a written one.
+with the reset mix table and once with a written one. In a run of seed 1
+that took 234 s of CPU, ``lengths`` took 467,000 of the 830,000 cycles.
+
+With the transport checksum tests we looked for simulated cycles in
+``make test`` that check nothing, and found too few to matter. A run's CPU
+is set by the simulator's own start and by the engine's register
+latencies:
+
+* A run of a test name that does not exist ends before the first cycle and
+  took 8.6 s of CPU. ``reg_phase.1`` simulates 374 cycles and took 12.7 s.
+* The first 10,000 to 30,000 cycles cost more than later ones, because the
+  simulator is still compiling the engine. ``tod.1`` (9,324 cycles) took
+  26 s and ``loopback.1`` (33,895 cycles) 46 s.
+* Later cycles cost 0.2 to 0.8 ms each, more with traffic than without.
+  ``an_loopback_all.1`` simulates 930,920 cycles in 250 s, and 806,000 of
+  them are its 45,000 reads of results and bins after the traffic.
+* With the random bus timing off, a read of the result or histogram window
+  takes 16 cycles, a read of STATUS 5 and a stream table write 6. The
+  random timing adds 1.7 cycles to a write and 1.4 to a result read. The
+  256-stream tests therefore spend most of their cycles in programming and
+  reading back, which are their checks. ``mix_traffic.6`` spends 143,888
+  of its 304,397 cycles in programming before its first frame.
+* The drains end with the last expected frame, and the fixed waits that we
+  read are windows in which frames are checked or in which no frame may
+  appear.
+
+We also compared runs side by side with other simulator settings. Without
+the background build thread, ``loopback.1`` took 38 s instead of 46 and
+``tod.1`` 25.5 s instead of 26.6, but ``line_rate.5`` took 93 s instead of
+86, and ``an_loopback_all.1`` was stopped at 332 s against 250 with the
+thread, so the thread stays. Runs without the cover statements took no less
+CPU. These figures come from single runs of the result targets of ``make
+test``, or of their commands, on 8 cores while other jobs loaded the
+machine. Two runs of ``line_rate.5`` with the same settings took 79 and
+86 s.
 
 Figures
 ~~~~~~~
