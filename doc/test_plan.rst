@@ -1435,7 +1435,7 @@ run simulates on one thread and compiles its code in the background on one
 more, or on two where the cores are at least twice the jobs, because the
 simulator's default thread count spent about a fifth more CPU on the same
 run. The background thread takes whatever CPU it finds and stays busy until
-the run ends. We tried runs without it (``--build-threads 0``) on two cores
+the run ends. We tried runs without it on two cores
 with the other six cores of the machine loaded. Held to a core each, these
 took less CPU than with the build thread:
 
