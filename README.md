@@ -6,8 +6,9 @@ column grid of a 256-bit MII, and measures sequence, latency and delay
 variation of received frames for up to 1,024 streams. It runs on one clock of
 390.625 MHz (2.56 ns) and targets ASAP7.
 
-This is release 1.0, and the VERSION register reads 0x00010000 (major 1,
-minor 0).
+This is release 1.1, and the VERSION register reads 0x00010001 (major 1,
+minor 1). Release 1.1 adds UDP and TCP checksums over IPv4 and IPv6,
+written at launch so that they cover the signature's stamp and CRC.
 
 ```
               AXI4-Lite (20-bit)                  i_pps
@@ -173,8 +174,8 @@ every test and leaves the logs in `build/logs/`.
 | Line rate with streams on different column phases | 2, 4 and 8 fixed-gap streams of 64-byte frames at a 12-byte gap: frames and idle bytes exactly the model's (40,000 frames and 479,984 idle bytes for 4 streams), largest DIC 4 | `top_line_rate_mix.1` to `.3` |
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
-| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +26.7 ps beyond the allowance, 1,082,551 cells, 197,184 registers and 611 RAM macros, on a 37-cell path from the builder's stream table read into the header modifier stage, on the tree before the last fix of the absolute-time engine (an operation issued in the cycle of a commit, start, SET or STEP is voided, which adds a decode of the issued stream to its void bits). Before the tool's repair the worst path, a 42-cell path inside a skip search unit's divider, missed by 471.7 ps (see known issues). Before the cut of the absolute-time pick and configuration cache paths it met with +22.1 ps (1,087,196 cells, 197,332 registers), and missed by 614.9 ps before repair. The last release's tree met with +13.7 ps (1,079,654 cells, 203,833 registers, 607 macros) | `make synth` |
-| Every unit alone, with the same allowance | vt_sched met with +26.6 ps (686,590 cells, 90,142 registers, 132 macros) on the final tree, on a 49-cell path from the launch queue's first entry into the address of the absolute-time key generation RAM, after its regeneration unit took the rate carry's select a cycle later. On the tree before the last fix of its absolute-time engine (the decode that voids an operation issued in the cycle of a commit) it met with +12.1 ps (685,598 cells, 90,110 registers, 132 macros), on a 37-cell path from the stream table response into the regeneration unit's carry register; in four runs during that change this figure ranged from +3.5 to +56.5 ps. Before the cut of the absolute-time pick and the configuration cache paths it met with +40.4 ps (694,437 cells, 90,272 registers). Moving the stop keys of timed stop into RAM took it from 736,797 cells, 102,175 registers and 128 macros (+27.1 ps) to 697,526 cells, 90,271 registers and 132 macros (+20.9 ps). Before the last change to its command queue head and launch queue it met with +2.5 ps (737,194 cells, 102,124 registers, 128 macros), and before this release's reload bounds, which added about 60,000 cells, it missed by 18.1 ps (674,619 cells, 97,588 registers). vt_lat +55.1 ps (85,357 cells) after the register at its record input, and the same after the analyzers' shared pipeline. vt_seq_an +33.1 ps (52,240 cells) with the shared pipeline. vt_regs +393.3 ps (22,201 cells, 128 macros) on the final tree. From the last release and not run again: vt_cap +13.6 (56,567 cells), vt_rx_dec +28.3, vt_fbld +76.1, vt_pstat +34.1, vt_sig_ins +134.7, vt_tod +2.1, vt_tx_enc +61.3 ps | `make synth_units` |
+| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +8.5 ps beyond the allowance on the release 1.1 tree, 1,094,536 cells, 199,129 registers and 623 RAM macros, on a 38-cell path from the builder's stream table read into the header modifier stage. Before the tool's repair the worst path, a 44-cell path inside a skip search unit's divider, missed by 547.7 ps (see known issues). The release 1.0 tree met with +26.7 ps (1,082,551 cells, 197,184 registers, 611 macros) on the same builder path | `make synth` |
+| Every unit alone, with the same allowance | On the release 1.1 tree: vt_fbld +38.2 ps (80,485 cells, 20,018 registers, 24 macros), on a 50-cell path from the modifier stage's stream match into its computed value, and -320.4 ps before repair from the stream table response into the modifier's first stage; vt_tx_enc +75.6 ps (73,364 cells, 15,492 registers, 18 macros), on a 14-cell path from the launch decision's start column through the column time and the carry-save checksum sum into the launch-time sum register, and -119.3 ps before repair on the time-of-day gate compare behind its input delay; vt_csum +132.6 ps (7,558 cells, 1,754 registers), on a 37-cell path into the frame accumulator; vt_sig_ins +309.2 ps (3,501 cells); vt_tod +1.2 ps (14,230 cells), on its nanoseconds counter's adder, which the tool builds as a ripple chain while the slack allows; vt_pstat +122.7 ps (21,549 cells). From the release 1.0 tree and not run again, their RTL unchanged: vt_sched +26.6 ps (686,590 cells, 90,142 registers, 132 macros), vt_lat +55.1 ps (85,357 cells), vt_seq_an +33.1 ps (52,240 cells), vt_regs +393.3 ps (22,201 cells, 128 macros), vt_cap +13.6 ps (56,567 cells), vt_rx_dec +28.3 ps | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
 spare slack for area, so a figure near zero beyond the allowance is the
@@ -197,7 +198,7 @@ A unit's neighbours hang on the same clock tree as its own registers, so the
 port delays are measured from the clock's arrival at one of the unit's own
 flip-flops rather than from the clock port. Before the clock tree that
 arrival is ideal, and after it every port moves with the tree's insertion
-delay at each corner. In the routed vt_fbld of `make pnr`, read with the
+delay at each corner. In the routed vt_fbld of release 1.0, read with the
 timer, the reference flip-flop's clock arrives 666 ps after the clock port
 at WC and 411 ps at BC, while the unit's clock pins span 409 to 771 ps at WC
 and 261 to 455 ps at BC, so no single latency figure would fit both
@@ -205,30 +206,31 @@ corners.
 
 | Unit | Cells | Macros | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|
-| vt_tod | 16,691 | 0 | 2,369.1 | 449.6 | 38.4 | 1,520.7 | 12.0 | 0 | 0 | proved |
+| vt_tod | 16,419 | 0 | 2,346.6 | 504.9 | 35.0 | 1,539.4 | 13.3 | 0 | 0 | proved |
 | vt_regs | 42,054 | 128 | 49,756.1 | 584.0 | 19.7 | 1,109.0 | 17.0 | 0 | 0 | proved |
-| vt_pstat | 22,091 | 0 | 3,365.5 | 860.3 | 40.7 | 1,466.3 | 16.2 | 0 | 0 | proved |
+| vt_pstat | 22,662 | 0 | 3,450.9 | 802.4 | 36.4 | 1,441.0 | 16.3 | 0 | 0 | proved |
 | vt_rx_dec | 41,140 | 0 | 6,133.8 | 1,255.0 | 22.9 | 1,655.5 | 11.7 | 0 | 0 | proved |
-| vt_sig_ins | 5,137 | 0 | 627.0 | 1,150.7 | 41.2 | 1,421.4 | 29.8 | 0 | 0 | proved |
-| vt_tx_enc | 79,553 | 6 | 28,052.7 | 609.8 | 38.0 | 1,334.8 | 3.9 | 0 | 0 | proved |
+| vt_sig_ins | 5,203 | 0 | 638.3 | 1,181.1 | 40.6 | 1,419.3 | 29.5 | 0 | 0 | proved |
+| vt_csum | 8,436 | 0 | 1,140.8 | 637.7 | 39.3 | 1,624.9 | 18.4 | 0 | 0 | proved |
+| vt_tx_enc | 81,004 | 18 | 32,427.4 | 619.9 | 33.2 | 1,340.0 | 11.2 | 0 | 0 | proved |
 | vt_seq_an | 62,021 | 176 | 70,170.9 | 891.0 | 36.5 | 1,478.5 | 9.9 | 0 | 0 | proved |
 | vt_cap | 64,156 | 65 | 35,761.7 | 876.7 | 14.3 | 1,454.9 | 12.0 | 0 | 0 | proved |
 | vt_lat | 105,453 | 80 | 237,790.7 | 682.4 | 27.3 | 1,454.3 | 9.0 | 0 | 0 | proved |
-| vt_fbld | 86,767 | 24 | 69,277.5 | 358.5 | 11.8 | 1,201.3 | 11.2 | 0 | 0 | proved |
+| vt_fbld | 90,141 | 24 | 69,650.0 | 362.7 | 2.0 | 1,196.5 | 11.9 | 0 | 0 | proved |
 | vt_sched | 225,065 | 107 | 38,961.2 | 450.1 | 25.0 | 1,086.2 | 11.4 | 0 | 0 | proved |
 
 Slacks are in ps, cells are counted after layout and the area is that of
-the cells and macros. Every figure is from `make pnr` in this release, and
-every unit passes. vt_regs, vt_seq_an, vt_lat and vt_sched were laid out
-on the final tree. The synthesis step of vt_sched met the clock with +30.7 ps
-beyond the allowance, after its regeneration stage took the rate carry's
-select a cycle later. Before that change it missed by 15.6 ps from the stream
-table response into the stage's remainder register, although the layout
-itself met. Before the port delays carried the clock tree, vt_fbld missed
-hold on about 12,600
-paths from its input ports (-350.7 ps at WC, -250.1 ps at BC) and setup by
-60.4 ps at WC, with 33,000 more cells, most of them hold buffers, and
-vt_sched stopped at global route with the same miss.
+the cells and macros. Every unit passes. vt_fbld, vt_sig_ins, vt_csum,
+vt_tx_enc, vt_tod and vt_pstat were laid out on the release 1.1 tree, and
+the other units on the release 1.0 tree, whose RTL they keep. The launch
+descriptor queue of vt_tx_enc (512 entries of 86 bits) took its macros from
+6 to 18 and its area up by 4,375 um2, because the two-port RAM wrapper
+builds it from two single-port banks. vt_fbld's hold slack at WC, 2.0 ps,
+is met but below the 10 ps margin of hold repair. Before the port delays
+carried the clock tree, vt_fbld missed hold on about 12,600 paths from its
+input ports (-350.7 ps at WC, -250.1 ps at BC) and setup by 60.4 ps at WC,
+with 33,000 more cells, most of them hold buffers, and vt_sched stopped at
+global route with the same miss.
 
 vt_cap's equivalence proof takes the reference's unknown values as
 don't-care, because its 28-entry queues read past their end only as x. The
@@ -293,9 +295,12 @@ final tree).
   divider (from its state to its step and index registers, down to 438 ps,
   where a cut would cost the 2b + 3 cycles of a search) and, in an earlier
   run, the timed start converter into the stream state's next key (about
-  390 ps). In the whole engine (`make synth`) the worst path before repair
-  is in a search unit's divider, by 471.7 ps on 42 cells, and the stream
-  table's RAM addresses are next, from the reset input. This release cut the scheduler's other paths of this kind: the
+  390 ps). In the whole engine (`make synth`, release 1.1 tree) the worst
+  path before repair is in a search unit's divider, by 547.7 ps on 44 cells,
+  and the stream table's RAM addresses are next, from the reset input, by up
+  to 516 ps. vt_fbld alone misses by 320.4 ps before repair, from the stream
+  table response into the header modifier's first stage, and vt_tx_enc by
+  119.3 ps on its time-of-day gate compare. This release cut the scheduler's other paths of this kind: the
   absolute-time pick now registers its choice and reads its configuration
   and key RAMs from that register (715.0 ps before), the configuration cache
   looks up the live bank of each pick source while the pick settles (the
