@@ -1363,6 +1363,11 @@ of them removes a check.
   ``ifndef VERILATOR``, because Verilator fires them on correct traffic.
   They run in every simulator test, and the FIFO properties are also proved
   by ``make formal``.
+* The unit testbench of the checksum accumulator leaves the last beat of a
+  frame valid, and its caller drops it before idle cycles. Verilator lost the
+  first beat of a frame when the clear at the end of the previous frame fell
+  in the same time step, and the accumulator's start-of-frame assertion
+  fired. The simulator's log of ``unit_csum`` is the same with both forms.
 * Verilator does not check the SVA operators ``or``, ``within`` and
   ``[->N]``. Neither the RTL nor the testbench uses them.
 

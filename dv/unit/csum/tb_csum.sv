@@ -276,6 +276,8 @@ module tb_csum;
     return f;
   endfunction
 
+  // The last beat stays valid, and the caller drops it before idle cycles. Verilator lost
+  // the first beat of a frame when the previous frame's clear fell in the same time step.
   task automatic send_frame(input frame_t f, input int gap_pct);
     int body;
     int beats;
@@ -321,7 +323,6 @@ module tb_csum;
       end
       @(posedge clk);
     end
-    beat_valid <= 1'b0;
   endtask
 
   // CHECKER
@@ -469,7 +470,10 @@ module tb_csum;
     $display("phase reset, cycle %0d", cycle);
     for (int round = 0; round < 4; round++) begin
       fork
-        send_frame(random_frame(0), 10);
+        begin
+          send_frame(random_frame(0), 10);
+          beat_valid <= 1'b0;
+        end
       join_none
       repeat (urange(1, 6)) @(posedge clk);
       rst_n <= 1'b0;
@@ -479,6 +483,7 @@ module tb_csum;
       sent_q.delete();
       rst_n <= 1'b1;
       send_frame(random_frame(1), 0);
+      beat_valid <= 1'b0;
       repeat (10) @(posedge clk);
     end
 
