@@ -1337,6 +1337,78 @@ the Verilator data, because ``get_coverage()`` returns 0 there.
        the corrected frame before it
      - transmit scoreboard
 
+Builds
+~~~~~~
+
+Each testbench is built once, and all its runs share the binary. The model
+is built for one thread and without a trace, which are Verilator's defaults.
+Nearly all the CPU of a build goes to the C++ compiler, and Verilator itself
+took 30 s of the top-level build. When these settings were chosen, we timed
+every compile of the top-level and analyzer builds and kept these:
+
+* The per-cycle code is compiled at -O1, and the code that runs once at start
+  is left unoptimized. At -O0 the top-level compile took 595 s of CPU
+  instead of 858 s, but ``cap_wrap.1`` then ran 426 s instead of 64 s, and
+  ``unit_analyzer`` more than five times as long as at -O1. The small unit
+  testbenches gained under 15 s each from -O0, and ``unit_fbld`` ran 40 s
+  longer, so every testbench stays at -O1.
+* Verilator joins its small C++ files into 6 groups (``--output-groups``).
+  Every compile of the top level first loads the precompiled header of the
+  whole model (129 MB), which took over a second for each of its 200 files,
+  and the testbench classes took about 140 s in one group against 288 s in
+  44 files. Grouped, the top-level compile took 486 s instead of 858 s. Its
+  runs executed the same number of instructions to 0.1 % (``reg_smoke.1``
+  and ``an_registers.1`` counted by callgrind).
+* Verilator's run-time library is the same for every testbench. It is
+  compiled once, from the makefile of an empty model built with the same
+  options, and every testbench links the archive. Before, each testbench
+  compiled its own copy, at 25 to 40 s of CPU.
+* The files in which every function is an initial process are compiled with
+  the code that runs once (``dv/coverage/model.mk``). Verilator writes the
+  stimulus and checks of a unit testbench as large coroutines, and eight
+  files of the analyzer testbench and one of the builder's hold nothing else.
+  Their compile took 43 s instead of 139 s, and ``unit_analyzer`` ran as
+  fast, since those processes take about 1 % of its run.
+
+At that time the coverage data of every run was the same, byte for byte, as
+with the release settings. The table compares the CPU seconds of the
+coverage builds and of ``make coverage`` with the release run. The release
+figures come from ``make all`` from a clean clone with 8 jobs on 8 cores, on
+the released tree. There the builds shared one job pool with the other
+checks and were not timed one by one, and ``make coverage`` ran the list of
+28 runs. The figures of this tree, with the transport checksums and the list
+of 27 runs, come from each build target made alone with 3 jobs and then
+``make coverage`` with 3 jobs, on its own build folder, while other work
+loaded the machine. In an earlier pass under a heavier load the same
+top-level build took 515 s, so these figures move by about 15 % with the
+load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Release
+     - Now
+   * - Run-time library
+     - (in each build)
+     - 31
+   * - Top-level build
+     - not timed alone
+     - 444
+   * - Unit builds: ``analyzer``, ``fbld``, ``rx_dec``, ``abs_search``,
+       ``tod``, ``ram_macros``, ``csum``
+     - not timed alone (no ``csum``)
+     - 164, 65, 66, 33, 29, 12, 37
+   * - All builds
+     - 1,523
+     - 880
+   * - ``make coverage`` (runs, merge and report)
+     - 846 (28 runs)
+     - 739 (27 runs)
+   * - Total
+     - 2,369
+     - 1,619
+
 Differences for Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1374,9 +1446,10 @@ of them removes a check.
 Figures
 ~~~~~~~
 
-The last run of ``make coverage`` (in ``make all`` from a clean clone on 8
-cores, on the released tree) ran 22 top-level runs and 6 unit testbenches
-and merged the data of 28 runs. They took 846 s of CPU.
+The last run of ``make coverage`` (with 3 jobs, on its own build folder, on
+this tree with the transport checksums) ran 20 top-level runs and 7 unit
+testbenches and merged the data of 27 runs. The runs took 734 s of CPU, and
+the whole target 739 s.
 
 .. list-table::
    :header-rows: 1
@@ -1385,16 +1458,40 @@ and merged the data of 28 runs. They took 846 s of CPU.
      - Result
      - Target
    * - Lines of ``rtl/``
-     - 5,212 of 5,247 (99.3 %)
+     - 5,531 of 5,569 (99.3 %)
      - 90 %
    * - Branches of ``rtl/``
-     - 1,407 of 1,438 (97.8 %)
+     - 1,505 of 1,536 (98.0 %)
      - 90 %
    * - Cover points
-     - 61 of 61 hit
+     - 87 of 87 hit
      - all hit or listed
 
-The runs were chosen from the data of the earlier list on the tree before
+The release run merged 28 runs on the released tree and reached 5,212 of
+5,247 lines, 1,407 of 1,438 branches and 61 of 61 cover points.
+``l4_edges.1`` is the only run of the list that hits the 26 cover points of
+the transport checksums, and it alone reaches 8 lines and 10 branches of
+``vt_tx_enc`` and ``vt_tx_enc_sum``, for 17 s of CPU.
+
+Every top-level run of the list hits a line, a branch or a cover point that
+no other run of the list hits. We merged the data of the 28 runs of the
+release list and, taking the runs from the longest down, left out each one
+whose points were all hit by the runs kept. That left out
+``sched_commit_launch.1``, ``reset_rx.1`` and ``dr_state_clear.1``. On
+this tree each of them still hits nothing that the list of 27 misses (20, 7
+and 3 s of CPU under Verilator). Their cover points ``c_commit_at_launch``
+and ``c_rx_reset_in_traffic`` are also hit by ``fbld_commit.1`` and
+``cap_reset_rx.1``, and the three tests stay in ``make test``.
+
+Each unit testbench of the list except ``csum`` hits points of its own, so
+it keeps its build, although the build costs more than its run:
+``ram_macros`` 59 (the macro-mapped forms of ``vt_ram_1p`` and
+``vt_ram_1r1w``), ``analyzer`` 25 (window, snapshot and update logic of the
+analyzers), ``rx_dec`` 10, ``fbld`` 6, ``tod`` 5 and ``abs_search`` 4.
+``unit_csum`` hits no line, branch or cover point that the top-level runs
+miss. Its build took 37 s of CPU and its run 1 s.
+
+The release list was chosen from the data of an earlier list on the tree before
 the last scheduler changes, where it ran 33 top-level tests and all 17 unit
 testbenches (49 runs, 99.5 % of lines and 98.9 % of branches) and the new
 list reached 5,201 of 5,234 lines and 1,375 of 1,402 branches. In the last
