@@ -1483,13 +1483,16 @@ and 3 s of CPU under Verilator). Their cover points ``c_commit_at_launch``
 and ``c_rx_reset_in_traffic`` are also hit by ``fbld_commit.1`` and
 ``cap_reset_rx.1``, and the three tests stay in ``make test``.
 
-Each unit testbench of the list except ``csum`` hits points of its own, so
+Each unit testbench of the list hits points of its own, so
 it keeps its build, although the build costs more than its run:
 ``ram_macros`` 59 (the macro-mapped forms of ``vt_ram_1p`` and
 ``vt_ram_1r1w``), ``analyzer`` 25 (window, snapshot and update logic of the
 analyzers), ``rx_dec`` 10, ``fbld`` 6, ``tod`` 5 and ``abs_search`` 4.
-``unit_csum`` hits no line, branch or cover point that the top-level runs
-miss. Its build took 37 s of CPU and its run 1 s.
+``unit_csum`` hit no line, branch or cover point that the top-level runs
+miss, so we took it out of the list after this run. Its build took 37 s of
+CPU and its run 1 s. The 26 runs left reach the same figures, because the
+run taken out hit nothing that they miss. ``unit_csum`` stays in ``make
+test``.
 
 The release list was chosen from the data of an earlier list on the tree before
 the last scheduler changes, where it ran 33 top-level tests and all 17 unit
