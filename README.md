@@ -165,7 +165,7 @@ every test and leaves the logs in `build/logs/`.
 | Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
 | Mutation runs | 30 rows: 22 caught by their tests, 7 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, and a test would have to place a start time inside that sliver by the converter's own estimate); of the 34 lines drawn, one did not build and three lines are gone with design changes | `make mutants` |
-| Line, branch and cover point coverage of `rtl/`, 22 top-level runs and 6 unit testbenches under Verilator (28 runs merged) | 99.3 % of lines (5,212 of 5,247), 97.8 % of branches (1,407 of 1,438), 61 of 61 cover points hit | `make coverage` |
+| Line, branch and cover point coverage of `rtl/`, 20 top-level runs and 6 unit testbenches under Verilator | 99.3 % of lines (5,531 of 5,569), 98.0 % of branches (1,505 of 1,536), 87 of 87 cover points hit, among them each of the twelve stacks, odd signature starts, the checksum field in the word after the start word in each column, the UDP 0xFFFF case and each overlap. Measured with `unit_csum` also in the list (27 runs merged), which hit nothing the others miss and was then taken out | `make coverage` |
 | Formal proofs at small sizes | 13 tasks pass: launch queue sorted with every entry leaving once (4 entries), launch gate never early and on time (16 cycles), FIFO and transmit FIFO order and fill, AXI4-Lite front end, 1R1W wrapper bank choice with and without early addresses (10 cycles), capture ring banks, capture trigger depths and first position (20 cycles, 8 records of history), sequence analyzer (22 cycles) and latency unit (26 cycles) back to back against spaced; six close by induction and seven are bounded at the depths given | `make formal` |
 | Run time of the checks | On the release 1.0 tree, `.ci/run` from a clean clone on 8 cores passed in 39 minutes with the package installs. Its checks took 18,141 s of CPU: the tests 14,118 (164 runs), the coverage builds 1,523, the coverage runs 846, the mutation rows 1,025, the proofs 596, lint and elaboration 33. On 2 cores that is at least 151 minutes (not run) | `make all` |
 | Skip search units | 6,200 searches against a model, counts up to 92 bits (662 saturated), a lone search in 2b + 3 cycles for a count of b bits | `unit_abs_search` |
