@@ -1138,6 +1138,10 @@ remainder, at most 3 units of 2^-32 ns, so the start column changes only for
 a start time inside that sliver around a column edge.
 
 ``make mutants`` runs every proof and every row, and is part of ``make all``.
+A row proved equivalent or waived is applied and built like any other, but
+its test is not run, because the proof or the waiver decides its verdict
+whatever the test does. Row 33 spent 275 s of CPU in ``unit_sched`` only to
+survive, and the equivalent rows about 45 s.
 Of the 30 rows, 22 are caught by their tests, 7 are proved equivalent (rows
 13, 15, 16, 18, 24, 26 and 27) and one is waived (row 33). An earlier run with
 ``JOBS=4`` took 23 minutes of wall-clock time on 8 cores that other jobs were also
