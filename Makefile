@@ -266,7 +266,7 @@ MUTANT_TABLE := dv/mutants/table.tsv
 
 # Rows that survive because the change has no effect are proved equivalent here.
 # Row 24 is proved with every register cut, which needs no induction.
-MUTANT_PROOF_ROWS := 16 18 27
+MUTANT_PROOF_ROWS := 16 18 27 44
 MUTANT_CUT_ROWS := 24
 
 mutants_check:
