@@ -685,6 +685,14 @@ module vt_tx_enc_launch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_r.new_valid &&
       dec_r.new_desc.sig_valid |-> (32'(dec_r.new_desc.sig_pos) + SIG_BYTES <= 32'(dec_r.new_info.len) - FCS_BYTES))
   else $error("vt_tx_enc_launch: signature past the frame data");
+
+  // A slot stops tracking its checksum field in the word after the field's
+  // last byte, and the field is never in the start word.
+  for (genvar slot = 0; slot < SLOT_N; slot++) begin : g_csum_track
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) csum_act_r[slot] |->
+        (csum_off_r[slot] > CSUM_GONE))
+    else $error("vt_tx_enc_launch: checksum field tracked past its last byte");
+  end
 `endif
 
 endmodule
