@@ -273,6 +273,7 @@ mutants_check:
 	@test -f $(MUTANT_TABLE) || { echo "mutants: no table $(MUTANT_TABLE)"; exit 1; }
 	dv/mutants/proofs/regs_read_order $(BUILD)/proofs/regs_read_order
 	dv/mutants/proofs/pstat_reset_clear $(BUILD)/proofs/pstat_reset_clear
+	dv/mutants/proofs/fbld_late_pair $(BUILD)/proofs/fbld_late_pair
 	dv/mutants/proofs/rx_dec_delin.sh
 	dv/mutants/proofs/equiv $(MUTANT_PROOF_ROWS)
 	@mkdir -p $(BUILD)/proofs
