@@ -34,7 +34,7 @@
 #define VT_ID                       0x000u
 #define VT_ID_VALUE                 0x56544741u
 #define VT_VERSION                  0x004u
-#define VT_VERSION_VALUE            0x00010000u
+#define VT_VERSION_VALUE            0x00010001u
 #define VT_VERSION_MAJOR_SHIFT      16
 #define VT_VERSION_MAJOR_MASK       0xFFFF0000u
 #define VT_VERSION_MINOR_SHIFT      0
