@@ -164,7 +164,7 @@ every test and leaves the logs in `build/logs/`.
 | Mixed traffic, 256 streams on IPv4 templates with random and weighted lengths | each mode alone and all four mixed, about 1,000 frames a seed, every start, byte and stamp equal to the model, a STREAM_COMMIT during traffic, every frame dissected by tshark with a valid IPv4 checksum and IPv4 and UDP lengths equal to the frame's | `top_mix_traffic.1` to `.6`, `pcap_mix_traffic.*` |
 | Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
-| Mutation runs | 30 rows: 22 caught by their tests, 7 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, and a test would have to place a start time inside that sliver by the converter's own estimate); of the 34 lines drawn, one did not build and three lines are gone with design changes | `make mutants` |
+| Mutation runs | 45 rows: 34 caught by their tests, 10 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, and a test would have to place a start time inside that sliver by the converter's own estimate); of the 50 lines drawn, two did not build and three lines are gone with design changes. Rows 35 to 50 were drawn over the lines that transport checksums added or changed | `make mutants` |
 | Line, branch and cover point coverage of `rtl/`, 20 top-level runs and 6 unit testbenches under Verilator | 99.3 % of lines (5,531 of 5,569), 98.0 % of branches (1,505 of 1,536), 87 of 87 cover points hit, among them each of the twelve stacks, odd signature starts, the checksum field in the word after the start word in each column, the UDP 0xFFFF case and each overlap. Measured with `unit_csum` also in the list (27 runs merged), which hit nothing the others miss and was then taken out | `make coverage` |
 | Formal proofs at small sizes | 13 tasks pass: launch queue sorted with every entry leaving once (4 entries), launch gate never early and on time (16 cycles), FIFO and transmit FIFO order and fill, AXI4-Lite front end, 1R1W wrapper bank choice with and without early addresses (10 cycles), capture ring banks, capture trigger depths and first position (20 cycles, 8 records of history), sequence analyzer (22 cycles) and latency unit (26 cycles) back to back against spaced; six close by induction and seven are bounded at the depths given | `make formal` |
 | Run time of the checks | On the release 1.0 tree, `.ci/run` from a clean clone on 8 cores passed in 39 minutes with the package installs. Its checks took 18,141 s of CPU: the tests 14,118 (164 runs), the coverage builds 1,523, the coverage runs 846, the mutation rows 1,025, the proofs 596, lint and elaboration 33. On 2 cores that is at least 151 minutes (not run) | `make all` |
@@ -239,7 +239,7 @@ synthesis estimated 61 ps short of the clock with the allowance, where
 `make synth` at high effort meets it), ran
 `top_loopback.1` as a netlist from unknown values with every control output
 known from the end of the first reset (`make pnr PNR_STEPS=gate`, on the
-final tree).
+release 1.0 tree, not run again on release 1.1).
 
 ## Known issues
 
@@ -285,7 +285,7 @@ final tree).
   every entry would leave a hole; the scheduler never inserts then, and an
   assertion holds it to that.
 - Before the synthesis tool's repair, vt_sched still has paths that miss by
-  more than the 256 ps allowance (`make synth_units`). On the final tree the
+  more than the 256 ps allowance (`make synth_units`). On the release 1.0 tree the
   worst, by 585.5 ps on 51 cells, is inside a skip search unit's divider
   (from its state to its step register). On the tree before the last fix of
   the absolute-time engine the worst, by 459.5 ps on 40 cells, ran from the absolute-time engine's per-stream
@@ -300,7 +300,7 @@ final tree).
   and the stream table's RAM addresses are next, from the reset input, by up
   to 516 ps. vt_fbld alone misses by 320.4 ps before repair, from the stream
   table response into the header modifier's first stage, and vt_tx_enc by
-  119.3 ps on its time-of-day gate compare. This release cut the scheduler's other paths of this kind: the
+  119.3 ps on its time-of-day gate compare. Release 1.0 cut the scheduler's other paths of this kind: the
   absolute-time pick now registers its choice and reads its configuration
   and key RAMs from that register (715.0 ps before), the configuration cache
   looks up the live bank of each pick source while the pick settles (the
@@ -310,40 +310,29 @@ final tree).
   the paths from the launch queue head into the pending-frame RAM address
   (533.9 ps), and the length generator's steps folded into one XOR tree per
   bit removed the paths from the generator into the generation-state RAM
-  write data (1,395.1 ps in the whole engine at the start of this release).
+  write data (1,395.1 ps in the whole engine at the start of release 1.0).
   vt_sched and the whole engine meet the clock with the allowance after
   repair. These are estimates before layout.
 - The per-stream snapshot doubles the analyzers' RAM, and capture's queue of
   28 held records took vt_cap from 28,399 to 56,567 cells (`make
   synth_units`).
 - The one-step PTP correction is not built. The launch descriptor has room
-  for its field position, but no frame carries PTP fields yet, so the
-  design review's DR-C3 (PTP fields under the signature) and DR-C4 (PTP over
-  UDP turning the transport correction on) have no test.
+  for its field position, but no frame carries PTP fields yet, so the PTP
+  fields of the design review's DR-C3 (PTP fields under the signature) and
+  DR-C4 (PTP over UDP turning the transport correction on) have no test.
 - A signature placed over the IPv4 header leaves its header checksum invalid.
+- The transport checksum RTL repeats code that one package function each
+  would serve: the ones' complement fold and the sums of word groups in
+  `vt_csum` and `vt_fbld_hdr`, the IPv4 and IPv6 protocol offsets defined in
+  both, and the beat index widths in `vt_csum`, `vt_sig_ins` and
+  `vt_fbld_pkg`. The encoder's frame descriptor copies the launch
+  descriptor field by field, and `vt_tod_col` keeps a rounding option that
+  its one instance turns off.
 - Near a second tick the last-second receive counters are checked against a
   range, because a record is counted up to 64 cycles after its frame ends.
 - The port delays of the layout follow one flip-flop's clock, so a unit's
-  ports carry that flip-flop's place in its tree (in vt_fbld its rising
-  clock arrives 74 ps before the latest at WC).
-- `make all` has not been timed on 2 cores on this tree, and `make regress`
-  has not been run on it. The release 1.0 tree took 18,141 s of CPU in
-  `.ci/run` on 8 cores (39 minutes), so on a 2-core machine CI would take
-  at least 151 minutes, over its 120-minute limit. Since then `make test`
-  leaves the further seeds and variants to `make regress` (about 1,800 s
-  of CPU on 2 cores), and a test with the loop off no longer waits out its
-  drain limit (`sched_burst.1` went from 118 to 31 s of CPU, and about 50
-  top-level tests turn the loop off). `make test` on this tree took
-  9,615 s of CPU with 8 jobs on 8 cores (155 runs, all passing), against
-  14,118 s in the release run. In an interrupted 2-core run of the tree
-  before the drain change (`make all` under `taskset -c 0,1`), the proofs
-  took 562 s and the coverage builds 1,542 s of wall time, each in one job
-  slot. The simulator compiles the engine again
-  for every top-level run (about 8 s of CPU), because it keeps no compiled
-  image for a testbench with DPI code, and its background build thread
-  takes about half the CPU of a run. Runs without that thread were cheaper
-  for some tests and more than twice as expensive for others (test plan,
-  Run time).
+  ports carry that flip-flop's place in its tree (vt_fbld's figures are
+  under Layout).
 - With the RAM macro models, the elaboration check warns on the macro
   models' own unknown-value checks and, in some runs, that an x may reach
   two-state logic in the analyzers' update stages. The x is a model's read
