@@ -458,8 +458,8 @@ who had no part in it.
      - Low
      - Only even offsets up to 44 are corrected (``vt_fbld_mod``,
        ``vt_fbld_hdr``). The UDP length was first written only in bytes 0 to
-       63. The L3 correction for IPv6 writes it wherever it lies, in the
-       second beat past byte 63.
+       63. The L3 correction writes it wherever it lies, also in the second
+       beat past byte 63.
      - ``unit_fbld`` (random offsets, two-tag IPv6 templates),
        ``top_fbld_modes.1`` (the UDP length of an IHL 15 header)
 
@@ -927,8 +927,8 @@ Each row below was shown by a failing case, and each fix is part of the
 specification. The last row was found by the encoder testbench while the
 launch descriptor queue was sized, and its second case by
 ``top_sched_abs_commit_all``. The PTP correction is not built yet, so
-DR-C3 and DR-C4 are covered only where they touch the transport checksum, and
-the README lists the rest as later work.
+DR-C3 is covered only where it touches the transport checksum, DR-C4 has no
+test, and the README lists both under known issues.
 
 .. list-table::
    :header-rows: 1
@@ -951,8 +951,9 @@ the README lists the rest as later work.
        launch descriptor per frame. A frame is eligible for launch only once
        its descriptor is in the encoder (``vt_csum``, ``vt_tx_enc_desc``,
        ``vt_tx_enc_sum``).
-     - ``top_dr_c1_long_end.1`` and ``pcap_dr_c1_long_end.1`` (1,518, 9,215
-       and 9,216 bytes, every stack, each start column), ``top_l4_stacks.1``,
+     - ``top_dr_c1_long_end.1`` and ``pcap_dr_c1_long_end.1`` (1,518 bytes
+       and 9,215 or 9,216 bytes for every stack, the stacks spread over the
+       four start columns), ``top_l4_stacks.1``,
        ``unit_tx_enc`` (the field in the word after the start word)
    * - DR-C2
      - An untagged 64-byte UDP over IPv4 frame has 18 payload bytes. An end

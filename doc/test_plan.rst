@@ -595,8 +595,9 @@ Top-level tests
        event of the transport cover points must occur, counted by the
        scoreboard, so the coverage list runs this test for them
    * - ``dr_c1_long_end``
-     - 1,518-, 9,215- and 9,216-byte frames of every stack with the
-       signature at the end, started in each column, through the analyzers:
+     - 1,518-byte frames and 9,215- or 9,216-byte frames of every stack
+       with the signature at the end, the stacks spread over the four start
+       columns, through the analyzers:
        every checksum valid by the receiver's sum and by tshark (design
        review DR-C1)
    * - ``dr_c2_line_rate``
@@ -1030,8 +1031,8 @@ tasks it had. It took 320 s of wall-clock time on 8 cores that other jobs
 were also using, with the longest tasks ``an_seq.records2`` (313 s),
 ``sched_queue.streams2`` (304 s) and ``ram_1r1w.macros`` (183 s).
 ``cap_rec.depths`` was run alone with ``sby``. It passed in 600 s on the same
-shared machine, most of it in the last four cycles. The time of the run
-of ``make formal`` on the final tree is given under Run time.
+shared machine, most of it in the last four cycles. The time of
+``make formal`` in the 2-core CI run of release 1.1 is given under Run time.
 
 The capture proof was checked against two planted faults, each in a copy of
 the RTL: the first record looked up one place late (caught at cycle 13) and
@@ -1061,7 +1062,7 @@ out of ``make formal`` and was run by hand.
 
 An assertion inside a clocked block is checked a step after the values it
 reads, so a check on the values of step n needs a depth of n + 2. The final
-comparison of ``an_seq.records2`` reads step 20. Until this release the task
+comparison of ``an_seq.records2`` reads step 20. Before release 1.0 the task
 ran to a depth of 20, so only its verdict checks were proved. It now runs to a
 depth of 22, and ``lat_rmw.records2``, whose comparison reads step 23, to 26.
 
@@ -1175,13 +1176,13 @@ A row proved equivalent or waived is applied and built like any other, but
 its test is not run, because the proof or the waiver decides its verdict
 whatever the test does. Row 33 spent 275 s of CPU in ``unit_sched`` only to
 survive, and the equivalent rows about 45 s.
-Of the 45 rows, 35 are caught by their tests, 9 are proved equivalent (rows
-13, 15, 16, 18, 24, 26, 27, 40 and 44) and one is waived (row 33). An earlier run with
+Of the 45 rows, 34 are caught by their tests, 10 are proved equivalent (rows
+13, 15, 16, 18, 24, 26, 27, 40, 41 and 44) and one is waived (row 33). An earlier run with
 ``JOBS=4`` took 23 minutes of wall-clock time on 8 cores that other jobs were also
 using, with the time limit of one test raised to 1,800 s
 (``MUTANT_TIME_LIMIT``), because rows 6 and 9 had passed the default 900 s in
-``unit_sched`` under that load before their tests failed. The time of the
-run on the final tree is given under Run time.
+``unit_sched`` under that load before their tests failed. The time of
+``make mutants`` in the 2-core CI run of release 1.1 is given under Run time.
 
 Requirements cases
 ------------------
@@ -1638,7 +1639,7 @@ every run.
 
 A test that turns the loop off drains the transmit port before its final
 checks. The channel keeps collecting frames while it does not drive the
-receive port, so until this release such a drain waited out its whole cycle
+receive port, so before release 1.1 such a drain waited out its whole cycle
 limit. ``sched_burst.1`` spent 200,000 of its 209,000 cycles there and took
 118 s of CPU, and 31 s once the drain stopped with the last expected frame.
 About 50 top-level tests turn the loop off.
