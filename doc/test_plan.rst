@@ -1763,13 +1763,10 @@ machine. Two runs of ``line_rate.5`` with the same settings took 79 and
 Figures
 ~~~~~~~
 
-An earlier ``.ci/run`` from a clean clone on 8 cores, with the earlier
-coverage list, the scheduler seeds in ``make test`` and the side jobs on
-half the cores, took about 53 minutes and 23,000 s of CPU: ``make test``
-14,300, the coverage builds 4,630, ``make coverage`` 3,176, ``make formal``
-717, ``make lint`` 22 and ``make elab`` 8. Its mutation rows did not run,
-because their copies of the project lacked the layout settings. The run of
-the released tree below has every check in one job pool.
+``.ci/run`` from a clean clone of the release 1.1 tree, with an empty HOME
+and held to two cores of the machine (``taskset -c 0,1``, so ``JOBS`` is 2),
+passed in 3,320 s (55 minutes) with the package installs, against the
+target of 100 minutes. Its checks took:
 
 .. list-table::
    :header-rows: 1
@@ -1778,33 +1775,46 @@ the released tree below has every check in one job pool.
      - CPU seconds
      - Wall seconds
    * - ``make lint``, ``make elab``
-     - 33
-     - 45
-   * - ``make test`` (152 simulator runs, 11 pcap checks, templates)
-     - 14,118
-     - 2,326
+     - 16
+     - 16
+   * - ``make test`` (153 simulator runs, 13 pcap checks, templates)
+     - 5,118
+     - 2,886
    * - Coverage builds (top level and 6 unit testbenches)
-     - 1,523
-     - 1,134
-   * - ``make coverage`` runs (28)
-     - 846
-     - 492
+     - 463
+     - 424
+   * - ``make coverage`` runs (26)
+     - 318
+     - 446
    * - ``make formal``
-     - 596
-     - 815
-   * - ``make mutants``
-     - 1,025
-     - 959
+     - 277
+     - 277
+   * - ``make mutants`` (45 rows and the proofs)
+     - 364
+     - 408
    * - Total
-     - 18,141
-     - 39 minutes for the whole ``.ci/run``
+     - 6,556
+     - 55 minutes for the whole ``.ci/run``
 
-These are the figures of ``make all`` in ``.ci/run`` from a clean clone on
-8 cores with 8 jobs, on the released tree. The wall-clock times of checks
-that overlap add up to more than the whole run. The 18,141 s of CPU would
-take at least 151 minutes on 2 cores, so CI on 2 cores stays over its
-120-minute limit. The tests alone took 14,118 s, and the five longest were
-``latency.2`` with the RAM macro models (718 s), ``unit_sched`` (310),
-``an_loopback_all.1`` (308), ``sched_lengths.1`` (252) and
-``an_latency_hist.1`` (248). No top-level run repeats the checks of another
-seed without a README figure, so every top-level run stays in ``make test``.
+The wall-clock times of checks that overlap add up to more than the whole
+run. The same command on the tree before the proofs of mutation rows 40
+and 41 took 3,200 s and failed only on those two rows, with 4,758 s of CPU
+in ``make test``.
+
+The release 1.0 tree took 18,141 s of CPU in ``.ci/run`` on 8 cores with 8
+jobs (39 minutes): ``make test`` 14,118 with every seed, the coverage
+builds 1,523 and their 28 runs 846, the mutation rows 1,025, the proofs
+596, lint and elaboration 33. That would have taken at least 151 minutes
+on two cores. Since then the further seeds and variants run only in
+``make regress``, a test with the loop off ends its drain with the last
+expected frame, the coverage builds are grouped and share one run-time
+library, the coverage runs that hit nothing of their own left the list, and
+a mutation row decided by a proof or a waiver is no longer simulated.
+
+``make regress`` (181 runs: everything in ``make test``, the runs of
+``dv/tests/regress.list`` and seeds 2 and 3 of the ``sched`` and
+``sched_pick`` unit testbenches) passed on the release 1.1 RTL and
+testbench with 4 jobs on 4 cores, in 1,504 s of wall-clock time and 5,986 s
+of CPU. Its longest runs were ``latency.2`` with the RAM macro models
+(300 s of CPU), ``unit_sched.2`` (162), ``unit_sched`` (154),
+``an_latency_hist.1`` (148) and ``an_loopback_all.1`` (148).
