@@ -528,6 +528,27 @@ module tb_fbld;
     ip_validated++;
   endfunction
 
+  // Random bytes, then one VLAN tag for an L3 offset of 18 or two for 22,
+  // and the EtherType in front of the L3 header.
+  function automatic void craft_l2(input int base, input int size, input int offset,
+                                   input bit [15:0] ether_type);
+    for (int index = 0; index < size; index++) begin
+      craft[base+index] = $urandom;
+    end
+    if (offset > 14) begin
+      craft[base+12] = 8'h81;
+      craft[base+13] = 8'h00;
+    end
+    if (offset > 18) begin
+      craft[base+12] = 8'h88;
+      craft[base+13] = 8'hA8;
+      craft[base+16] = 8'h81;
+      craft[base+17] = 8'h00;
+    end
+    craft[base+offset-2] = ether_type[15:8];
+    craft[base+offset-1] = ether_type[7:0];
+  endfunction
+
   // Ethernet, up to two VLAN tags, IPv4 with options now and then, and UDP or
   // TCP. Most rows carry a correct checksum.
   function automatic void craft_rows();
@@ -539,21 +560,7 @@ module tb_fbld;
       bit [15:0] checksum;
       base   = 64 * row;
       offset = 14 + 4 * (row % 3);
-      for (int index = 0; index < 64; index++) begin
-        craft[base+index] = $urandom;
-      end
-      if (offset > 14) begin
-        craft[base+12] = 8'h81;
-        craft[base+13] = 8'h00;
-      end
-      if (offset > 18) begin
-        craft[base+12] = 8'h88;
-        craft[base+13] = 8'hA8;
-        craft[base+16] = 8'h81;
-        craft[base+17] = 8'h00;
-      end
-      craft[base+offset-2] = 8'h08;
-      craft[base+offset-1] = 8'h00;
+      craft_l2(base, 64, offset, 16'h0800);
       ihl = (row % 5 == 4) ? urange(6, 7) : 5;
       craft[base+offset] = 8'(8'h40 | ihl);
       if (row % 11 == 10) begin
@@ -592,21 +599,7 @@ module tb_fbld;
       int offset;
       base   = 64 * (CRAFT4_ROWS + 2 * template);
       offset = 14 + 4 * (template % 3);
-      for (int index = 0; index < 128; index++) begin
-        craft[base+index] = $urandom;
-      end
-      if (offset > 14) begin
-        craft[base+12] = 8'h81;
-        craft[base+13] = 8'h00;
-      end
-      if (offset > 18) begin
-        craft[base+12] = 8'h88;
-        craft[base+13] = 8'hA8;
-        craft[base+16] = 8'h81;
-        craft[base+17] = 8'h00;
-      end
-      craft[base+offset-2] = 8'h86;
-      craft[base+offset-1] = 8'hDD;
+      craft_l2(base, 128, offset, 16'h86DD);
       craft[base+offset]   = 8'h60;
       craft[base+offset+6] = (template % 4 == 3) ? 8'd6 : (template % 8 == 5) ? 8'd58 : 8'd17;
     end
