@@ -56,14 +56,6 @@ pnr_equiv = rm -rf $(2)/equiv && mkdir -p $(2)/equiv/in && \
 PNR_EQUIV_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*) \
   $(foreach macro,2048x39 256x256 256x32 256x34 128x64 64x256 64x28 64x25 64x21,$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_$(macro).lib)
 
-# The capture unit's queue and FIFO of 28 entries read past their last entry
-# only from pointers that never get there, and gatesyn ref writes those reads
-# as x. With golden_x free the netlist has to match every value of that x
-# from any power-up, which no search settles (the proof from both resets ran
-# out of its budget). dont_care lets the x take the netlist's value, and the
-# proof then closes without a reset.
-PNR_EQUIV_X_vt_cap = dont_care
-
 # GATE-LEVEL RUN
 # The whole engine is synthesized and its netlist runs one top-level test in
 # Poppy from unknown values, with the kit's cell models and no timing. The
