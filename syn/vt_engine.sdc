@@ -13,16 +13,21 @@ set_clock_uncertainty -hold 10 [get_clocks core_clk]
 set_clock_transition 20 [get_clocks core_clk]
 
 # PORT BUDGETS
-# The neighbours of every port are registered in the same clock, so each side
-# gets a fifth of the period. An input changes no earlier than one register's
-# clock-to-output delay, and an output must hold for the register behind it.
+# Between two units the driver delivers within a fifth of the period and the
+# receiver has the rest, so the two budgets of every boundary add up to one
+# period and no path may run from an input straight to an output. The engine's
+# own outputs face the host and the PCS, which register them, so they keep a
+# fifth of the period beyond the port. The earliest change that an input
+# assumes is the earliest that a driver delivers.
 set input_delay_max [expr {0.2 * $clock_period}]
 set input_delay_min 40
-set output_delay_max [expr {0.2 * $clock_period}]
-set output_delay_min -10
+set output_delay_max [expr {$clock_period - $input_delay_max}]
+set output_delay_min [expr {-$input_delay_min}]
+set block_output_delay_max [expr {0.2 * $clock_period}]
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
+set block_outputs [get_ports -quiet {o_axil_* o_tx_mii_*}]
 
 # CLOCK TREE AT THE PORTS
 # The neighbours' registers hang on the same clock tree as the unit's own, so
@@ -54,6 +59,9 @@ set_input_delay -max $input_delay_max -clock core_clk {*}$port_reference $data_i
 set_input_delay -min $input_delay_min -clock core_clk {*}$port_reference $data_inputs
 set_output_delay -max $output_delay_max -clock core_clk {*}$port_reference $data_outputs
 set_output_delay -min $output_delay_min -clock core_clk {*}$port_reference $data_outputs
+if {[llength $block_outputs] > 0} {
+  set_output_delay -max $block_output_delay_max -clock core_clk {*}$port_reference $block_outputs
+}
 
 # PORT LOADS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
