@@ -6,7 +6,11 @@ import sys
 CORNERS = ("WC", "BC")
 SUMMARY_KEYS = ["cells", "macros", "cell_area_um2", "macro_area_um2", "signal_nets", "unrouted_nets"] + [
     f"{kind}_slack_{corner}" for corner in CORNERS for kind in ("setup", "hold")
+] + [
+    f"{direction}_{kind}_slack_{corner}"
+    for corner in CORNERS for kind in ("setup", "hold") for direction in ("input", "output")
 ]
+PORT_COLUMNS = [("in setup WC", "input_setup_slack_WC"), ("out setup WC", "output_setup_slack_WC")]
 DRC_LINE = re.compile(r"^(violation type:|\s*srcs:|\s*congestion information:|\s*bbox\s*=|\s*comment:)")
 
 
@@ -80,6 +84,8 @@ def check_unit(folder):
             row[f"{kind} {corner}"] = f"{slack:.1f}"
             if slack < 0:
                 misses.append(f"{kind} slack {slack:.1f} ps at {corner}")
+    for column, key in PORT_COLUMNS:
+        row[column] = f"{summary[key]:.1f}"
     row["drc"] = str(drc)
     row["unrouted"] = f"{summary['unrouted_nets']:.0f}"
     if drc:
@@ -104,7 +110,7 @@ def main():
     out_path = pathlib.Path(sys.argv[1])
     columns = ["unit", "result", "cells", "macros", "area"] + [
         f"{kind} {corner}" for corner in CORNERS for kind in ("setup", "hold")
-    ] + ["drc", "unrouted", "equiv"]
+    ] + [column for column, _ in PORT_COLUMNS] + ["drc", "unrouted", "equiv"]
     rows = []
     notes = []
     for name in sys.argv[2:]:
@@ -113,7 +119,7 @@ def main():
         notes += [f"{row['unit']}: {miss}" for miss in misses]
 
     header = [column if column != "area" else "area um2" for column in columns]
-    header = [f"{column} ps" if column.startswith(("setup", "hold")) else column for column in header]
+    header = [f"{column} ps" if column.startswith(("setup", "hold", "in ", "out ")) else column for column in header]
     widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]
     lines = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip() for row in [header] + rows]
     text = "\n".join(lines + [""] + notes) + "\n"

@@ -19,6 +19,37 @@ foreach corner $::env(CORNERS) {
   put_figure $summary hold_slack_$corner [list worst_slack -min -corner $corner]
 }
 
+# TIMING AT THE PORTS
+# The worst path from the inputs and to the outputs at each corner, which
+# shows how much of its port budgets a unit leaves.
+proc port_slack {corner delay direction} {
+  if {$direction eq "input"} {
+    set filter [list -from [all_inputs -no_clocks]]
+  } else {
+    set filter [list -to [all_outputs]]
+  }
+  set worst ""
+  foreach path_end [find_timing_paths {*}$filter -path_delay $delay -corner $corner \
+                      -group_path_count 1 -sort_by_slack] {
+    set slack [get_property $path_end slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$worst eq ""} {
+    error "no timed path at the $direction ports"
+  }
+  return $worst
+}
+
+foreach corner $::env(CORNERS) {
+  foreach {kind delay} {setup max hold min} {
+    foreach direction {input output} {
+      put_figure $summary ${direction}_${kind}_slack_$corner [list port_slack $corner $delay $direction]
+    }
+  }
+}
+
 # CELLS AND AREA
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
