@@ -7,3 +7,17 @@ source [file join [file dirname [info script]] vt_engine.sdc]
 
 set layout_allowance 256
 set_clock_uncertainty -setup [expr {$setup_uncertainty + $layout_allowance}] [get_clocks core_clk]
+
+# The layout times the ports from the clock at one of the unit's flip-flops,
+# so the estimate here must not move the registers against the ports by the
+# clock tree it expects. A latency of zero keeps the tree out of it.
+set_clock_latency 0 [get_clocks core_clk]
+
+# A unit output has a fifth of the period, so it holds back a fifth of the
+# allowance, the share that its wires and port buffers can take.
+set output_allowance [expr {$layout_allowance * $input_delay_max / $clock_period}]
+set_output_delay -max [expr {$output_delay_max - $layout_allowance + $output_allowance}] \
+  -clock core_clk {*}$port_reference $data_outputs
+if {[llength $block_outputs] > 0} {
+  set_output_delay -max $block_output_delay_max -clock core_clk {*}$port_reference $block_outputs
+}
