@@ -46,26 +46,37 @@ module vt_sig_ins
   localparam part_mat_t SIG_PART_MAT = sig_part_matrix();
 
   // INPUT SIDE
-  logic                  accept;
-  logic [BEAT_IDX_W-1:0] beat_idx_r;
-  logic [BEAT_IDX_W-1:0] beat_idx;
-  logic                  sig_fit;
-  logic [          63:0] sig_known;
-  logic [          31:0] sig_part;
-  logic [     SIG_W-1:0] sig_bytes;
-  logic [    PAIR_W-1:0] pair_data;
-  logic [PAIR_BYTES-1:0] pair_mask;
-  logic [BEAT_IDX_W-1:0] sig_beat;
-  logic [BEAT_BYTES-1:0] write_mask;
-  logic [    BEAT_W-1:0] write_data;
-  logic [    BEAT_W-1:0] beat_data;
+  logic                         accept;
+  logic        [BEAT_IDX_W-1:0] beat_idx_r;
+  logic        [BEAT_IDX_W-1:0] beat_idx;
+  logic                         sig_fit;
+  logic        [          63:0] sig_known;
+  logic        [          31:0] sig_part;
+  logic        [     SIG_W-1:0] sig_bytes;
+  logic        [    PAIR_W-1:0] pair_data;
+  logic        [PAIR_BYTES-1:0] pair_mask;
+  logic        [BEAT_IDX_W-1:0] sig_beat;
+  logic        [BEAT_BYTES-1:0] write_mask;
+  logic        [    BEAT_W-1:0] write_data;
+  logic        [    BEAT_W-1:0] beat_data;
+  logic                         in_nofit;
+  beat_t                        in_beat;
+  frame_info_t                  in_info;  // frame information of a start beat
 
-  // OUTPUT SIDE
-  logic                  out_valid_r;
-  logic                  nofit_r;
+  // OUTPUT AND SKID REGISTERS
+  logic                         out_load;
+  logic                         out_valid_r;
+  logic                         out_nofit_r;
+  logic                         skid_valid_r;
+  logic                         skid_nofit_r;
+  beat_t                        skid_beat_r;
+  frame_info_t                  skid_info_r;
 
-  assign o_beat_ready = (!out_valid_r || i_beat_ready) && i_rst_n;
+  // The ready comes from the skid register alone, so the encoder's ready
+  // reaches no output. A beat taken while the output stalls waits in the skid.
+  assign o_beat_ready = !skid_valid_r;
   assign accept = i_beat_valid && o_beat_ready;
+  assign out_load = !out_valid_r || i_beat_ready;
 
   // BEAT INDEX
   assign beat_idx = i_beat.sop ? '0 : beat_idx_r;
@@ -129,35 +140,58 @@ module vt_sig_ins
     end
   end
 
+  // INPUT BEAT
+  always_comb begin
+    in_beat              = i_beat;
+    in_beat.data         = beat_data;
+    in_info              = i_info;
+    in_info.sig_valid    = sig_fit;
+    in_info.sig_crc_part = sig_fit ? sig_part : '0;
+  end
+
+  assign in_nofit = i_beat.sop && i_info.sig_valid && !sig_fit;
+
   // OUTPUT REGISTER
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-      nofit_r     <= 1'b0;
+      out_valid_r  <= 1'b0;
+      out_nofit_r  <= 1'b0;
+      skid_valid_r <= 1'b0;
     end else begin
-      if (o_beat_ready) begin
-        out_valid_r <= i_beat_valid;
+      if (out_load) begin
+        out_valid_r  <= skid_valid_r || accept;
+        skid_valid_r <= 1'b0;
+      end else if (accept) begin
+        skid_valid_r <= 1'b1;
       end
-      nofit_r <= accept && i_beat.sop && i_info.sig_valid && !sig_fit;
+      out_nofit_r <= out_load && (skid_valid_r ? skid_nofit_r : accept && in_nofit);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      o_beat.data   <= beat_data;
-      o_beat.sop    <= i_beat.sop;
-      o_beat.eop    <= i_beat.eop;
-      o_beat.nbytes <= i_beat.nbytes;
+    if (out_load && skid_valid_r) begin
+      o_beat <= skid_beat_r;
+      o_info <= skid_info_r;
+    end else if (out_load && accept) begin
+      o_beat <= in_beat;
       if (i_beat.sop) begin
-        o_info              <= i_info;
-        o_info.sig_valid    <= sig_fit;
-        o_info.sig_crc_part <= sig_fit ? sig_part : '0;
+        o_info <= in_info;
       end
+    end
+  end
+
+  // SKID REGISTER
+  // A beat inside a frame shares the information of the beat ahead of it.
+  always_ff @(posedge i_clk) begin
+    if (accept && !out_load) begin
+      skid_beat_r  <= in_beat;
+      skid_info_r  <= i_beat.sop ? in_info : o_info;
+      skid_nofit_r <= in_nofit;
     end
   end
 
   assign o_beat_valid = out_valid_r;
-  assign o_nofit = nofit_r;
+  assign o_nofit = out_nofit_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -219,6 +253,64 @@ module vt_sig_ins
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_nofit |-> !o_info.sig_valid && o_beat_valid && o_beat.sop)
   else $error("vt_sig_ins: misfit pulse without its frame");
+
+  // Buffer model: the beats taken and not yet sent, oldest first, each with
+  // its frame information and misfit flag.
+  localparam int HELD_N = 2;
+
+  logic        [1:0] held_count_r;
+  logic        [1:0] held_slot;
+  logic              held_fresh_r;  // the oldest beat changed at the last edge
+  logic              send;
+  beat_t             held_beat_r                                               [HELD_N];
+  frame_info_t       held_info_r                                               [HELD_N];
+  logic              held_nofit_r                                              [HELD_N];
+  frame_info_t       held_frame_r;
+  frame_info_t       take_info;
+
+  assign send = o_beat_valid && i_beat_ready;
+  assign held_slot = held_count_r - 2'(send);
+  assign take_info = i_beat.sop ? in_info : held_frame_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_count_r <= '0;
+      held_fresh_r <= 1'b0;
+    end else begin
+      held_count_r <= held_slot + 2'(accept);
+      held_fresh_r <= (send && (held_count_r == 2'd2)) || (accept && (held_slot == '0));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (send) begin
+      held_beat_r[0]  <= held_beat_r[1];
+      held_info_r[0]  <= held_info_r[1];
+      held_nofit_r[0] <= held_nofit_r[1];
+    end
+    if (accept && (held_slot < 2'(HELD_N))) begin
+      held_beat_r[held_slot[0]]  <= in_beat;
+      held_info_r[held_slot[0]]  <= take_info;
+      held_nofit_r[held_slot[0]] <= in_nofit;
+    end
+    if (accept && i_beat.sop) begin
+      held_frame_r <= in_info;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_count_r <= 2'(HELD_N))
+  else $error("vt_sig_ins: beat lost in a full buffer");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_beat_ready == (held_count_r < 2'(HELD_N)))
+  else $error("vt_sig_ins: ready not given by the buffer fill");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_valid == (held_count_r != '0))
+  else $error("vt_sig_ins: output valid without a held beat, or a held beat not shown");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_beat_valid |-> (o_beat == held_beat_r[0]) && (o_info == held_info_r[0]))
+  else $error("vt_sig_ins: beat out of order or changed in the buffer");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_nofit == (o_beat_valid && held_fresh_r && held_nofit_r[0]))
+  else $error("vt_sig_ins: misfit pulse not on the first cycle of its start beat");
 `endif
 
 endmodule
