@@ -4,7 +4,8 @@ module vt_csum
 (
     input  logic         i_clk,
     input  logic         i_rst_n,
-    input  logic         i_beat_valid,  // beat taken by the encoder this cycle
+    input  logic         i_beat_valid,
+    input  logic         i_beat_ready,  // the encoder's ready
     // The segment ends at L - 4, so the byte count is not needed. The frame
     // information is valid with the sop beat, and the encoder takes the FCS
     // flag and the launch key from it there.
@@ -50,6 +51,7 @@ module vt_csum
   } spans_t;
 
   // INPUT STAGE
+  logic                          taken;
   logic         [BEAT_IDX_W-1:0] beat_idx_r;
   logic         [BEAT_IDX_W-1:0] beat_idx;
   logic                          in_valid_r;
@@ -140,6 +142,7 @@ module vt_csum
   endfunction
 
   // INPUT STAGE
+  assign taken = i_beat_valid && i_beat_ready;
   assign beat_idx = i_beat.sop ? '0 : beat_idx_r;
 
   always_ff @(posedge i_clk) begin
@@ -147,21 +150,21 @@ module vt_csum
       beat_idx_r <= '0;
       in_valid_r <= 1'b0;
     end else begin
-      if (i_beat_valid) begin
+      if (taken) begin
         beat_idx_r <= i_beat.eop ? '0 : beat_idx + 1'b1;
       end
-      in_valid_r <= i_beat_valid;
+      in_valid_r <= taken;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_beat_valid) begin
+    if (taken) begin
       in_sop_r  <= i_beat.sop;
       in_eop_r  <= i_beat.eop;
       in_data_r <= i_beat.data;
       in_idx_r  <= beat_idx;
     end
-    if (i_beat_valid && i_beat.sop) begin
+    if (taken && i_beat.sop) begin
       in_info_r <= i_info;
     end
   end
@@ -363,20 +366,20 @@ module vt_csum
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_frame_r <= 1'b0;
-    end else if (i_beat_valid) begin
+    end else if (taken) begin
       in_frame_r <= !i_beat.eop;
     end
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_beat_valid |-> (i_beat.sop == !in_frame_r))
+      taken |-> (i_beat.sop == !in_frame_r))
   else $error("vt_csum: start of frame out of place");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_beat_valid && i_beat.sop && (i_info.l4.kind != L4_NONE) |->
+      taken && i_beat.sop && (i_info.l4.kind != L4_NONE) |->
       !i_info.l4.l3_pos[0] && !i_info.l4.l4_pos[0])
   else $error("vt_csum: header at an odd byte");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_beat_valid && i_beat.sop |-> (i_info.l4.kind != 2'd3))
+      taken && i_beat.sop |-> (i_info.l4.kind != 2'd3))
   else $error("vt_csum: unknown transport kind");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_desc_valid |-> ((o_desc.csum_kind != L4_NONE) || (o_desc.csum_sig_mask == '0)))

@@ -176,8 +176,9 @@ module vt_tx_enc_fifo
     stage_row_r <= stage_row_nxt;
   end
 
-  // No beat is taken in a reset cycle, because the sender sees ready low.
-  assign o_beat_ready = ready_r && i_rst_n;
+  // A beat taken in a reset cycle is dropped, and so is its sender's copy,
+  // because the sender is reset at the same edge.
+  assign o_beat_ready = ready_r;
 
   // LAUNCH DESCRIPTORS
   // A descriptor comes a few cycles after its frame's last beat. The head

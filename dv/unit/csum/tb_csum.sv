@@ -39,6 +39,7 @@ module tb_csum;
 
   // DUT
   logic         beat_valid = 1'b0;
+  logic         beat_ready = 1'b1;
   beat_t        beat = '0;
   frame_info_t  info = '0;
   logic         desc_valid;
@@ -48,6 +49,7 @@ module tb_csum;
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_beat_valid(beat_valid),
+      .i_beat_ready(beat_ready),
       .i_beat      (beat),
       .i_info      (info),
       .o_desc_valid(desc_valid),
@@ -65,7 +67,19 @@ module tb_csum;
   int odd_sigs = 0;
   int straddles = 0;
   int second_beat_fields = 0;
+  int stalls = 0;
+  int ready_pct = 100;
   frame_t sent_q[$];
+
+  // ENCODER READY
+  // A beat counts only in a cycle with both valid and ready, and waits
+  // unchanged while ready is low.
+  always @(posedge clk) begin
+    beat_ready <= ($urandom % 100) < ready_pct;
+    if (beat_valid && !beat_ready) begin
+      stalls++;
+    end
+  end
 
   function automatic void fail(input string msg);
     errors++;
@@ -322,6 +336,9 @@ module tb_csum;
         info.l4 <= f.l4;
       end
       @(posedge clk);
+      while (!beat_ready) begin
+        @(posedge clk);
+      end
     end
   endtask
 
@@ -452,9 +469,11 @@ module tb_csum;
     @(posedge clk);
 
     $display("phase mixed frames, cycle %0d", cycle);
+    ready_pct = 70;
     for (int index = 0; index < 3000; index++) begin
       send_frame(random_frame(0), (index % 3 == 0) ? 0 : 30);
     end
+    ready_pct = 100;
 
     $display("phase short frames back to back, cycle %0d", cycle);
     for (int index = 0; index < 3000; index++) begin
@@ -475,10 +494,12 @@ module tb_csum;
           beat_valid <= 1'b0;
         end
       join_none
+      ready_pct = 70;
       repeat (urange(1, 6)) @(posedge clk);
       rst_n <= 1'b0;
       disable fork;
       beat_valid <= 1'b0;
+      ready_pct = 100;
       repeat (urange(1, 3)) @(posedge clk);
       sent_q.delete();
       rst_n <= 1'b1;
@@ -492,11 +513,12 @@ module tb_csum;
              corrected, skipped, past_end);
     $display("UDP 0xFFFF %0d, TCP 0x0000 %0d, odd signatures %0d, across u %0d, fields past 63 %0d",
              udp_ones, tcp_zero, odd_sigs, straddles, second_beat_fields);
+    $display("cycles with a beat held by the encoder %0d", stalls);
     if (sent_q.size() != 0) begin
       fail($sformatf("%0d frames without a descriptor", sent_q.size()));
     end
     if (corrected == 0 || skipped == 0 || past_end == 0 || udp_ones == 0 || tcp_zero == 0 ||
-        odd_sigs == 0 || straddles == 0 || second_beat_fields == 0) begin
+        odd_sigs == 0 || straddles == 0 || second_beat_fields == 0 || stalls == 0) begin
       fail("a checksum corner was not reached");
     end
     if (errors == 0) begin
