@@ -252,8 +252,10 @@ package vt_pkg;
     return cfg;
   endfunction
 
-  // Table read port. The requester holds req until gnt. Read data and its bank
-  // follow TBL_RD_LAT cycles after the grant.
+  // Table read port. A request is taken in a cycle in which ready is set for
+  // its bank, and the requester holds it until then. Read data and its bank
+  // follow TBL_RD_LAT cycles after that cycle. ready comes from registers
+  // alone, so no path runs from the request back to the requester.
   typedef struct packed {
     logic                req;
     logic [TX_SID_W-1:0] row;
@@ -261,7 +263,7 @@ package vt_pkg;
   } tbl_req_t;
 
   typedef struct packed {
-    logic                 gnt;
+    logic [1:0]           ready;  // by bank, both equal on the generator port
     logic                 rvalid;
     logic                 bank;
     logic [TBL_ROW_W-1:0] rdata;

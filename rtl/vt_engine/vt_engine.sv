@@ -185,6 +185,7 @@ module vt_engine
   vt_tod u_tod (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_tx_rst_n (tx_rst_n),
       .i_pps      (i_pps),
       .i_ctrl     (tod_ctrl),
       .o_stat     (tod_stat),
@@ -265,7 +266,8 @@ module vt_engine
   vt_csum u_csum (
       .i_clk       (i_clk),
       .i_rst_n     (tx_rst_n),
-      .i_beat_valid(sig_beat_valid && sig_beat_ready),
+      .i_beat_valid(sig_beat_valid),
+      .i_beat_ready(sig_beat_ready),
       .i_beat      (sig_beat),
       .i_info      (sig_info),
       .o_desc_valid(launch_desc_valid),

@@ -39,7 +39,7 @@ module vt_fbld_cfg
   logic                        desc_fifo_ready;
   logic                        head_valid;
   tx_desc_t                    head_desc;
-  logic                        grant;
+  logic                        taken;
 
   // TABLE READS IN FLIGHT
   logic        [RESERVE_W-1:0] reserved_r;
@@ -91,32 +91,35 @@ module vt_fbld_cfg
       .o_ready(desc_fifo_ready),
       .i_data (i_desc),
       .o_valid(head_valid),
-      .i_ready(grant),
+      .i_ready(taken),
       .o_data (head_desc),
       .o_count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Nothing is taken while the path is in reset.
-  assign o_desc_ready = desc_fifo_ready && i_rst_n;
+  // A descriptor taken in a reset cycle is dropped, and so is the scheduler's
+  // copy, because both are reset at the same edge.
+  assign o_desc_ready = desc_fifo_ready;
 
   // TABLE REQUEST
   // A read is only asked for while the frame queue has a slot reserved for
-  // it, because the response cannot be held back.
+  // it, because the response cannot be held back. The table port is not
+  // ready while CTRL holds the path in reset, and a read taken in the first
+  // cycle of the block reset is forgotten by both sides.
   always_comb begin
-    o_tbl_req.req  = head_valid && (reserved_r != RESERVE_MAX) && i_rst_n;
+    o_tbl_req.req  = head_valid && (reserved_r != RESERVE_MAX);
     o_tbl_req.row  = head_desc.stream;
     o_tbl_req.bank = head_desc.bank;
   end
 
-  assign grant = o_tbl_req.req && i_tbl_rsp.gnt;
+  assign taken = o_tbl_req.req && i_tbl_rsp.ready[o_tbl_req.bank];
   assign frame_pop = o_frame_valid && i_frame_ready;
 
   always_comb begin
     reserved_nxt = reserved_r;
-    if (grant && !frame_pop) begin
+    if (taken && !frame_pop) begin
       reserved_nxt = reserved_r + 1'b1;
-    end else if (frame_pop && !grant) begin
+    end else if (frame_pop && !taken) begin
       reserved_nxt = reserved_r - 1'b1;
     end
   end
@@ -136,7 +139,7 @@ module vt_fbld_cfg
         read_valid_r[stage] <= 1'b0;
       end
     end else begin
-      read_valid_r[0] <= grant;
+      read_valid_r[0] <= taken;
       for (int stage = 1; stage < TBL_RD_LAT; stage++) begin
         read_valid_r[stage] <= read_valid_r[stage-1];
       end
@@ -144,7 +147,7 @@ module vt_fbld_cfg
   end
 
   always_ff @(posedge i_clk) begin
-    if (grant) begin
+    if (taken) begin
       read_desc_r[0] <= head_desc;
     end
     for (int stage = 1; stage < TBL_RD_LAT; stage++) begin
@@ -328,13 +331,13 @@ module vt_fbld_cfg
       (i_desc.len >= LEN_W'(FRAME_MIN)) && (i_desc.len <= LEN_W'(FRAME_MAX)))
   else $error("vt_fbld_cfg: descriptor length out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tbl_req.req && !i_tbl_rsp.gnt |=> o_tbl_req.req && $stable(
+      o_tbl_req.req && !taken |=> o_tbl_req.req && $stable(
       o_tbl_req
   ))
-  else $error("vt_fbld_cfg: table request dropped before its grant");
+  else $error("vt_fbld_cfg: table request dropped before it was taken");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tbl_rsp.rvalid == read_valid_r[LAST_READ])
-  else $error("vt_fbld_cfg: table data out of step with its grant");
+  else $error("vt_fbld_cfg: table data out of step with its request");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tbl_rsp.rvalid |-> i_tbl_rsp.bank == read_desc_r[LAST_READ].bank)
   else $error("vt_fbld_cfg: table data from the wrong bank");

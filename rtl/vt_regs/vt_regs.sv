@@ -474,6 +474,7 @@ module vt_regs
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_tx_rst_n      (o_tx_rst_n),
+      .i_tx_reset      (tx_reset),
       .i_cache_fill    (i_sched_cache_fill),
       .i_commit        (commit_go),
       .o_commit        (o_commit),
@@ -517,14 +518,24 @@ module vt_regs
   assert property (@(posedge i_clk) !i_rst_n |-> !o_tx_rst_n && !o_rx_rst_n)
   else $error("vt_regs: path reset released during the block reset");
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      csr_write && (reg_r == REG_STREAM_CMD) |-> o_tx_rst_n)
+  else $error("vt_regs: stream command taken while the transmit path is in reset");
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> o_gen_bank != $past(
       o_gen_bank
   ))
   else $error("vt_regs: commit pulse without a bank flip");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gen_bank != $past(
+  // The disable term takes the present value of i_rst_n, which a reset
+  // released at its last low edge has already raised there. The return of
+  // the bank to 0 at the first low edge is kept out by the term on the reset
+  // of the cycle before.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && (o_gen_bank != $past(
       o_gen_bank
-  ) |-> o_commit)
+  )) |-> o_commit)
   else $error("vt_regs: bank flip without a commit pulse");
 
 `endif

@@ -5,6 +5,7 @@ module vt_regs_stream
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_tx_rst_n,
+    input  logic                    i_tx_reset,        // CTRL.TX_RESET
     input  logic                    i_cache_fill,      // rows not all read since the reset
     // COMMIT
     input  logic                    i_commit,
@@ -56,6 +57,7 @@ module vt_regs_stream
   logic                           host_part;
   logic                           host_part_r;
   tbl_req_t                       gen_req;
+  tbl_rsp_t                       gen_rsp;
   logic          [          31:0] gen_host_rdata;
   logic          [          31:0] bld_host_rdata;
 
@@ -119,7 +121,7 @@ module vt_regs_stream
       commit_state_r  <= commit_state_nxt;
       active_bank_r   <= active_bank_nxt;
       commit_pulse_r  <= (active_bank_nxt != active_bank_r);
-      cache_fill_r    <= i_cache_fill && tx_reset_seen_r;
+      cache_fill_r    <= i_cache_fill && i_tx_rst_n && tx_reset_seen_r;
       tx_reset_seen_r <= tx_reset_seen_r || !i_tx_rst_n;
       inflight_r[0]   <= inflight_nxt[0];
       inflight_r[1]   <= inflight_nxt[1];
@@ -132,7 +134,9 @@ module vt_regs_stream
   // a transmit reset. The pass begins a cycle before this register shows it,
   // which is safe because a start written in that cycle cannot have a commit
   // behind it yet. The pass after the block reset is not waited for, since
-  // the active bank holds no defined row until the first commit.
+  // the active bank holds no defined row until the first commit. The
+  // scheduler's flag is qualified with the path reset, because the scheduler
+  // does not clear it in the first cycle of its reset.
   assign o_commit = commit_pulse_r;
   assign o_commit_busy = (commit_state_r != COMMIT_IDLE) || cache_fill_r;
   assign o_active_bank = active_bank_r;
@@ -140,9 +144,12 @@ module vt_regs_stream
   // TABLE PARTS
   // Words 0 to 15 of the main and the extension table belong to the generator
   // part, 16 to 31 to the builder part. Extension words take the upper lanes.
+  // The generator reads the active bank whatever bank it names.
   always_comb begin
     gen_req = i_gen_tbl_req;
     gen_req.bank = active_bank_r;
+    o_gen_tbl_rsp = gen_rsp;
+    o_gen_tbl_rsp.ready = {BANKS{gen_rsp.ready[active_bank_r]}};
   end
 
   assign host_part = i_host_word[4];
@@ -156,9 +163,10 @@ module vt_regs_stream
   vt_regs_tbl u_gen_tbl (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_tx_reset  (i_tx_reset),
       .i_active    (active_bank_r),
       .i_req       (gen_req),
-      .o_rsp       (o_gen_tbl_rsp),
+      .o_rsp       (gen_rsp),
       .i_host_en   (i_host_en && !host_part),
       .i_host_we   (i_host_we),
       .i_host_row  (i_host_row),
@@ -172,6 +180,7 @@ module vt_regs_stream
   vt_regs_tbl u_bld_tbl (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_tx_reset  (i_tx_reset),
       .i_active    (active_bank_r),
       .i_req       (i_bld_tbl_req),
       .o_rsp       (o_bld_tbl_rsp),

@@ -7,6 +7,7 @@ module vt_regs_tbl
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  logic                    i_tx_reset,
     input  logic                    i_active,
     // CONSUMER
     input  tbl_req_t                i_req,
@@ -57,6 +58,9 @@ module vt_regs_tbl
   logic [   TX_SID_W-1:0] copy_row_s2_r;
 
   // BANK PORTS
+  logic                   cons_req;
+  logic                   copy_hold;
+  logic [      BANKS-1:0] ready;
   logic                   gnt;
   logic [      BANKS-1:0] cons_hit;
   logic [      BANKS-1:0] copy_rd_hit;
@@ -73,10 +77,21 @@ module vt_regs_tbl
   // SLOT ARBITRATION
   // The copy takes an idle consumer cycle, and every fourth cycle by force,
   // so a row is copied at least every four cycles under any request pattern.
+  // Ready is formed from registers alone and is low while CTRL holds the
+  // transmit path in reset, because the consumers do not gate their requests
+  // with their reset.
   assign copy_force = (slot_wait_r == SLOT_WAIT_W'(SLOT_WAIT_MAX));
-  assign copy_rd = copy_active_r && !copy_reads_done_r && (!i_req.req || copy_force);
-  assign gnt = i_rst_n && i_req.req && !copy_rd && !(i_host_en && (i_req.bank == shadow)) &&
-      !(copy_s2_r && (i_req.bank == shadow));
+  assign copy_hold = copy_active_r && !copy_reads_done_r && copy_force;
+  assign cons_req = i_req.req && !i_tx_reset;
+  assign copy_rd = copy_active_r && !copy_reads_done_r && (!cons_req || copy_force);
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      ready[bank] = !i_tx_reset && !copy_hold && !((i_host_en || copy_s2_r) && (shadow == 1'(bank)));
+    end
+  end
+
+  assign gnt = i_rst_n && i_req.req && ready[i_req.bank];
 
   always_comb begin
     copy_active_nxt = copy_active_r;
@@ -202,10 +217,10 @@ module vt_regs_tbl
     end
   end
 
-  assign o_rsp.gnt = gnt;
+  assign o_rsp.ready  = ready;
   assign o_rsp.rvalid = rvalid_s2_r;
-  assign o_rsp.bank = bank_s2_r;
-  assign o_rsp.rdata = rdata_s2_r;
+  assign o_rsp.bank   = bank_s2_r;
+  assign o_rsp.rdata  = rdata_s2_r;
   assign o_host_rdata = bank_rdata[host_bank_s1_r][32*host_lane_s1_r+:32];
 
   // ASSERTIONS
@@ -235,11 +250,21 @@ module vt_regs_tbl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_copy_start && copy_active_r))
   else $error("vt_regs_tbl: copy started twice");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp.gnt |-> ##TBL_RD_LAT o_rsp.rvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt |-> ##TBL_RD_LAT o_rsp.rvalid)
   else $error("vt_regs_tbl: read data not on time");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      copy_active_r && i_req.req && !gnt |=> !(i_req.req && !gnt))
+      i_rst_n |-> (gnt == (i_req.req && o_rsp.ready[i_req.bank])))
+  else $error("vt_regs_tbl: grant differs from request and ready");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt |-> !copy_rd)
+  else $error("vt_regs_tbl: consumer and copy read in one cycle");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_reset |-> (o_rsp.ready == '0))
+  else $error("vt_regs_tbl: ready while the transmit path is in reset");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      copy_active_r && cons_req && !gnt |=> !(cons_req && !gnt))
   else $error("vt_regs_tbl: consumer waited two cycles during the copy");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_cycles <= COPY_CYCLES_MAX)

@@ -166,7 +166,7 @@ module vt_sched
       .i_rst_n     (i_rst_n),
       .i_restart   (i_commit || jump_event),
       .o_tbl_req   (o_tbl_req),
-      .i_gnt       (i_tbl_rsp.gnt),
+      .i_ready     (i_tbl_rsp.ready),
       .i_rvalid    (i_tbl_rsp.rvalid),
       .o_rsp_valid (rsp_valid),
       .o_rsp_row   (rsp_row),

@@ -108,8 +108,7 @@ module vt_sched_cmd
 
   // The host port holds a STREAM_CMD write while this is low. Two commands can
   // still be on their way here when it falls, so it falls two entries early.
-  // It is low in reset, because the arrival stage drops a command then.
-  assign o_accept  = i_rst_n && (fill < $bits(fill)'(DEPTH - 2));
+  assign o_accept  = fill < $bits(fill)'(DEPTH - 2);
   assign o_pending = $bits(o_pending)'(fill) + $bits(o_pending)'(in_valid_r);
 
   // ASSERTIONS

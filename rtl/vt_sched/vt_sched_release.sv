@@ -263,9 +263,7 @@ module vt_sched_release
       .o_count(out_count)
   );
 
-  // A synchronous reset empties the queue at its first edge, so the output is
-  // gated to show nothing valid in that cycle.
-  assign o_desc_valid = out_valid && i_rst_n;
+  assign o_desc_valid = out_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

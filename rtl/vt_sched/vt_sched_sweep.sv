@@ -7,7 +7,7 @@ module vt_sched_sweep
     input  logic                    i_rst_n,
     input  logic                    i_restart,
     output tbl_req_t                o_tbl_req,
-    input  logic                    i_gnt,
+    input  logic     [         1:0] i_ready,       // by bank
     input  logic                    i_rvalid,
     output logic                    o_rsp_valid,
     output logic     [TX_SID_W-1:0] o_rsp_row,
@@ -22,17 +22,17 @@ module vt_sched_sweep
   logic                  fill_r;
   logic                  pace_r;
   logic [  TX_SID_W-1:0] row_r;
-  logic                  granted;
+  logic                  taken;
   logic [TBL_RD_LAT-1:0] track_valid_r;
   logic [  TX_SID_W-1:0] track_row_r                                        [TBL_RD_LAT];
 
   // REQUEST
   // The bank copy after a commit takes idle cycles of this port, so the
   // timing pass leaves every other cycle free for it.
-  assign o_tbl_req.req  = (refresh_r || pace_r) && i_rst_n;
+  assign o_tbl_req.req  = refresh_r || pace_r;
   assign o_tbl_req.row  = row_r;
   assign o_tbl_req.bank = 1'b0;
-  assign granted        = o_tbl_req.req && i_gnt;
+  assign taken          = o_tbl_req.req && i_ready[o_tbl_req.bank];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -45,13 +45,13 @@ module vt_sched_sweep
       if (i_restart) begin
         refresh_r <= 1'b1;
         row_r     <= '0;
-      end else if (granted) begin
+      end else if (taken) begin
         if (row_r == LAST_ROW) begin
           refresh_r <= 1'b0;
         end
         row_r <= row_r + 1'b1;
       end
-      track_valid_r <= {track_valid_r[TBL_RD_LAT-2:0], granted};
+      track_valid_r <= {track_valid_r[TBL_RD_LAT-2:0], taken};
     end
   end
 
@@ -81,7 +81,7 @@ module vt_sched_sweep
     end
   end
 
-  assign o_fill = i_rst_n && fill_r;
+  assign o_fill = fill_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

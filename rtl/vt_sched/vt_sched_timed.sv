@@ -351,8 +351,8 @@ module vt_sched_timed
   end
 
   assign o_gate_free = free_r;
-  assign o_jump_go = !i_rst_n || ((i_placed == '0) &&
-      (wait_limit || ((released_r == launched_r) && !i_rel_gated)));
+  assign o_jump_go = (i_placed == '0) &&
+      (wait_limit || ((released_r == launched_r) && !i_rel_gated));
 
   // STATE UPDATE
   // Commands win over the sweep on one stream.

@@ -4,6 +4,7 @@ module vt_tod
 (
     input  logic       i_clk,
     input  logic       i_rst_n,
+    input  logic       i_tx_rst_n,          // transmit path reset
     input  logic       i_pps,
     input  tod_ctrl_t  i_ctrl,
     output tod_stat_t  o_stat,
@@ -13,8 +14,8 @@ module vt_tod
     output logic       o_sec_tick,
     output gate_time_t o_gate_time,
     // SET and STEP: a command applies in the first cycle f in which it waits,
-    // no STEP is being added to it, and i_jump_go was high in the cycle
-    // before. o_jump is high in cycle
+    // no STEP is being added to it, and i_jump_go was high or the transmit
+    // path was in reset in the cycle before. o_jump is high in cycle
     // m = f + 14, the first cycle whose o_stat.now, transmit column stamps
     // (of the word at the port in m) and receive stamps are on the new base.
     // The gate view is on it from cycle m - TX_GATE_LEAD. o_stime never
@@ -149,7 +150,7 @@ module vt_tod
       merge_r     <= 1'b0;
       fold_r      <= 1'b0;
     end else begin
-      jump_go_r   <= i_jump_go;
+      jump_go_r   <= i_jump_go || !i_tx_rst_n;
       jump_fire_r <= jump_fire;
       merge_r     <= jump_merge;
       fold_r      <= merge_r;
@@ -619,6 +620,8 @@ module vt_tod
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl.step |-> i_ctrl.step_ns < NS_PER_SEC
   )
   else $error("vt_tod: STEP nanoseconds out of range");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_tx_rst_n |=> jump_go_r)
+  else $error("vt_tod: SET or STEP held while the transmit path is in reset");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_now |=> !step_now)
   else $error("vt_tod: STEP in two consecutive cycles");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ctrl.set || i_ctrl.step) |=>

@@ -124,7 +124,7 @@ module tb_fbld;
   );
 
   // TEST CONTROLS
-  int unsigned gnt_pct;
+  int unsigned tbl_ready_pct;
   int unsigned ready_pct;
   int unsigned desc_pct;
   int unsigned win_pct;
@@ -142,6 +142,8 @@ module tb_fbld;
   int unsigned stall_per_mille;  // chance per cycle of a long output stall
   int unsigned stall_left;
   int unsigned desc_waits;  // cycles with a descriptor held off by full queues
+  int unsigned reset_takes;  // descriptors handed over in reset
+  int unsigned skid_loads;  // beats the inserter took while its output stalled
   int errors;
 
   // MODELS
@@ -737,17 +739,21 @@ module tb_fbld;
   end
 
   // TABLE PORT MODEL
-  // The grant is low at random, and the row follows two cycles after it.
+  // Each bank is ready at random and never while the path is in reset. A
+  // request is taken when its bank is ready, and the row follows two cycles
+  // later.
   logic                rd_valid_q[TBL_RD_LAT];
   logic [TX_SID_W-1:0] rd_row_q  [TBL_RD_LAT];
   logic                rd_bank_q [TBL_RD_LAT];
-  logic                gnt_allow;
+  logic [         1:0] tbl_allow;
 
   always @(posedge clk) begin
-    gnt_allow <= ($urandom % 100) < gnt_pct;
-    rd_valid_q[0] <= tbl_req.req && tbl_rsp.gnt;
-    rd_row_q[0] <= tbl_req.row;
-    rd_bank_q[0] <= tbl_req.bank;
+    for (int bank = 0; bank < 2; bank++) begin
+      tbl_allow[bank] <= ($urandom % 100) < tbl_ready_pct;
+    end
+    rd_valid_q[0] <= tbl_req.req && tbl_rsp.ready[tbl_req.bank];
+    rd_row_q[0]   <= tbl_req.row;
+    rd_bank_q[0]  <= tbl_req.bank;
     for (int stage = 1; stage < TBL_RD_LAT; stage++) begin
       rd_valid_q[stage] <= rd_valid_q[stage-1];
       rd_row_q[stage]   <= rd_row_q[stage-1];
@@ -756,10 +762,10 @@ module tb_fbld;
   end
 
   always_comb begin
-    tbl_rsp.gnt = gnt_allow;
+    tbl_rsp.ready  = rst_n ? tbl_allow : 2'b00;
     tbl_rsp.rvalid = rd_valid_q[TBL_RD_LAT-1];
-    tbl_rsp.bank = rd_bank_q[TBL_RD_LAT-1];
-    tbl_rsp.rdata = '0;
+    tbl_rsp.bank   = rd_bank_q[TBL_RD_LAT-1];
+    tbl_rsp.rdata  = '0;
     if (rd_valid_q[TBL_RD_LAT-1]) begin
       tbl_rsp.rdata = encode_row(cfg_tbl[rd_bank_q[TBL_RD_LAT-1]][rd_row_q[TBL_RD_LAT-1]]);
     end
@@ -818,7 +824,9 @@ module tb_fbld;
   endfunction
 
   // A descriptor is offered in reset when armed, so that it is there in the
-  // first cycle after the reset ends.
+  // first cycle after the reset ends. One handed over in reset is dropped on
+  // both sides, as between the scheduler and the builder, which share their
+  // reset, so no frame may come of it.
   always @(posedge clk) begin
     if (!rst_n) begin
       exp_q.delete();
@@ -828,7 +836,7 @@ module tb_fbld;
       started  = '0;
       accepted = '{0, 0};
       if (desc_valid && desc_ready) begin
-        fail("descriptor taken in reset");
+        reset_takes++;
       end
       if (arm_after_reset) begin
         desc_valid <= 1'b1;
@@ -981,6 +989,9 @@ module tb_fbld;
     end
     if (rst_n && desc_valid && !desc_ready) begin
       desc_waits++;
+    end
+    if (rst_n && bld_valid && bld_ready && out_valid && !out_ready) begin
+      skid_loads++;
     end
   end
 
@@ -1256,7 +1267,7 @@ module tb_fbld;
     errors = 0;
     cycle = 0;
     rst_n = 1'b0;
-    gnt_pct = 75;
+    tbl_ready_pct = 75;
     ready_pct = 100;
     desc_pct = 100;
     win_pct = 0;
@@ -1272,6 +1283,8 @@ module tb_fbld;
     stall_per_mille = 0;
     stall_left = 0;
     desc_waits = 0;
+    reset_takes = 0;
+    skid_loads = 0;
     win_scratch_only = 1'b1;
     probe_on = 1'b0;
     probe_beats = 0;
@@ -1329,21 +1342,21 @@ module tb_fbld;
     wait_cycles(3000);
     win_scratch_only = 1'b1;
 
-    // Mixed traffic, table grant low one cycle in four
+    // Mixed traffic, each table bank not ready one cycle in four
     win_pct = 20;
     run_traffic("mixed", 1500);
 
     // Backpressure at the output
     ready_pct = 60;
-    desc_pct  = 70;
-    gnt_pct   = 60;
+    desc_pct = 70;
+    tbl_ready_pct = 60;
     run_traffic("backpressure", 1000);
 
     // Long output stalls with full queues. A few streams only, so that
     // frames of one stream follow each other through the modifier state.
     ready_pct = 90;
     desc_pct = 100;
-    gnt_pct = 75;
+    tbl_ready_pct = 75;
     stream_lo = 0;
     stream_hi = 3;
     stall_per_mille = 4;
@@ -1360,8 +1373,8 @@ module tb_fbld;
 
     // Special streams
     ready_pct = 80;
-    desc_pct  = 100;
-    gnt_pct   = 75;
+    desc_pct = 100;
+    tbl_ready_pct = 75;
     stream_lo = 249;
     stream_hi = 255;
     run_traffic("signature corners", 1500);
@@ -1373,22 +1386,22 @@ module tb_fbld;
     stream_lo = 246;
     stream_hi = 247;
     run_traffic("checksum corners", 400);
-    len_kind  = 0;
+    len_kind = 0;
     stream_lo = 0;
     stream_hi = TX_STREAMS - 1;
 
     // Throughput with one-beat and two-beat frames
-    win_mode  = 0;
+    win_mode = 0;
     ready_pct = 100;
-    gnt_pct   = 100;
+    tbl_ready_pct = 100;
     run_throughput(1);
     run_throughput(2);
 
     // Reset in mid-traffic, then a descriptor and a window access in the
     // first cycle after it
-    win_mode  = 2;
+    win_mode = 2;
     ready_pct = 70;
-    gnt_pct   = 75;
+    tbl_ready_pct = 75;
     for (int round = 0; round < 4; round++) begin
       $display("phase reset %0d, cycle %0d", round, cycle);
       gen_goal = gen_count + 100000;
@@ -1415,6 +1428,12 @@ module tb_fbld;
     end
     if (straddled == 0 || one_byte_tail == 0 || nofit_exp == 0 || tpl_wraps == 0) begin
       fail("a signature corner was not reached");
+    end
+    $display(
+        "beats taken by the inserter behind a stalled output %0d, descriptors taken in reset %0d",
+        skid_loads, reset_takes);
+    if (skid_loads == 0 || reset_takes == 0) begin
+      fail("a handshake corner was not reached");
     end
     $display(
         "modifiers: overlapping bits %0d, increment wraps %0d, decrement wraps %0d, restarts %0d",

@@ -773,28 +773,40 @@ module tb_regs;
       tbl_check("generator port", gen_rsp, gen_q);
       tbl_check("builder port", bld_rsp, bld_q);
 
+      // A request is taken where ready is set for its bank. Ready is low
+      // while CTRL holds the transmit path, and the consumers here keep their
+      // requests through it.
+      if (rst_n && !tx_rst_n && (gen_rsp.ready != '0 || bld_rsp.ready != '0))
+        fail("table port ready while the transmit path is held");
+      if (gen_rsp.ready[0] != gen_rsp.ready[1])
+        fail("generator port ready differs between the banks");
+      if (!tx_rst_n) begin
+        gen_wait = 0;
+        bld_wait = 0;
+      end
+
       // Generator part, active bank
-      if (gen_req.req && gen_rsp.gnt) begin
+      if (gen_req.req && gen_rsp.ready[gen_req.bank]) begin
         gen_q.push_back(tbl_expect(int'(gen_req.row), gen_bank, 0, 0));
         gen_reads++;
         gen_wait = 0;
-      end else if (gen_req.req) begin
+      end else if (gen_req.req && tx_rst_n) begin
         gen_wait++;
         if (gen_wait > max_wait) max_wait = gen_wait;
         if (gen_wait > 1) fail("generator port waited more than one cycle");
       end
       if (gen_en && tx_rst_n) begin
-        if (!gen_req.req || gen_rsp.gnt) begin
+        if (!gen_req.req || gen_rsp.ready[gen_req.bank]) begin
           gen_req.req  <= 1'b1;
           gen_req.row  <= (forced_row >= 0) ? 8'(forced_row) : 8'($urandom);
           gen_req.bank <= 1'($urandom);
         end
-      end else if (!gen_req.req || gen_rsp.gnt) begin
+      end else if (!gen_req.req || gen_rsp.ready[gen_req.bank]) begin
         gen_req.req <= 1'b0;
       end
 
       // Builder part, named bank
-      if (bld_req.req && bld_rsp.gnt) begin
+      if (bld_req.req && bld_rsp.ready[bld_req.bank]) begin
         tbl_exp_t e;
         bit old_in_flight;
         old_in_flight = 0;
@@ -806,18 +818,18 @@ module tb_regs;
         bld_q.push_back(e);
         bld_reads++;
         bld_wait = 0;
-      end else if (bld_req.req) begin
+      end else if (bld_req.req && tx_rst_n) begin
         bld_wait++;
         if (bld_wait > 1 && bld_req.bank == gen_bank)
           fail("builder port waited more than one cycle");
       end
       if (bld_en && tx_rst_n) begin
-        if (!bld_req.req || bld_rsp.gnt) begin
+        if (!bld_req.req || bld_rsp.ready[bld_req.bank]) begin
           bld_req.req  <= 1'b1;
           bld_req.row  <= (forced_row >= 0) ? 8'(forced_row) : 8'($urandom);
           bld_req.bank <= (inflight_q.size() != 0) ? inflight_q[0] : gen_bank;
         end
-      end else if (!bld_req.req || bld_rsp.gnt) begin
+      end else if (!bld_req.req || bld_rsp.ready[bld_req.bank]) begin
         bld_req.req <= 1'b0;
       end
     end
@@ -1755,7 +1767,8 @@ module tb_regs;
 
   // SCHEDULER TABLE PASS
   // The scheduler reports its first table pass for a fixed time after any
-  // reset of the transmit path, the block reset included.
+  // reset of the transmit path, the block reset included. The flag is not
+  // gated with that reset.
   int unsigned fill_left;
   int unsigned fill_last_at;
   int unsigned commit_last_at;
@@ -1770,7 +1783,7 @@ module tb_regs;
     if (commit) commit_last_at <= cycle;
   end
 
-  assign sched_fill = tx_rst_n && (fill_left != 0);
+  assign sched_fill = (fill_left != 0);
 
   // A commit written just after a transmit reset waits for the first pass,
   // and one written just after the block reset does not.

@@ -599,6 +599,8 @@ module tb_sched;
   longint unsigned                  tod_units;
   logic                             jump_wait;
   logic                             jump_go;
+  logic                             jump_allowed;
+  logic                             cache_fill_held;
   logic                             jump;
   logic                             gate_launch;
   logic            [  TX_SID_W-1:0] skip_sel;
@@ -636,6 +638,11 @@ module tb_sched;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // The register unit and the time-of-day unit qualify these with the
+  // scheduler's reset.
+  assign cache_fill_held = cache_fill && rst_n;
+  assign jump_allowed = jump_go || !rst_n;
+
   // TESTBENCH STATE
   scoreboard sb;
   logic [TBL_ROW_W-1:0] table_rows[2][STREAMS];
@@ -666,7 +673,7 @@ module tb_sched;
   bit abs_on[STREAMS];  // checked by the absolute-time model
 
   function automatic bit commit_allowed();
-    return !(cache_fill && !whole_reset);
+    return !(cache_fill_held && !whole_reset);
   endfunction
 
   // A commit drives i_commit until the next falling edge. The stimulus can
@@ -715,7 +722,7 @@ module tb_sched;
         jump = 1'b1;
         jump_wait = 1'b0;
       end
-    end else if (jump_wait && jump_go) begin
+    end else if (jump_wait && jump_allowed) begin
       jump_countdown = 14;
       jump_go_cycle  = cycle;
     end
@@ -753,9 +760,9 @@ module tb_sched;
       void'(rsp_bank_q.pop_front());
     end
     if (grant_one_in_four) begin
-      tbl_rsp.gnt = (cycle % 4) != 0;
+      tbl_rsp.ready = {2{(cycle % 4) != 0}};
     end else begin
-      tbl_rsp.gnt = ($urandom_range(99) < grant_percent);
+      tbl_rsp.ready = {2{$urandom_range(99) < grant_percent}};
     end
 
     // stream command
@@ -825,11 +832,16 @@ module tb_sched;
     end
   end
 
-  // A grant is taken at the rising edge, as the scheduler samples it.
+  // A request is taken at the rising edge, as the scheduler samples it, and
+  // not in a cycle of reset, as the register unit holds it. After a reset
+  // edge the descriptor queue and the command queue are empty.
+  bit reset_edge;
+
   always @(posedge clk) begin
-    if (!rst_n && desc_valid) sb.fail("descriptor valid during reset");
-    if (!rst_n && cmd_ready) sb.fail("command ready during reset");
-    if (rst_n && tbl_req.req && tbl_rsp.gnt) begin
+    if (reset_edge && desc_valid) sb.fail("descriptor valid after a reset edge");
+    if (reset_edge && !cmd_ready) sb.fail("command queue not empty after a reset edge");
+    reset_edge = !rst_n;
+    if (rst_n && tbl_req.req && tbl_rsp.ready[tbl_req.bank]) begin
       rsp_due.push_back(cycle + TBL_RD_LAT);
       rsp_row_q.push_back(tbl_req.row);
       rsp_bank_q.push_back(gen_bank);

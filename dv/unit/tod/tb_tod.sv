@@ -42,6 +42,7 @@ module tb_tod;
   // DUT
   logic       clk;
   logic       rst_n;
+  logic       tx_rst_n;
   logic       pps;
   tod_ctrl_t  ctrl;
   tod_stat_t  stat;
@@ -56,6 +57,7 @@ module tb_tod;
   vt_tod u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
+      .i_tx_rst_n (tx_rst_n),
       .i_pps      (pps),
       .i_ctrl     (ctrl),
       .o_stat     (stat),
@@ -128,7 +130,7 @@ module tb_tod;
   bit    jm_pend;
   jump_t jm_cmd;
   bit    jm_fire_prev;
-  bit    jm_go_prev;  // jump_go of the cycle before, which the unit registers
+  bit    jm_go_prev;  // jump_go or a transmit reset in the cycle before, as registered
   int    jm_merge_at;  // cycle of a STEP merged into the waiting command
   int    jumps_merged;
   jump_t jm_flight[$];
@@ -266,7 +268,7 @@ module tb_tod;
     end else begin
       jm_fire_prev = 1'b0;
     end
-    jm_go_prev = jump_go;
+    jm_go_prev = jump_go || !tx_rst_n;
     // A SET replaces a waiting command and a STEP adds to it, which equals
     // both in write order.
     if (ctrl.step && !ctrl.set && jm_pend) begin
@@ -593,6 +595,7 @@ module tb_tod;
     jump_wait_cycles = 0;
     gate_checks = 0;
     gate_unwrapped = 0;
+    tx_rst_n = 1'b1;
     reset_block(4);
     cycles(50);
 
@@ -663,6 +666,19 @@ module tb_tod;
     ctrl.set  = 1'b0;
     ctrl.step = 1'b0;
     cycles(CMD_WINDOW + 4);
+
+    // A reset of the transmit path lets a waiting command apply
+    for (int round = 0; round < 4; round++) begin
+      jump_go = 1'b0;
+      pulse_step(0, $urandom % 1_000_000_000);
+      cycles($urandom_range(1, 40));
+      tx_rst_n = 1'b0;
+      cycles($urandom_range(1, 3));
+      tx_rst_n = 1'b1;
+      cycles(CMD_WINDOW + 4);
+      if (stat.jump_wait) fail("SET or STEP still waiting after a transmit path reset");
+    end
+
     jump_go = 1'b0;
     pulse_step(1, 0);
     cycles(50);
