@@ -25,9 +25,18 @@ set output_delay_max [expr {$clock_period - $input_delay_max}]
 set output_delay_min [expr {-$input_delay_min}]
 set block_output_delay_max [expr {0.2 * $clock_period}]
 
+# RESET BUDGETS
+# The registers unit drives the path resets through a gate from the block's
+# reset, so a reset input arrives at two fifths of the period and that unit
+# delivers its path resets by then. A unit on the block's own reset is timed
+# as if its reset came as late.
+set reset_delay_max [expr {0.4 * $clock_period}]
+
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 set block_outputs [get_ports -quiet {o_axil_* o_tx_mii_*}]
+set path_reset_outputs [get_ports -quiet {o_tx_rst_n o_rx_rst_n}]
+set reset_inputs [get_ports -quiet {i_rst_n i_path_rst_n i_tx_rst_n}]
 
 # CLOCK TREE AT THE PORTS
 # The neighbours' registers hang on the same clock tree as the unit's own, so
@@ -61,6 +70,12 @@ set_output_delay -max $output_delay_max -clock core_clk {*}$port_reference $data
 set_output_delay -min $output_delay_min -clock core_clk {*}$port_reference $data_outputs
 if {[llength $block_outputs] > 0} {
   set_output_delay -max $block_output_delay_max -clock core_clk {*}$port_reference $block_outputs
+}
+if {[llength $path_reset_outputs] > 0} {
+  set_output_delay -max [expr {$clock_period - $reset_delay_max}] -clock core_clk \
+    {*}$port_reference $path_reset_outputs
+} elseif {[llength $reset_inputs] > 0} {
+  set_input_delay -max $reset_delay_max -clock core_clk {*}$port_reference $reset_inputs
 }
 
 # PORT LOADS

@@ -21,3 +21,7 @@ set_output_delay -max [expr {$output_delay_max - $layout_allowance + $output_all
 if {[llength $block_outputs] > 0} {
   set_output_delay -max $block_output_delay_max -clock core_clk {*}$port_reference $block_outputs
 }
+if {[llength $path_reset_outputs] > 0} {
+  set_output_delay -max [expr {$clock_period - $reset_delay_max - $layout_allowance + $output_allowance}] \
+    -clock core_clk {*}$port_reference $path_reset_outputs
+}
