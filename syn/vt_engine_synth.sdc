@@ -13,15 +13,15 @@ set_clock_uncertainty -setup [expr {$setup_uncertainty + $layout_allowance}] [ge
 # clock tree it expects. A latency of zero keeps the tree out of it.
 set_clock_latency 0 [get_clocks core_clk]
 
-# A unit output has a fifth of the period, so it holds back a fifth of the
-# allowance, the share that its wires and port buffers can take.
-set output_allowance [expr {$layout_allowance * $input_delay_max / $clock_period}]
-set_output_delay -max [expr {$output_delay_max - $layout_allowance + $output_allowance}] \
+# A unit output holds back none of the allowance. Its path is a register and
+# the buffers to its port, which the estimate already counts, and the layout
+# times it from the unit's own flip-flop.
+set_output_delay -max [expr {$output_delay_max - $layout_allowance}] \
   -clock core_clk {*}$port_reference $data_outputs
 if {[llength $block_outputs] > 0} {
   set_output_delay -max $block_output_delay_max -clock core_clk {*}$port_reference $block_outputs
 }
 if {[llength $path_reset_outputs] > 0} {
-  set_output_delay -max [expr {$clock_period - $reset_delay_max - $layout_allowance + $output_allowance}] \
+  set_output_delay -max [expr {$clock_period - $reset_delay_max - $layout_allowance}] \
     -clock core_clk {*}$port_reference $path_reset_outputs
 }
