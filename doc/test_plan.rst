@@ -147,6 +147,50 @@ Top-level tests
    * - ``reset_tx``, ``reset_rx``, ``reset_whole``
      - Each reset alone in mid-traffic, with an access in the first cycle
        after it ends
+   * - ``reset_whole_frame``
+     - Whole-block resets of 2 edges, and then of 3 to 5, whose first low
+       edge begins each of the 15 words of a stream of 100-byte frames every
+       120 bytes, and one of 8 edges inside a 1,518-byte frame. The word of
+       the cycle that the first low edge begins must be the error word when
+       a frame is open after the word before it and idle when none is, and
+       every later word idle through cycle 0 and the 40 cycles after. The
+       monitor's cut frame must hold the model's bytes up to the end of the
+       word before the reset, and every frame that ended before it must
+       have been sent. A loopback through the analyzers follows the last
+       reset
+   * - ``reset_whole_access``
+     - A write and a read raised together in cycle 0, 1, 2 or 3 after a
+       whole-block reset of 2 to 5 edges, both accepted in that cycle: a
+       template word written and read (the read returns the written word),
+       CAP_PRE written and read, CAP_CMD ARM beside STATUS (0, then
+       CAP_STATUS ARMED), and a STREAM_CMD start of stream 7 beside result
+       word A (OKAY and 64). A template word written in cycle 0 then reaches
+       the bytes of 50 frames
+   * - ``reset_whole_rx``
+     - Frames on the receive wire around the end of whole-block resets of 2
+       to 8 edges. Frames whose start lies in a word sampled while
+       ``i_rst_n`` is low (64 bytes from column 0, 1,518 bytes from column 3,
+       9,216 bytes from column 1 two cycles before cycle 0, a runt) are not
+       decoded or counted, although they run on into cycle 0 and later.
+       Frames from column 0 and column 3 of cycle 0 are decoded. A later
+       frame of the same stream in each trial, the port counters, the port
+       histograms and the stream's results against the model
+   * - ``reset_ctrl_timing``
+     - TX_RESET written eight times in a stream of 100-byte frames every 120
+       bytes, the CTRL writes without random delays or stalls and each with
+       a template read accepted in the same cycle (SLVERR). Every word up to
+       the write response is the model's, the word of the cycle after it is
+       the error word when a frame is open and idle when none is, and idle
+       words follow while the reset is held. Some resets cut a frame and
+       some find none open.
+       The clearing write has a template read beside it (OKAY with the
+       word), and a start raised in the cycle after its response is
+       accepted in that cycle, after which the frames follow the model.
+       RX_RESET twice, with a result read beside the setting write (SLVERR)
+       and the clearing write (A of 64), which must be answered 4 cycles
+       after its acceptance. A frame from column 3 of the cycle before that
+       response is discarded, and one from column 0 of the response's cycle
+       is decoded
    * - ``all_streams``
      - All 256 streams with mixed rates and lengths from 64 to 9,216 bytes,
        FCS and signature CRCs against zlib, pcap dissected by tshark

@@ -28,6 +28,7 @@ package tb_pkg;
   `include "tb_tests_an.svh"
   `include "tb_tests_mix.svh"
   `include "tb_tests_rx.svh"
+  `include "tb_tests_reset.svh"
   `include "tb_tests_release.svh"
   `include "tb_tests_l4.svh"
 endpackage

@@ -135,7 +135,10 @@ class tb_tests_release;
       "payload_lengths": test_payload_lengths();
       "pps_access": test_pps_access();
       "an_config_commit": test_an_config_commit();
-      default: known = 0;
+      default: begin
+        tb_tests_reset reset_tests = new(base);
+        reset_tests.run(name, known);
+      end
     endcase
   endtask
 
@@ -375,11 +378,11 @@ class tb_tests_release;
     tb_report::check(data != 0, "stream 0 has no result before the reset");
     $display("[reset] before: RX_FRAMES %0d, ABS_SKIP_COUNT %0d", counter, skips);
 
-    // whole-block reset in traffic, then a read in its first cycle
+    // whole-block reset in traffic, then a read raised in cycle 0
     env.whole_reset();
     env.rx_recording = 1;
     env.tx_mon.sinks.push_front(env.tx_sb);
-    env.regs.check_read(REG_PORT_IPG, 12, 32'hFF, "PORT_IPG in the first cycle after reset", 1);
+    env.regs.check_read(REG_PORT_IPG, 12, 32'hFF, "PORT_IPG read in cycle 0", 1);
 
     // every register at its reset value
     env.regs.check_read(REG_ID, 32'h5654_4741, '1, "ID");
@@ -462,7 +465,7 @@ class tb_tests_release;
     env.regs.write(REG_CTRL, 3);
     env.regs.check_read(REG_STATUS, 6, 32'h6, "STATUS with both path resets");
     env.whole_reset();
-    env.regs.check_read(REG_CTRL, 0, 32'h3, "CTRL in the first cycle after reset", 1);
+    env.regs.check_read(REG_CTRL, 0, 32'h3, "CTRL read in cycle 0", 1);
     env.regs.check_read(REG_STATUS, 0, 32'h1F, "STATUS after reset");
     env.regs.write(TEMPLATE_BASE + 20'h100, 32'h5A5A_A5A5);
     env.regs.check_read(TEMPLATE_BASE + 20'h100, 32'h5A5A_A5A5, '1, "template after reset");
