@@ -85,8 +85,8 @@ Cycle numbering
 
 Cycle 0 is the clock period that begins with the last rising edge at which
 ``i_rst_n`` is sampled low, so registers hold their reset values during it.
-Cycle ``n`` begins ``n`` rising edges later. "The word at the transmit port in cycle
-``n``" is the value of ``o_tx_mii_*`` during cycle ``n``. "The word at the
+Cycle ``n`` begins ``n`` rising edges later. "The word at the transmit port in
+cycle ``n``" is the value of ``o_tx_mii_*`` during cycle ``n``. "The word at the
 receive port in cycle ``n``" is the value of ``i_rx_mii_*`` sampled at the end
 of cycle ``n``.
 
@@ -122,9 +122,9 @@ reset ``T(0) = 0`` and ``T(n+1) = T(n) + INC(n)``, changed only by the host
 commands below. The host view (``TOD_*`` registers), the transmit stamps and the
 receive stamps all use the same ``T``.
 
-Column ``k`` of a word is ``k * Q`` later than the word, where ``Q`` is the
-increment in fraction units shifted right by two (``Q = floor(INC * 2^32 / 4)``
-fraction units).
+Column ``k`` of the word of cycle ``n`` is ``k * Q`` later than the word,
+where ``Q = floor(INC(n) * 2^32 / 4)`` fraction units, a quarter of the
+increment of that cycle with any slew included.
 
 .. list-table:: ToD commands (``TOD_CMD``)
    :header-rows: 1
@@ -200,10 +200,10 @@ time.
 
 A start command on a stream whose ``ENABLE`` bit is set in the active bank
 (re)starts it: pending frames are removed, ``j`` restarts at 0 and the first
-key is the host's ``START_KEY``, or the schedule time at which the command
-reaches the scheduler (a few cycles after its write response) plus
-``START_LEAD_BYTES`` (28,672), whichever is later. A ``START_KEY`` of 0 (its
-reset value) asks for no key of its own, so the second term is taken. A
+key is the host's ``START_KEY``, or the command's schedule time ``32r`` plus
+``START_LEAD_BYTES`` (28,672), whichever is later, where ``r`` is the cycle of
+the command's write response. A ``START_KEY`` of 0 (its reset value) asks for
+no key of its own, so the second term is taken. A
 nonzero ``START_KEY`` must lie less than 2^47 bytes from the command's
 schedule time, and a host that uses it rewrites it for later starts (or
 writes 0). A start with ``START_AT``
@@ -432,9 +432,10 @@ Each skipped index adds 1 to the stream's skip count (``ABS_SKIP_COUNT``, 32
 bits). The count saturates at 2^32 - 1 and stays there until it is cleared by
 a start command or by a reset of the transmit path. ``ABS_SKIP_COUNT`` shows
 the count of the stream selected by ``ABS_SKIP_SELECT``. A read returns the
-count as of no more than 8 cycles before the read's response. A skip is
-committed state: the last skipped index counts as the last key of the
-stream, as a released one does.
+count as of no more than 8 cycles before the read's response, and is answered
+no earlier than 7 cycles after the write response of the last
+``ABS_SKIP_SELECT`` write. A skip is committed state: the last skipped index
+counts as the last key of the stream, as a released one does.
 
 The first index that is not skipped is found without stepping through the
 skipped ones. We use 16 search units side by side, and one unit takes at most
@@ -612,10 +613,17 @@ Order and launch
 ~~~~~~~~~~~~~~~~
 
 Frames of all streams are sent in increasing key order, ties going to the lower
-stream number. A frame is released to the frame builder once its key is at
-most 24,576 bytes (the lookahead, 1,966 ns) past the schedule time, and not
-before every frame keyed ahead of it has been released. Each frame is placed on the wire by the port rule below and is
-never launched before its key.
+stream number. The one exception is a frame that a commit keys before frames
+already released, which follows them (see Stream table). A frame is released
+to the frame builder once its key is at most 24,576 bytes (the lookahead,
+1,966 ns) past the schedule time, and not before every frame keyed ahead of it
+has been released. On a free port a frame is released in the cycle in which
+its key enters the lookahead, the first cycle ``n`` with the key at most
+``32n + 24,576``, unless a frame keyed ahead of it is still being generated or
+placed. No frame is released in the cycle in which a STREAM_COMMIT acts or
+while a start or stop command is being applied, and after a commit the release
+waits for the streams that are not yet generated again. Each frame is placed
+on the wire by the port rule below and is never launched before its key.
 
 The port keeps ``E``, the schedule time of the previous frame's terminate
 character (``E = C + 8 + L`` for a frame started at ``C``), and the deficit
@@ -1009,8 +1017,9 @@ Delineation
 
 The decoder hunts for a start character in byte 0 of a column. Outside a frame,
 every other byte is ignored. After a start, the next seven bytes are preamble
-and SFD and their values are not checked, but a control character among them
-is a code error. Frame bytes follow until a control character:
+and SFD and their values are not checked. A control character among them ends
+the frame there with a code error and ``L = 0``, and the decoder hunts for the
+next start. Frame bytes follow until a control character:
 
 * A terminate ends the frame normally.
 * A start in byte 0 of a column ends the open frame with a code error and
@@ -1116,11 +1125,11 @@ Latency and delay variation
 
 For each tracked frame the latency is the receive stamp minus the transmit
 time, in nanoseconds with 8 fraction bits. With ``ds`` the difference of the
-seconds and ``dn`` of the nanoseconds, a negative ``dn`` borrows: ``dn +=
-10^9``, ``ds -= 1``. The latency is ``ds * 10^9 + dn`` plus the receive
-fraction. It is valid if ``0 <= latency < 2^32`` ns and the transmit
-nanoseconds are below 10^9. Invalid latencies are counted in ``RANGE_ERR``
-(16 bits, saturating) and change nothing else.
+seconds taken modulo 2^32 and ``dn`` that of the nanoseconds, a negative
+``dn`` borrows: ``dn += 10^9``, ``ds -= 1``. The latency is ``ds * 10^9 + dn``
+plus the receive fraction. It is valid if ``0 <= latency < 2^32`` ns and the
+transmit nanoseconds are below 10^9. Invalid latencies are counted in
+``RANGE_ERR`` (16 bits, saturating) and change nothing else.
 
 Per stream the analyzer keeps, over valid latencies, ``COUNT`` (48 bits),
 ``LAT_MIN`` and ``LAT_MAX`` (40 bits, 32.8 fixed point), ``LAT_SUM`` (64 bits,
@@ -1165,8 +1174,8 @@ one point. Events in the cycle of a SNAPSHOT are counted after it, and events
 in the cycle of a PORT_CLEAR are counted after the clear. A SNAPSHOT and a PORT_CLEAR in
 one write snapshot the values before the clear. Events in the cycle of a second
 tick count toward the new second. Only the whole-block reset and PORT_CLEAR
-clear the counters. A read of a counter or histogram bin waits 2 cycles for
-the port statistics.
+clear the counters. A read of a counter or histogram bin is answered after 7
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1578,7 +1587,7 @@ header when the record completes, and newer records overwrite older ones. A
 read of a record before it completes can therefore return an old header, and a
 record may change between two reads. Reads never change the ring. Once
 STOPPED is set the ring does not change until the next ARM. A ring read is
-answered within 8 cycles, and a register access within 2 cycles.
+answered after 8 to 10 cycles, and a capture register access after 6 cycles.
 
 Command timing
 ~~~~~~~~~~~~~~
@@ -1607,9 +1616,11 @@ Addresses are byte addresses. Every access is one aligned 32-bit word with all
 four write strobes set. A misaligned address, a partial strobe, an unmapped
 address, a write to a read-only location, a write of any value but 2 to
 ``TOD_INC_NS`` or a write to ``TOD_SLEW_FRAC`` outside -2^28 to 2^28 gets
-SLVERR and changes nothing. A read with SLVERR returns 0.
-A read of a write-only location returns 0 with OKAY. An error reported by the unit behind a window is returned as SLVERR.
-A STREAM_CMD with OP 0 or 3 is answered OKAY and does nothing.
+SLVERR and changes nothing. A read with SLVERR returns 0. A read of a
+write-only location returns 0 with OKAY. Bits outside a register's fields
+read 0 and are ignored when written. An error reported by the unit behind a
+window is returned as SLVERR. A STREAM_CMD with OP 0 or 3 is answered OKAY and
+does nothing.
 
 The port handles one write and one read at a time. ``o_axil_awready`` is low
 from the acceptance of a write's address and ``o_axil_wready`` from the
@@ -1619,11 +1630,20 @@ either order or together. All accesses are performed in the order of
 acceptance. A read accepted in the same cycle as the last half of a write is
 performed after the write.
 
-Accesses to a memory window wait for the unit behind it, for at most the
-bound given with the window. While the transmit path is held in reset, the
-template window and ``STREAM_CMD`` (reads too) answer SLVERR. While the receive path is
-held in reset, the result and histogram windows, the capture registers and
-the capture ring answer SLVERR.
+Response times count the cycles from the acceptance of an access (for a
+write, of the later of its address and data) to the first cycle of its
+response. An access accepted before the access ahead of it is answered counts
+from the cycle before that answer. A register access is answered after 4
+cycles, and waits longer only where stated for ``STREAM_CMD``,
+``STREAM_COMMIT`` and ``ABS_SKIP_COUNT``. The stream table and the memory
+windows wait for the unit behind them and take the times given with them. An
+access answered with SLVERR takes no longer than the same access answered with
+OKAY.
+
+While the transmit path is held in reset, the template window and
+``STREAM_CMD`` (reads too) answer SLVERR. While the receive path is held in
+reset, the result and histogram windows, the capture registers and the
+capture ring answer SLVERR.
 
 Map
 ~~~
@@ -1651,6 +1671,9 @@ Map
      - Capture ring, 64 KiB, read-only
    * - others
      - Unmapped
+
+Offsets of the control and analyzer configuration regions that their tables
+do not list are unmapped.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -1885,14 +1908,19 @@ Stream table
 
 Stream ``s`` occupies 0x08000 + 128s (words 0 to 31) and 0x10000 + 128s
 (extension words 0 to 31). Writes go to the shadow bank and reads
-return it. STREAM_COMMIT makes the shadow bank active for every stream in one
-cycle. Frames released to the builder before the commit keep their old
-configuration whole. Frames not yet released are generated again with the new
-one: sequence numbers, lengths and repeat counts continue from the last
-released frame, the next key is the last released key plus the spacing of the
-new configuration, and the rate remainder restarts at 0. A stream with no
-frame released yet keeps its first key. ``ENABLE`` is looked at only by start
-commands, so a commit never starts or stops a stream. Stream commands and
+return it. A host access to the table is answered after 5 cycles while
+``COMMIT_BUSY`` is clear. STREAM_COMMIT makes the shadow bank active for every
+stream in the cycle of its write response, and no frame is released in that
+cycle. Frames released to the builder before it keep their old configuration
+whole. Frames not yet released are generated again with the new one: sequence
+numbers, lengths and repeat counts continue from the last released frame, the
+next key is the last released key plus the spacing of the new configuration,
+and the rate remainder restarts at 0. A stream with no frame released yet
+keeps its first key. When the new spacing keys the next frame before frames
+released before the commit, that frame is sent after every one of them, as
+soon as the port rule allows, and the keys that follow it are unchanged.
+``ENABLE`` is looked at only by start commands, so a commit never starts or
+stops a stream. Stream commands and
 STREAM_COMMIT act in the order in which their writes complete: a start
 written before a commit looks at ``ENABLE``, ``MODE`` and ``START_AT`` of the
 bank that was active before the commit, even when it leaves the scheduler's
@@ -2059,7 +2087,8 @@ Template memory
 ~~~~~~~~~~~~~~~
 
 The word at 0x20000 + 4i holds template bytes ``4i`` to ``4i+3``, byte ``4i``
-in bits 7:0. A host access takes one builder cycle and waits at most 4 cycles.
+in bits 7:0. A host access takes one builder cycle and is answered after 7
+cycles.
 A write is seen by builder reads that start after its response. A frame being
 built while its template is written may hold bytes from before and after the
 write.
@@ -2071,8 +2100,8 @@ Stream ``s`` occupies 0x40000 + 128s and is read-only. A 48-bit or longer
 value is read as bits 31:0 then the rest. Every read returns the last
 snapshot (see Per-stream snapshot). A read that follows a SNAPSHOT command's
 response sees that snapshot. A read takes the state RAM in a cycle without a
-record and is answered within 32 cycles when the traffic holds frames of 64
-bytes or more.
+record. A read of words 0 to 15 is answered after 15 to 19 cycles, and a read
+of words 16 to 31 after 17 to 21 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -2119,12 +2148,12 @@ Latency histograms
 
 Bin ``b`` of stream ``s`` is read at 0x60000 + 128s + 8b (bits 31:0) and the
 word after it ([7:0] bits 39:32, the rest 0), from the last snapshot with the
-same rules and bound as the per-stream results.
+same rules as the per-stream results and the time of their words 16 to 31.
 
 Capture registers
 ~~~~~~~~~~~~~~~~~
 
-Configuration registers are read back as written and act at the next ARM.
+Configuration registers are read back and act at the next ARM.
 Other offsets in 0x200-0x2FF are unmapped.
 
 .. list-table::
@@ -2236,11 +2265,13 @@ Resets
      - While held
      - After it ends
    * - Whole block (``i_rst_n``)
-     - AXI ready and valid outputs low. Transmit port sends idle words.
+     - AXI ready and valid outputs low. Transmit port as given below.
        Receive port ignored.
      - Every register at its reset value, all streams idle, analyzer state
-       cleared, schedule time and ToD from 0 (cycle numbering above). The AXI
-       port accepts transfers from the first cycle after.
+       cleared, schedule time and ToD from 0 (cycle numbering above). The
+       AXI port accepts transfers from cycle 0, and an access reaches the
+       paths no earlier than 4 cycles after its acceptance. The first word
+       decoded is the one at the receive port in cycle 0.
    * - Transmit path (CTRL.TX_RESET)
      - Transmit port sends idle words. Template window and STREAM_CMD answer
        SLVERR. Other registers, the stream table, ToD and the receive path
@@ -2252,17 +2283,24 @@ Resets
        SLVERR. Other registers, the port counters, ToD and the transmit path
        run on.
      - Analyzer state as after RX_STATE_CLEAR, and the per-stream snapshot as
-       before the first SNAPSHOT. The first word decoded is the
-       one at the receive port in the first cycle after the reset ends, and a
-       frame whose start came earlier is discarded and not counted. Frames
-       that ended at the port within 16 cycles before the reset asserted may
-       be discarded too. The capture is idle with every status and count
-       register at 0, its configuration registers keep their values, and the
-       ring contents are undefined.
+       before the first SNAPSHOT. The first word decoded is the one at the
+       receive port in the cycle of the write response of the CTRL write
+       that clears ``RX_RESET``, and a frame whose start came earlier is
+       discarded and not counted. Frames that ended at the port within 16
+       cycles before the reset asserted may be discarded too. The capture is
+       idle with every status and count register at 0, its configuration
+       registers keep their values, and the ring contents are undefined.
 
-If a frame is being sent when any reset of the transmit path is asserted, the
-word in the first cycle of the reset carries the error character in every byte
-(``ctrl`` all ones, every data byte 0xFE), and idle words follow.
+A reset of the transmit path begins in the first cycle in which the path
+holds its reset values. For CTRL.TX_RESET this is the cycle after the write
+response of the CTRL write that sets it, and for the whole-block reset the
+cycle after the first edge at which ``i_rst_n`` is sampled low. If a frame is
+being sent when a reset of the transmit path begins, the word in its first
+cycle carries the error character in every byte (``ctrl`` all ones, every
+data byte 0xFE), and idle words follow. From power-up the word in the first
+cycle of the whole-block reset is idle or error characters, because the
+frame-open state is not reset before it.
+
 ``STATUS.TX_IN_RESET`` and ``RX_IN_RESET`` show the path resets.
 
 ``i_rst_n`` must be sampled low at two or more rising edges. The path resets

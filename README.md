@@ -162,7 +162,7 @@ every test and leaves the logs in `build/logs/`.
 | Transport checksums written at launch, twelve stacks (UDP and TCP over IPv4 and IPv6, 0 to 2 VLAN tags) | 1,024 frames of 64 to 9,216 bytes on 256 streams: every byte equal to the model, 880 checksums valid by the receiver's sum and by tshark, 144 frames counted in TX_CSUM_SKIP as the model counts them; 72 frames of 1,518 to 9,216 bytes with end signatures from each start column, all valid | `top_l4_stacks.1`, `pcap_l4_stacks.1`, `top_dr_c1_long_end.1`, `pcap_dr_c1_long_end.1` |
 | Shortest frame with both signature and checksum correct, at line rate | 3,000 frames of 66 bytes (untagged UDP over IPv4), every checksum valid by tshark; 10,000 frames of 64 bytes all counted in TX_CSUM_SKIP and each counted once by the analyzer | `top_line_rate.7`, `pcap_line_rate.7`, `top_line_rate.6` |
 | Mixed traffic, 256 streams on IPv4 templates with random and weighted lengths | each mode alone and all four mixed, about 1,000 frames a seed, every start, byte and stamp equal to the model, a STREAM_COMMIT during traffic, every frame dissected by tshark with a valid IPv4 checksum and IPv4 and UDP lengths equal to the frame's | `top_mix_traffic.1` to `.6`, `pcap_mix_traffic.*` |
-| Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2` |
+| Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams. A next frame that the new spacing keys before frames released before the commit is sent right after them, as soon as the port rule allows, and the keys after it are unchanged | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2`, `.3` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
 | Mutation runs | 45 rows: 34 caught by their tests, 10 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, and a test would have to place a start time inside that sliver by the converter's own estimate); of the 50 lines drawn, two did not build and three lines are gone with design changes. Rows 35 to 50 were drawn over the lines that transport checksums added or changed | `make mutants` |
 | Line, branch and cover point coverage of `rtl/`, 20 top-level runs and 6 unit testbenches under Verilator | 99.3 % of lines (5,531 of 5,569), 98.0 % of branches (1,505 of 1,536), 87 of 87 cover points hit, among them each of the twelve stacks, odd signature starts, the checksum field in the word after the start word in each column, the UDP 0xFFFF case and each overlap. Measured with `unit_csum` also in the list (27 runs merged), which hit nothing the others miss and was then taken out | `make coverage` |
