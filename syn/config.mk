@@ -49,6 +49,12 @@ export HOLD_SLACK_MARGIN = 10
 
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
+# The registers unit sends 2,048 bits of table read data from between its 128
+# macros to its ports within a fifth of the period. At 40 % the global route
+# overflowed between the macro columns, so its die is larger.
+ifeq ($(VT_TOP),vt_regs)
+export CORE_UTILIZATION = 30
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
