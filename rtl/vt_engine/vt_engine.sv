@@ -185,7 +185,6 @@ module vt_engine
   vt_tod u_tod (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_tx_rst_n (tx_rst_n),
       .i_pps      (i_pps),
       .i_ctrl     (tod_ctrl),
       .o_stat     (tod_stat),

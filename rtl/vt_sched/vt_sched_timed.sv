@@ -321,18 +321,25 @@ module vt_sched_timed
   logic [GATE_NUM_W-1:0] wait_count_r;
   logic                  wait_limit;
   logic                  freeing;
+  logic                  jump_go_r;
 
   assign free_left  = free_r - launched_r;
   assign freeing    = (free_left != '0) && !free_left[GATE_NUM_W-1];
   assign wait_limit = (wait_count_r == WAIT_LIMIT);
 
+  // The permission is registered here and used as it arrives by the time of
+  // day, so the port carries no logic. It is set in reset, because nothing is
+  // gated then.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       released_r   <= '0;
       launched_r   <= '0;
       free_r       <= '0;
       wait_count_r <= '0;
+      jump_go_r    <= 1'b1;
     end else begin
+      jump_go_r  <= (i_placed == '0) &&
+          (wait_limit || ((released_r == launched_r) && !i_rel_gated));
       released_r <= released_r + GATE_NUM_W'(i_rel_gated);
       launched_r <= launched_r + GATE_NUM_W'(i_gate_launch);
 
@@ -351,8 +358,7 @@ module vt_sched_timed
   end
 
   assign o_gate_free = free_r;
-  assign o_jump_go = (i_placed == '0) &&
-      (wait_limit || ((released_r == launched_r) && !i_rel_gated));
+  assign o_jump_go = jump_go_r;
 
   // STATE UPDATE
   // Commands win over the sweep on one stream.

@@ -4,7 +4,6 @@ module vt_tod
 (
     input  logic       i_clk,
     input  logic       i_rst_n,
-    input  logic       i_tx_rst_n,          // transmit path reset
     input  logic       i_pps,
     input  tod_ctrl_t  i_ctrl,
     output tod_stat_t  o_stat,
@@ -14,9 +13,8 @@ module vt_tod
     output logic       o_sec_tick,
     output gate_time_t o_gate_time,
     // SET and STEP: a command applies in the first cycle f in which it waits,
-    // no STEP is being added to it, and i_jump_go was high or the transmit
-    // path was in reset in the cycle before. o_jump is high in cycle
-    // m = f + 14, the first cycle whose o_stat.now, transmit column stamps
+    // no STEP is being added to it, and i_jump_go is high. o_jump is high in
+    // cycle m = f + 14, the first cycle whose o_stat.now, transmit column stamps
     // (of the word at the port in m) and receive stamps are on the new base.
     // The gate view is on it from cycle m - TX_GATE_LEAD. o_stime never
     // changes. o_stat.jump_wait is high from the cycle after the command
@@ -97,7 +95,6 @@ module vt_tod
 
   logic                       jump_pend_r;  // a SET or STEP waits for i_jump_go
   logic                       jump_set_r;  // the waiting command is a SET
-  logic                       jump_go_r;
   logic                       jump_fire_r;
   logic                       jump_fire;
   logic        [   SEC_W-1:0] jump_sec_r;  // SET time or STEP amount
@@ -137,20 +134,18 @@ module vt_tod
   // because the master counter cannot take two STEPs in consecutive cycles.
   assign jump_new = i_ctrl.set || i_ctrl.step;
   assign jump_merge = jump_new && !i_ctrl.set && jump_pend_r && !jump_fire;
-  assign jump_fire = jump_pend_r && jump_go_r && !jump_fire_r && !merge_r && !fold_r;
+  assign jump_fire = jump_pend_r && i_jump_go && !jump_fire_r && !merge_r && !fold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       jump_pend_r <= 1'b0;
       jump_set_r  <= 1'b0;
-      jump_go_r   <= 1'b1;
       jump_fire_r <= 1'b0;
       jump_sec_r  <= '0;
       jump_ns_r   <= '0;
       merge_r     <= 1'b0;
       fold_r      <= 1'b0;
     end else begin
-      jump_go_r   <= i_jump_go || !i_tx_rst_n;
       jump_fire_r <= jump_fire;
       merge_r     <= jump_merge;
       fold_r      <= merge_r;
@@ -620,8 +615,6 @@ module vt_tod
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl.step |-> i_ctrl.step_ns < NS_PER_SEC
   )
   else $error("vt_tod: STEP nanoseconds out of range");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_tx_rst_n |=> jump_go_r)
-  else $error("vt_tod: SET or STEP held while the transmit path is in reset");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_now |=> !step_now)
   else $error("vt_tod: STEP in two consecutive cycles");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ctrl.set || i_ctrl.step) |=>

@@ -599,7 +599,6 @@ module tb_sched;
   longint unsigned                  tod_units;
   logic                             jump_wait;
   logic                             jump_go;
-  logic                             jump_allowed;
   logic                             cache_fill_held;
   logic                             jump;
   logic                             gate_launch;
@@ -638,10 +637,8 @@ module tb_sched;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // The register unit and the time-of-day unit qualify these with the
-  // scheduler's reset.
+  // The register unit qualifies this with the scheduler's reset.
   assign cache_fill_held = cache_fill && rst_n;
-  assign jump_allowed = jump_go || !rst_n;
 
   // TESTBENCH STATE
   scoreboard sb;
@@ -722,7 +719,7 @@ module tb_sched;
         jump = 1'b1;
         jump_wait = 1'b0;
       end
-    end else if (jump_wait && jump_allowed) begin
+    end else if (jump_wait && jump_go) begin
       jump_countdown = 14;
       jump_go_cycle  = cycle;
     end

@@ -42,7 +42,6 @@ module tb_tod;
   // DUT
   logic       clk;
   logic       rst_n;
-  logic       tx_rst_n;
   logic       pps;
   tod_ctrl_t  ctrl;
   tod_stat_t  stat;
@@ -57,7 +56,6 @@ module tb_tod;
   vt_tod u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
-      .i_tx_rst_n (tx_rst_n),
       .i_pps      (pps),
       .i_ctrl     (ctrl),
       .o_stat     (stat),
@@ -113,9 +111,8 @@ module tb_tod;
   pend_t pend[4];
   pend_t inc_queue[$];  // increment changes written behind pend[CMD_INC]
 
-  // SET and STEP mirror: a command waits until jump_go of the cycle before
-  // allows it, applies in cycle f and reaches the host view in cycle
-  // f + JUMP_LAG.
+  // SET and STEP mirror: a command waits until jump_go allows it, applies in
+  // that cycle f and reaches the host view in cycle f + JUMP_LAG.
   localparam int JUMP_LAG = 14;
 
   typedef struct {
@@ -130,7 +127,6 @@ module tb_tod;
   bit    jm_pend;
   jump_t jm_cmd;
   bit    jm_fire_prev;
-  bit    jm_go_prev;  // jump_go or a transmit reset in the cycle before, as registered
   int    jm_merge_at;  // cycle of a STEP merged into the waiting command
   int    jumps_merged;
   jump_t jm_flight[$];
@@ -176,7 +172,6 @@ module tb_tod;
       inc_queue.delete();
       jm_pend = 1'b0;
       jm_fire_prev = 1'b0;
-      jm_go_prev = 1'b1;
       jm_merge_at = -10;
       jm_flight.delete();
       if (jump) fail("jump marked in the reset cycle");
@@ -253,9 +248,9 @@ module tb_tod;
       fail($sformatf(
            "TOD_WAIT %0b, expected %0b", stat.jump_wait, jm_pend || (jm_flight.size() != 0)));
     end
-    if (jm_pend && !jm_go_prev) jump_wait_cycles++;
+    if (jm_pend && !jump_go) jump_wait_cycles++;
     // A merge holds the apply for the two cycles after the STEP.
-    if (jm_pend && jm_go_prev && !jm_fire_prev && (cur > jm_merge_at + 2)) begin
+    if (jm_pend && jump_go && !jm_fire_prev && (cur > jm_merge_at + 2)) begin
       jm_cmd.apply_at = cur + JUMP_LAG;
       if (cur == jm_cmd.issued + 1) begin
         if (jm_cmd.apply_at - jm_cmd.issued > CMD_WINDOW) fail("SET or STEP later than its window");
@@ -268,7 +263,6 @@ module tb_tod;
     end else begin
       jm_fire_prev = 1'b0;
     end
-    jm_go_prev = jump_go || !tx_rst_n;
     // A SET replaces a waiting command and a STEP adds to it, which equals
     // both in write order.
     if (ctrl.step && !ctrl.set && jm_pend) begin
@@ -595,7 +589,6 @@ module tb_tod;
     jump_wait_cycles = 0;
     gate_checks = 0;
     gate_unwrapped = 0;
-    tx_rst_n = 1'b1;
     reset_block(4);
     cycles(50);
 
@@ -666,19 +659,6 @@ module tb_tod;
     ctrl.set  = 1'b0;
     ctrl.step = 1'b0;
     cycles(CMD_WINDOW + 4);
-
-    // A reset of the transmit path lets a waiting command apply
-    for (int round = 0; round < 4; round++) begin
-      jump_go = 1'b0;
-      pulse_step(0, $urandom % 1_000_000_000);
-      cycles($urandom_range(1, 40));
-      tx_rst_n = 1'b0;
-      cycles($urandom_range(1, 3));
-      tx_rst_n = 1'b1;
-      cycles(CMD_WINDOW + 4);
-      if (stat.jump_wait) fail("SET or STEP still waiting after a transmit path reset");
-    end
-
     jump_go = 1'b0;
     pulse_step(1, 0);
     cycles(50);
