@@ -194,6 +194,26 @@ and the absolute-time pick work in groups of 16 streams. vt_fbld is laid out
 at full size, because a build with fewer streams is larger (its modifier
 state leaves its RAM).
 
+The port budgets of two units add up to one period at every boundary
+between them. A unit delivers each output within a fifth of the period
+(512 ps) after the clock, and each input may take the rest, so a path that
+crosses a boundary is timed whole by the two layouts and a path from an input
+straight to an output cannot meet its budget. Every output of a unit that
+goes to another unit therefore comes from a register. The resets are the one
+exception: vt_regs gates the transmit and receive path resets from the block
+reset, so every reset input arrives at two fifths of the period and vt_regs
+delivers its path resets by then. The engine's own outputs (the AXI4-Lite
+port and the transmit MII) keep a fifth of the period beyond the port, since
+the host and the PCS register them. The paths that ran straight through a
+unit before these budgets (the beat ready of the encoder and the signature
+inserter, the stream table grant, and the scheduler's and builder's
+handshakes gated with their reset) now end at a register on one side of the
+boundary and start at one on the other. Their slack is in the two port
+columns of the table, which give the worst setup slack at WC of the paths
+from a unit's inputs and to its outputs. The minimum delays agree in the same
+way: an output changes no earlier than 40 ps after the clock, and an input
+is timed for hold from then.
+
 A unit's neighbours hang on the same clock tree as its own registers, so the
 port delays are measured from the clock's arrival at one of the unit's own
 flip-flops rather than from the clock port. Before the clock tree that
@@ -202,44 +222,43 @@ delay at each corner. In the routed vt_fbld of release 1.0, read with the
 timer, the reference flip-flop's clock arrives 666 ps after the clock port
 at WC and 411 ps at BC, while the unit's clock pins span 409 to 771 ps at WC
 and 261 to 455 ps at BC, so no single latency figure would fit both
-corners.
+corners. Synthesis times the ports the same way, with no clock tree in its
+estimate.
 
-| Unit | Cells | Macros | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|---|
-| vt_tod | 16,419 | 0 | 2,346.6 | 504.9 | 35.0 | 1,539.4 | 13.3 | 0 | 0 | proved |
-| vt_regs | 42,054 | 128 | 49,756.1 | 584.0 | 19.7 | 1,109.0 | 17.0 | 0 | 0 | proved |
-| vt_pstat | 22,662 | 0 | 3,450.9 | 802.4 | 36.4 | 1,441.0 | 16.3 | 0 | 0 | proved |
-| vt_rx_dec | 41,140 | 0 | 6,133.8 | 1,255.0 | 22.9 | 1,655.5 | 11.7 | 0 | 0 | proved |
-| vt_sig_ins | 5,203 | 0 | 638.3 | 1,181.1 | 40.6 | 1,419.3 | 29.5 | 0 | 0 | proved |
-| vt_csum | 8,436 | 0 | 1,140.8 | 637.7 | 39.3 | 1,624.9 | 18.4 | 0 | 0 | proved |
-| vt_tx_enc | 81,004 | 18 | 32,427.4 | 619.9 | 33.2 | 1,340.0 | 11.2 | 0 | 0 | proved |
-| vt_seq_an | 62,021 | 176 | 70,170.9 | 891.0 | 36.5 | 1,478.5 | 9.9 | 0 | 0 | proved |
-| vt_cap | 64,156 | 65 | 35,761.7 | 876.7 | 14.3 | 1,454.9 | 12.0 | 0 | 0 | proved |
-| vt_lat | 105,453 | 80 | 237,790.7 | 682.4 | 27.3 | 1,454.3 | 9.0 | 0 | 0 | proved |
-| vt_fbld | 90,141 | 24 | 69,650.0 | 362.7 | 2.0 | 1,196.5 | 11.9 | 0 | 0 | proved |
-| vt_sched | 225,065 | 107 | 38,961.2 | 450.1 | 25.0 | 1,086.2 | 11.4 | 0 | 0 | proved |
+| Unit | Cells | Macros | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Inputs, setup WC | Outputs, setup WC | DRC | Unrouted | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| vt_tod | 18,057 | 0 | 2,475.9 | 220.0 | 38.2 | 351.4 | 10.6 | 564.1 | 220.0 | 0 | 0 | proved |
+| vt_regs | 42,191 | 128 | 49,651.5 | 67.8 | 25.6 | 275.4 | 11.7 | 136.5 | 67.8 | 0 | 0 | proved |
+| vt_pstat | 22,558 | 0 | 3,436.0 | 285.2 | 40.5 | 386.2 | 13.6 | 603.1 | 285.2 | 0 | 0 | proved |
+| vt_rx_dec | 41,784 | 0 | 6,169.2 | 271.3 | 12.5 | 375.4 | 9.8 | 804.8 | 271.3 | 0 | 0 | proved |
+| vt_sig_ins | 8,971 | 0 | 1,160.6 | 277.4 | 42.9 | 380.4 | 10.5 | 770.2 | 277.4 | 0 | 0 | proved |
+| vt_csum | 8,483 | 0 | 1,148.0 | 280.4 | 40.5 | 382.4 | 11.0 | 1,263.6 | 280.4 | 0 | 0 | proved |
+| vt_tx_enc | 81,823 | 18 | 32,476.9 | 284.3 | 34.3 | 376.4 | 7.8 | 451.6 | 284.3 | 0 | 0 | proved |
+| vt_seq_an | 63,959 | 176 | 70,361.3 | 139.2 | 20.4 | 329.4 | 9.9 | 439.3 | 139.2 | 0 | 0 | proved |
+| vt_cap | 63,232 | 65 | 35,717.7 | 284.5 | 36.3 | 386.0 | 11.7 | 587.2 | 284.5 | 0 | 0 | proved |
+| vt_lat | 107,019 | 80 | 237,926.0 | 233.5 | 15.4 | 358.4 | 11.5 | 518.8 | 233.5 | 0 | 0 | proved |
+| vt_fbld | 93,915 | 24 | 69,919.3 | 213.0 | 12.7 | 342.8 | 11.3 | 392.1 | 213.0 | 0 | 0 | proved |
+| vt_sched | 232,105 | 107 | 39,643.2 | 12.3 | 16.5 | 232.5 | 13.1 | 282.4 | 12.3 | 0 | 0 | proved |
 
 Slacks are in ps, cells are counted after layout and the area is that of
-the cells and macros. Every unit passes. vt_fbld, vt_sig_ins, vt_csum,
-vt_tx_enc, vt_tod and vt_pstat were laid out on the release 1.1 tree, and
-the other units on the release 1.0 tree, whose RTL they keep. The launch
-descriptor queue of vt_tx_enc (512 entries of 86 bits) took its macros from
-6 to 18 and its area up by 4,375 um2, because the two-port RAM wrapper
-builds it from two single-port banks. vt_fbld's hold slack at WC, 2.0 ps,
-is met but below the 10 ps margin of hold repair. Before the port delays
-carried the clock tree, vt_fbld missed hold on about 12,600 paths from its
-input ports (-350.7 ps at WC, -250.1 ps at BC) and setup by 60.4 ps at WC,
-with 33,000 more cells, most of them hold buffers, and vt_sched stopped at
-global route with the same miss.
+the cells and macros. Every unit passes, and every unit was laid out on this
+tree. vt_regs is laid out at 30 % utilization and the others at 40 %,
+because its 2,048 bits of table read data to its ports overflowed the global
+route between its macro columns at 40 %. vt_sched has the least setup slack,
+12.3 ps at WC, on the paths from its descriptor FIFO's read pointer through
+the read multiplexer to its outputs. The hold slacks of vt_tx_enc (7.8 ps)
+and vt_rx_dec (9.8 ps) at BC are met but below the 10 ps margin of hold
+repair. The launch descriptor queue of vt_tx_enc (512 entries of 86 bits)
+takes 12 of its 18 macros, because the two-port RAM wrapper builds it from
+two single-port banks.
 
-vt_cap's equivalence proof takes the reference's unknown values as
-don't-care, because its 28-entry queues read past their end only as x. The
-whole engine, synthesized at medium effort (1,135,329 cells, which that
-synthesis estimated 61 ps short of the clock with the allowance, where
-`make synth` at high effort meets it), ran
-`top_loopback.1` as a netlist from unknown values with every control output
-known from the end of the first reset (`make pnr PNR_STEPS=gate`, on the
-release 1.0 tree, not run again on release 1.1).
+Every routed netlist is proved equal to its unit's RTL with the reference's
+unknown values free, vt_cap included. The whole engine, synthesized at
+medium effort (1,135,329 cells, which that synthesis estimated 61 ps short
+of the clock with the allowance, where `make synth` at high effort meets
+it), ran `top_loopback.1` as a netlist from unknown values with every
+control output known from the end of the first reset (`make pnr
+PNR_STEPS=gate`, on the release 1.0 tree, not run again since).
 
 ## Known issues
 
