@@ -394,6 +394,35 @@ and fixed.
      - ``unit_sched_commit_issue`` (fails with the fix reverted), the
        assertion in every scheduler run, ``unit_sched``,
        ``top_sched_abs_commit*``, ``top_mix_commit_launch.*``
+   * - Every unit port had a fifth of the period on each side, on the
+       premise that both neighbours are registered, but some boundaries were
+       combinational: the encoder's FIFO ready passed vt_sig_ins into the
+       builder's stage enables, the stream table granted a request in its own
+       cycle, and the path resets and several scheduler and builder
+       handshakes were gated with the unit's reset input. Such a path was
+       allowed up to about 5.5 ns by the units it crossed, and the layout of
+       each unit bounded none of it.
+     - High
+     - The two budgets of every boundary add up to one period (outputs within
+       a fifth of the period, reset inputs at two fifths), so a path from an
+       input straight to an output fails its unit's layout. vt_sig_ins takes
+       its ready from a skid register, the stream table gives a ready per
+       bank from its registers, unit outputs are no longer gated with their
+       reset (the receiving unit qualifies what crosses between resets), the
+       SET and STEP permission is registered in the scheduler, and vt_csum
+       forms the taken beat itself, so vt_engine holds no logic between
+       units.
+     - ``make pnr`` (port columns), ``unit_fbld``, ``unit_regs``,
+       ``unit_sched``, ``unit_tod``, ``unit_csum``, ``unit_tx_enc``,
+       ``top_reset_whole_frame.1``, ``top_reset_ctrl_timing.1``, ``make test``
+   * - The routed vt_cap was proved equal to a reference whose unknown values
+       matched anything, for reads past the end of its 28-entry queues that
+       the padded read multiplexers no longer make. Any other unknown of the
+       reference would have gone unchecked as well.
+     - Medium
+     - vt_cap is proved with the reference's unknowns free, as every other
+       unit.
+     - ``make pnr``
 
 Header modifiers and IPv4 correction
 ------------------------------------
