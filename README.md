@@ -352,6 +352,11 @@ PNR_STEPS=gate`, on the release 1.0 tree, not run again since).
 - The port delays of the layout follow one flip-flop's clock, so a unit's
   ports carry that flip-flop's place in its tree (vt_fbld's figures are
   under Layout).
+- The port budgets leave no time for wires between units, because each unit
+  is timed to its own pins. The assembled engine has no floorplan and is not
+  timed after layout, so its units must abut where they connect or the
+  wires between them must be absorbed by the slack of the port columns
+  under Layout (12.3 ps at the least, on vt_sched's outputs).
 - With the RAM macro models, the elaboration check warns on the macro
   models' own unknown-value checks and, in some runs, that an x may reach
   two-state logic in the analyzers' update stages. The x is a model's read
