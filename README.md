@@ -175,7 +175,7 @@ every test and leaves the logs in `build/logs/`.
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
 | Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +8.5 ps beyond the allowance on the release 1.1 tree, 1,094,536 cells, 199,129 registers and 623 RAM macros, on a 38-cell path from the builder's stream table read into the header modifier stage. Before the tool's repair the worst path, a 44-cell path inside a skip search unit's divider, missed by 547.7 ps (see known issues). The release 1.0 tree met with +26.7 ps (1,082,551 cells, 197,184 registers, 611 macros) on the same builder path | `make synth` |
-| Every unit alone, with the same allowance | On the release 1.1 tree: vt_fbld +38.2 ps (80,485 cells, 20,018 registers, 24 macros), on a 50-cell path from the modifier stage's stream match into its computed value, and -320.4 ps before repair from the stream table response into the modifier's first stage; vt_tx_enc +75.6 ps (73,364 cells, 15,492 registers, 18 macros), on a 14-cell path from the launch decision's start column through the column time and the carry-save checksum sum into the launch-time sum register, and -119.3 ps before repair on the time-of-day gate compare behind its input delay; vt_csum +132.6 ps (7,558 cells, 1,754 registers), on a 37-cell path into the frame accumulator; vt_sig_ins +309.2 ps (3,501 cells); vt_tod +1.2 ps (14,230 cells), on its nanoseconds counter's adder, which the tool builds as a ripple chain while the slack allows; vt_pstat +122.7 ps (21,549 cells). From the release 1.0 tree and not run again, their RTL unchanged: vt_sched +26.6 ps (686,590 cells, 90,142 registers, 132 macros), vt_lat +55.1 ps (85,357 cells), vt_seq_an +33.1 ps (52,240 cells), vt_regs +393.3 ps (22,201 cells, 128 macros), vt_cap +13.6 ps (56,567 cells), vt_rx_dec +28.3 ps | `make synth_units` |
+| Every unit alone, with the same allowance | On this tree, with the port budgets given under Layout and the ports timed from the registers' clock: vt_sched +10.8 ps (688,192 cells, 90,143 registers), on a 28-cell path from its reset input into an address of the absolute-time key RAM, and -614.4 ps before repair from the absolute-time state into the configuration RAM's address; vt_fbld +14.9 ps (81,546 cells, 20,020 registers), on its table-done output behind the fan-out of its register, and -61.2 ps before repair into the header modifier stage; vt_tx_enc +1.3 ps (73,640 cells), from its reset input into the launch stage, and -105.0 ps before repair on the time-of-day gate compare; vt_cap +5.2 ps (55,825 cells); vt_regs +5.3 ps (22,241 cells), on the table ready output; vt_seq_an +8.1 ps (52,550 cells); vt_tod +20.2 ps (14,366 cells); vt_rx_dec +32.5 ps (37,245 cells); vt_csum +39.4 ps (7,536 cells); vt_pstat +72.2 ps (21,467 cells); vt_lat +100.6 ps (85,637 cells); vt_sig_ins +210.5 ps (6,430 cells) | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
 spare slack for area, so a figure near zero beyond the allowance is the
@@ -304,9 +304,12 @@ PNR_STEPS=gate`, on the release 1.0 tree, not run again since).
   every entry would leave a hole; the scheduler never inserts then, and an
   assertion holds it to that.
 - Before the synthesis tool's repair, vt_sched still has paths that miss by
-  more than the 256 ps allowance (`make synth_units`). On the release 1.0 tree the
-  worst, by 585.5 ps on 51 cells, is inside a skip search unit's divider
-  (from its state to its step register). On the tree before the last fix of
+  more than the 256 ps allowance (`make synth_units`). On this tree the
+  worst, by 614.4 ps on 42 cells, runs from the absolute-time engine's
+  per-stream state into the configuration RAM's address, with the ports timed
+  as the layout times them. On the release 1.0 tree the worst, by 585.5 ps on
+  51 cells, was inside a skip search unit's divider (from its state to its
+  step register). On the tree before the last fix of
   the absolute-time engine the worst, by 459.5 ps on 40 cells, ran from the absolute-time engine's per-stream
   state through the generator's pick into the bank addresses of the
   configuration cache, where about 900 ps is the fan-out of the address
