@@ -883,11 +883,14 @@ share its build.
      - Builder and signature inserter: template, payload, PRBS31, signature
        placement and fit, the template window during traffic, the L3
        correction of IPv4 and IPv6 templates with up to two tags (a UDP
-       length past byte 63 included) and each frame's transport notes
+       length past byte 63 included) and each frame's transport notes, with
+       a random table ready per bank and beats held in the inserter's skid
+       register while the encoder stalls
    * - ``csum``
      - The checksum accumulator against a reference written from the
        specification: about 6,200 frames of every kind and length, beats with
-       and without gaps, the partial sum and every descriptor field, the skip
+       and without gaps and under random encoder backpressure, the partial
+       sum and every descriptor field, the skip
        rule for every guarded field and for a field past ``L - 5``, and the
        launch step applied to random stamp and CRC bytes against the checksum
        of the frame as sent, with UDP results of 0xFFFF, TCP results of
@@ -911,6 +914,7 @@ share its build.
        clears in the pipeline, sequence wrap, window reads during traffic
    * - ``regs``
      - AXI ordering and backpressure, every register, commit and bank copy,
+       the table ready of each bank (low while CTRL holds the transmit path),
        path resets, a commit held during the scheduler's first table pass
        after a transmit reset and not after the block reset
    * - ``tod``, ``pstat``, ``crc32``, ``fifo``, ``ram``, ``ram_macros``
