@@ -165,7 +165,7 @@ every test and leaves the logs in `build/logs/`.
 | Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams. A next frame that the new spacing keys before frames released before the commit is sent right after them, as soon as the port rule allows, and the keys after it are unchanged | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2`, `.3` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
 | Mutation runs | 45 rows: 34 caught by their tests, 10 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, and a test would have to place a start time inside that sliver by the converter's own estimate); of the 50 lines drawn, two did not build and three lines are gone with design changes. Rows 35 to 50 were drawn over the lines that transport checksums added or changed | `make mutants` |
-| Line, branch and cover point coverage of `rtl/`, 20 top-level runs and 6 unit testbenches under Verilator | 99.3 % of lines (5,531 of 5,569), 98.0 % of branches (1,505 of 1,536), 87 of 87 cover points hit, among them each of the twelve stacks, odd signature starts, the checksum field in the word after the start word in each column, the UDP 0xFFFF case and each overlap. Measured with `unit_csum` also in the list (27 runs merged), which hit nothing the others miss and was then taken out | `make coverage` |
+| Line, branch and cover point coverage of `rtl/`, 20 top-level runs and 6 unit testbenches under Verilator | 99.3 % of lines (5,568 of 5,606), 97.9 % of branches (1,518 of 1,550) on this tree, 87 of 87 cover points hit, among them each of the twelve stacks, odd signature starts, the checksum field in the word after the start word in each column, the UDP 0xFFFF case and each overlap. Measured with `unit_csum` also in the list (27 runs merged), which hit nothing the others miss and was then taken out | `make coverage` |
 | Formal proofs at small sizes | 13 tasks pass on the release 1.1 tree: launch queue sorted with every entry leaving once (4 entries), launch gate never early and on time (16 cycles), FIFO and transmit FIFO order and fill, AXI4-Lite front end, 1R1W wrapper bank choice with and without early addresses (10 cycles), capture ring banks, capture trigger depths and first position (20 cycles, 8 records of history), sequence analyzer (22 cycles) and latency unit (26 cycles) back to back against spaced; six close by induction and seven are bounded at the depths given | `make formal` |
 | Run time of the checks | `.ci/run` from a clean clone with an empty HOME on 2 cores (`taskset -c 0,1 .ci/run`, 2 jobs) passed in 55 minutes (3,320 s) with the package installs, against the 100-minute target, on the release 1.1 tree. Wall and CPU seconds of its checks, which overlap: the tests 2,886 and 5,118 (167 runs), the coverage builds 424 and 463, the coverage runs 446 and 318, the mutation rows with their proofs 408 and 364, the formal proofs 277 and 277, lint 11 and 11, elaboration 5 and 5. `make regress` (181 runs) passed on the release 1.1 RTL and testbench in 1,504 s with 4 jobs on 4 cores, 5,986 s of CPU | `make all`, `make regress` |
 | Skip search units | 6,200 searches against a model, counts up to 92 bits (662 saturated), a lone search in 2b + 3 cycles for a count of b bits | `unit_abs_search` |
@@ -174,7 +174,7 @@ every test and leaves the logs in `build/logs/`.
 | Line rate with streams on different column phases | 2, 4 and 8 fixed-gap streams of 64-byte frames at a 12-byte gap: frames and idle bytes exactly the model's (40,000 frames and 479,984 idle bytes for 4 streams), largest DIC 4 | `top_line_rate_mix.1` to `.3` |
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
-| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +8.5 ps beyond the allowance on the release 1.1 tree, 1,094,536 cells, 199,129 registers and 623 RAM macros, on a 38-cell path from the builder's stream table read into the header modifier stage. Before the tool's repair the worst path, a 44-cell path inside a skip search unit's divider, missed by 547.7 ps (see known issues). The release 1.0 tree met with +26.7 ps (1,082,551 cells, 197,184 registers, 611 macros) on the same builder path | `make synth` |
+| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +2.3 ps beyond the allowance on this tree, 1,103,963 cells, 199,893 registers and 623 RAM macros, on a 38-cell path from a launch queue entry into the timed start unit's walk register. Before the tool's repair the worst path, 12 cells from the reset input (timed at two fifths of the period) into the enable of an analyzer snapshot RAM, missed by 855.3 ps (see known issues). The release 1.1 tree met with +8.5 ps (1,094,536 cells) under the earlier synthesis constraints, whose estimate moved the ports by the clock tree | `make synth` |
 | Every unit alone, with the same allowance | On this tree, with the port budgets given under Layout and the ports timed from the registers' clock: vt_sched +10.8 ps (688,192 cells, 90,143 registers), on a 28-cell path from its reset input into an address of the absolute-time key RAM, and -614.4 ps before repair from the absolute-time state into the configuration RAM's address; vt_fbld +14.9 ps (81,546 cells, 20,020 registers), on its table-done output behind the fan-out of its register, and -61.2 ps before repair into the header modifier stage; vt_tx_enc +1.3 ps (73,640 cells), from its reset input into the launch stage, and -105.0 ps before repair on the time-of-day gate compare; vt_cap +5.2 ps (55,825 cells); vt_regs +5.3 ps (22,241 cells), on the table ready output; vt_seq_an +8.1 ps (52,550 cells); vt_tod +20.2 ps (14,366 cells); vt_rx_dec +32.5 ps (37,245 cells); vt_csum +39.4 ps (7,536 cells); vt_pstat +72.2 ps (21,467 cells); vt_lat +100.6 ps (85,637 cells); vt_sig_ins +210.5 ps (6,430 cells) | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
@@ -317,12 +317,11 @@ PNR_STEPS=gate`, on the release 1.0 tree, not run again since).
   divider (from its state to its step and index registers, down to 438 ps,
   where a cut would cost the 2b + 3 cycles of a search) and, in an earlier
   run, the timed start converter into the stream state's next key (about
-  390 ps). In the whole engine (`make synth`, release 1.1 tree) the worst
-  path before repair is in a search unit's divider, by 547.7 ps on 44 cells,
-  and the stream table's RAM addresses are next, from the reset input, by up
-  to 516 ps. vt_fbld alone misses by 320.4 ps before repair, from the stream
-  table response into the header modifier's first stage, and vt_tx_enc by
-  119.3 ps on its time-of-day gate compare. Release 1.0 cut the scheduler's other paths of this kind: the
+  390 ps). In the whole engine (`make synth`) the worst path before repair
+  runs from the reset input, timed at two fifths of the period, into the
+  enable of an analyzer snapshot RAM, by 855.3 ps on 12 cells. vt_fbld alone
+  misses by 61.2 ps before repair, into the header modifier stage, and
+  vt_tx_enc by 105.0 ps on its time-of-day gate compare. Release 1.0 cut the scheduler's other paths of this kind: the
   absolute-time pick now registers its choice and reads its configuration
   and key RAMs from that register (715.0 ps before), the configuration cache
   looks up the live bank of each pick source while the pick settles (the
