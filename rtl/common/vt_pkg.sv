@@ -263,7 +263,7 @@ package vt_pkg;
   } tbl_req_t;
 
   typedef struct packed {
-    logic [1:0]           ready;  // by bank, both equal on the generator port
+    logic [1:0]           ready;   // by bank, both equal on the generator port
     logic                 rvalid;
     logic                 bank;
     logic [TBL_ROW_W-1:0] rdata;

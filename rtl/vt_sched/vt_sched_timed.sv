@@ -338,8 +338,7 @@ module vt_sched_timed
       wait_count_r <= '0;
       jump_go_r    <= 1'b1;
     end else begin
-      jump_go_r  <= (i_placed == '0) &&
-          (wait_limit || ((released_r == launched_r) && !i_rel_gated));
+      jump_go_r <= (i_placed == '0) && (wait_limit || ((released_r == launched_r) && !i_rel_gated));
       released_r <= released_r + GATE_NUM_W'(i_rel_gated);
       launched_r <= launched_r + GATE_NUM_W'(i_gate_launch);
 
@@ -358,7 +357,7 @@ module vt_sched_timed
   end
 
   assign o_gate_free = free_r;
-  assign o_jump_go = jump_go_r;
+  assign o_jump_go   = jump_go_r;
 
   // STATE UPDATE
   // Commands win over the sweep on one stream.
