@@ -215,6 +215,24 @@ acted on, and always waits at eight. A stop command makes
 the stream idle and removes its frames that are not yet released. Released
 frames are always sent.
 
+A stop, or a start of a running stream, removes the stream's frames that are
+not released by cycle ``r + 1``, where ``r`` is the cycle of its write
+response, however many commands are queued ahead of it, because no frame is
+released while a start or stop waits in the scheduler. With no earlier command
+queued, the command acts in cycle ``r + 2``, and a stopped stream is idle from
+then on. Each command queued ahead of it makes it act later, by:
+
+- one cycle for a stop, a start of one stream, or a start of every stream
+  that acts on all of them at once,
+- 256 cycles for a start of every stream that goes through the streams one
+  per cycle, which it does when a running stream lacks ``ENABLE``, when a
+  stream's row is not yet read after a commit, or when commands written
+  before a commit are still queued,
+- for a start written after a commit, also the wait for the row of each
+  stream it starts, which is read no later than 346 cycles after the
+  commit's write response,
+- one cycle for a STREAM_COMMIT that acts between them.
+
 Keys follow the mode:
 
 .. list-table::
@@ -485,7 +503,8 @@ are pending is applied as follows:
    are removed. A placed frame 0 that is not yet released is removed too, and
    its stream is parked again, so it stays running and keeps its ``START``.
    No frame 0 is placed while the command waits. Schedule-time frames keep
-   being released and sent.
+   being released and sent, apart from the cycles of these removals (see
+   order and launch).
 2. The command waits until every gated frame already released has started,
    each at its key on the old time base. ``STATUS.TOD_WAIT`` is set from the
    command until it takes effect.
@@ -617,13 +636,41 @@ stream number. The one exception is a frame that a commit keys before frames
 already released, which follows them (see Stream table). A frame is released
 to the frame builder once its key is at most 24,576 bytes (the lookahead,
 1,966 ns) past the schedule time, and not before every frame keyed ahead of it
-has been released. On a free port a frame is released in the cycle in which
-its key enters the lookahead, the first cycle ``n`` with the key at most
-``32n + 24,576``, unless a frame keyed ahead of it is still being generated or
-placed. No frame is released in the cycle in which a STREAM_COMMIT acts or
-while a start or stop command is being applied, and after a commit the release
-waits for the streams that are not yet generated again. Each frame is placed
-on the wire by the port rule below and is never launched before its key.
+has been released. At most one frame is released per cycle. On a free port,
+where the frame builder takes each frame as it is released, and apart from the
+holds listed next, a frame whose key enters the lookahead in cycle ``e`` (the
+first cycle ``n`` with the key at most ``32n + 24,576``) is released no later
+than the latest of:
+
+- cycle ``e``,
+- one cycle after the release of the frame ahead of it in the launch order,
+  or three cycles once its key is below the schedule time,
+- four cycles after the release of the previous frame of its own stream,
+  because a stream holds at most two frames that are generated and not yet
+  released.
+
+The release is held further in these cases:
+
+- No frame is released in the cycle in which a STREAM_COMMIT acts. After it
+  the release waits until every running stream is generated again with the
+  new configuration, which ends no later than 384 cycles after the commit's
+  write response. A SET or STEP that takes effect in that time starts the
+  wait again.
+- No frame is released while a start or stop command waits in the
+  scheduler. Streams and launch keys gives how long each command waits.
+- A frame keyed at or after the bound of an absolute-time stream whose next
+  key is being worked out or loaded waits for that key (see absolute-time
+  mode). A stream that is loaded is resolved within ``B`` cycles of its start,
+  commit or SET or STEP.
+- A timed stop that takes effect holds the release for up to three cycles,
+  one more when the head's stop key was not read ahead.
+- While a SET or STEP waits, a placed frame 0 of a timed start holds the
+  frames behind it until it is removed. The removals go one stream per cycle
+  from the lowest, starting in the cycle after the command's wait begins, and
+  no frame is released in a cycle with a removal.
+
+Each frame is placed on the wire by the port rule below and is never launched
+before its key. A release held past the frame's key makes it start late.
 
 The port keeps ``E``, the schedule time of the previous frame's terminate
 character (``E = C + 8 + L`` for a frame started at ``C``), and the deficit
