@@ -23,6 +23,7 @@ package tb_pkg;
   typedef class tb_tests_rx;
   typedef class tb_tests_release;
   typedef class tb_tests_l4;
+  typedef class tb_tests_visit;
   `include "tb_tests_cap.svh"
   `include "tb_tests.svh"
   `include "tb_tests_an.svh"
@@ -31,4 +32,5 @@ package tb_pkg;
   `include "tb_tests_reset.svh"
   `include "tb_tests_release.svh"
   `include "tb_tests_l4.svh"
+  `include "tb_tests_visit.svh"
 endpackage
