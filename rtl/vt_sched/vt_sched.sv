@@ -154,7 +154,11 @@ module vt_sched
   // TABLE REFRESH
   // After a reset and after every commit, every row of the active bank is
   // read into the configuration cache. A running stream is regenerated from
-  // its committed state when its row arrives.
+  // its committed state when its row arrives. A visit of the timed start and
+  // stop takes effect VISIT_LAT cycles after its table grant, after the read
+  // and the eight stages of the time converter.
+  localparam int VISIT_LAT = TBL_RD_LAT + 8;
+
   logic     [TX_SID_W-1:0] rsp_row;
   logic                    rsp_accept;
   cfg_t                    rsp_cfg;
@@ -372,7 +376,9 @@ module vt_sched
   logic   [TX_SID_W-1:0] place_stream;
   stime_t                place_key;
 
-  vt_sched_timed u_timed (
+  vt_sched_timed #(
+      .VISIT_LAT(VISIT_LAT)
+  ) u_timed (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_stime        (i_stime),

@@ -2,7 +2,9 @@
 module vt_sched_timed
   import vt_pkg::*;
   import vt_sched_pkg::*;
-(
+#(
+    parameter int VISIT_LAT = 10  // cycles from a table grant to the result of its visit
+) (
     input logic i_clk,
     input logic i_rst_n,
     input stime_t i_stime,
@@ -56,6 +58,8 @@ module vt_sched_timed
   // stop time is near, both well before a frame can come into the window.
   localparam stime_t PLACE_LEAD = STIME_W'(LOOKAHEAD_BYTES + 2 * WORD_BYTES);
   localparam logic [GATE_NUM_W-1:0] WAIT_LIMIT = GATE_NUM_W'(2560);
+  localparam int CONV_LAT = VISIT_LAT - TBL_RD_LAT;  // stages of vt_sched_tconv
+  localparam int DROP_W = $clog2(VISIT_LAT);
 
   logic [TX_STREAMS-1:0] parked_r;  // started, waiting for the sweep to place frame 0
   logic [TX_STREAMS-1:0] parked_nxt;
@@ -129,6 +133,26 @@ module vt_sched_timed
       .o_key        (stop_conv_key)
   );
 
+  // DROPPED VISITS
+  // A visit whose table read was granted before a commit or a SET or STEP
+  // has read the old bank or converted on the old time base. Its result comes
+  // in the cycle of the event or in the VISIT_LAT - 1 cycles after it, and is
+  // dropped. The sweep reads those rows again at once.
+  logic [DROP_W-1:0] drop_left_r;
+  logic              visit_drop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_left_r <= '0;
+    end else if (i_commit || i_jump) begin
+      drop_left_r <= DROP_W'(VISIT_LAT - 1);
+    end else if (drop_left_r != '0) begin
+      drop_left_r <= drop_left_r - 1'b1;
+    end
+  end
+
+  assign visit_drop = i_commit || i_jump || (drop_left_r != '0);
+
   // PLACEMENT
   // Frame 0 goes no earlier than the start key, the command's key and just
   // past the window, so that no frame released before it belongs after it.
@@ -144,7 +168,7 @@ module vt_sched_timed
       o_place_key = place_floor;
     end
     o_place = start_valid && parked_r[start_row] && i_running[start_row] &&
-        !i_stale[start_row] && (!start_at || start_near) && !i_jump_wait;
+        !i_stale[start_row] && (!start_at || start_near) && !i_jump_wait && !visit_drop;
   end
 
   assign o_place_stream = start_row;
@@ -176,7 +200,7 @@ module vt_sched_timed
   // The key is taken once after a start or a commit. A later visit must not
   // move it, because once STOP has passed the converter returns the visited
   // column, which would let frames keyed after STOP through.
-  assign stop_write = stop_conv_valid && i_running[stop_row] &&
+  assign stop_write = stop_conv_valid && i_running[stop_row] && !visit_drop &&
       (!stop_valid_r[stop_row] || stop_retake_r[stop_row]);
 
   assign held_hit = held_valid_r && (held_stream_r == i_head_stream);
@@ -428,6 +452,48 @@ module vt_sched_timed
   else $error("vt_sched_timed: frame 0 placed for a stream that is not parked");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_repark |-> !parked_r[o_repark_stream])
   else $error("vt_sched_timed: stream parked again while parked");
+
+  // The converters take CONV_LAT cycles, which the drop window assumes.
+  logic [CONV_LAT-1:0] conv_valid_r;
+  logic [TX_SID_W-1:0] conv_row_r   [CONV_LAT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      conv_valid_r <= '0;
+    end else begin
+      conv_valid_r <= {conv_valid_r[CONV_LAT-2:0], i_rsp_valid};
+    end
+    conv_row_r[0] <= i_rsp_row;
+    for (int stage = 1; stage < CONV_LAT; stage++) begin
+      conv_row_r[stage] <= conv_row_r[stage-1];
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start_valid == conv_valid_r[CONV_LAT-1]) && (stop_conv_valid == conv_valid_r[CONV_LAT-1]))
+  else $error("vt_sched_timed: converter latency differs from VISIT_LAT");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_valid |-> (start_row == conv_row_r[CONV_LAT-1]) && (stop_row == conv_row_r[CONV_LAT-1]))
+  else $error("vt_sched_timed: converted row differs from the row read");
+
+  // No stop key, retake clear or frame 0 comes from a read granted before the
+  // last commit or SET or STEP.
+  int unsigned since_event_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_event_r <= VISIT_LAT;
+    end else if (i_commit || i_jump) begin
+      since_event_r <= 1;
+    end else if (since_event_r < VISIT_LAT) begin
+      since_event_r <= since_event_r + 1;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stop_write || o_place |-> !(i_commit || i_jump) && (since_event_r >= VISIT_LAT))
+  else $error("vt_sched_timed: visit result taken from a read before a commit or SET or STEP");
 
   // The stop key used for the head is the one last written for its stream.
   stime_t stop_key_model[TX_STREAMS];
