@@ -165,10 +165,14 @@ module vt_sched
   com_row_t                rsp_com;
   logic                    rsp_valid;
 
-  vt_sched_sweep u_sweep (
+  vt_sched_sweep #(
+      .VISIT_LAT(VISIT_LAT)
+  ) u_sweep (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_restart   (i_commit || jump_event),
+      .i_commit    (i_commit),
+      .i_wait      (i_jump_wait),
       .o_tbl_req   (o_tbl_req),
       .i_ready     (i_tbl_rsp.ready),
       .i_rvalid    (i_tbl_rsp.rvalid),
