@@ -423,6 +423,26 @@ and fixed.
      - vt_cap is proved with the reference's unknowns free, as every other
        unit.
      - ``make pnr``
+   * - A visit of the table sweep takes effect ten cycles after its read. A
+       STEP written 3 to 7 cycles after the visit that took a stop key let
+       the visit write the key converted on the old time base after the
+       STEP, and cleared the flag that asks for it again, so the stream
+       stopped at the old STOP. A commit did the same with the old bank's
+       STOP. A SET or STEP also sent the sweep back to row 0, so a high row
+       waited up to 792 cycles for its next visit, and 40 STEPs of 0 ns
+       every 50 cycles made frame 0 of a timed start 4,850 ns late.
+     - High
+     - A visit whose read was granted before a commit or a SET or STEP
+       writes no stop key, keeps the flag and places no frame 0. The pass
+       that a SET or STEP starts begins at the first row whose visit has not
+       taken effect, so the dropped rows are read first
+       (``vt_sched_timed``, ``vt_sched_sweep``). The pass after a commit
+       still begins at row 0, and across it a row can go 870 cycles without
+       a visit, which can make frame 0 of a timed start late (see the
+       README's known issues).
+     - ``top_sched_timed_step_visit.1``, ``top_sched_timed_stop_step.1``,
+       ``.2``, ``top_sched_timed_stop_commit.1``, sweep assertions in every
+       scheduler run. ``top_sched_timed_commit_visit.1`` fails
 
 Header modifiers and IPv4 correction
 ------------------------------------

@@ -480,7 +480,8 @@ frame that follows its last key.
 
 A commit keeps a running absolute-time stream on absolute keys. Its next key
 is its last key (released or skipped) plus the new ``ABS_PERIOD``. The table
-sweep reloads the stream within 256 cycles of the commit and the skip rule
+sweep reads the stream's row no later than 344 cycles after the commit's
+write response, and the skip rule
 above applies at that load, so a commit that shortens the period sends no
 burst of passed keys. A stream with no key released or skipped yet takes
 ``START`` from the new configuration. ``START_AT`` has no effect in mode 3,
@@ -513,8 +514,8 @@ are pending is applied as follows:
    of their streams. The next frame keeps its sequence number, length and key
    index, and the skip rule of absolute-time mode applies at the stream's
    reload, which skips every index keyed before ``T(m)``. The table
-   sweep reloads the streams in stream order within 256 cycles, and all of
-   them are resolved within the bound ``B`` given there. Parked streams,
+   sweep reads every row again within 344 cycles, and all of the streams are
+   resolved within the bound ``B`` given there. Parked streams,
    including those parked again in step 1, are placed on the new time base
    by the sweep as after a start command (see timed start and stop).
 
@@ -561,7 +562,16 @@ Every stream has a start time ``START`` and a stop time ``STOP``
 as before.
 
 Start and stop times are placed on the schedule-time grid by a sweep that
-reads every stream's row of the active bank at least once every 768 cycles.
+reads the rows of the active bank in turn, one row every other cycle, so each
+row every 512 cycles. A visit takes effect ten cycles after its read. A
+commit, and a SET or STEP that takes effect, drop the visits not yet in effect
+and start a pass that reads every row at full rate, the last no later than
+344 cycles after the event. The pass after a commit begins at row 0, and the
+pass after a SET or STEP at the first row whose visit has not taken effect.
+Every row is therefore visited at least once every 530 cycles, and no later
+than 354 cycles after a SET or STEP takes effect, as long as no further SET,
+STEP or commit comes in between. A SET or STEP holds the visits off while it
+waits. Across a commit the interval can reach 870 cycles.
 For a time ``X`` that the sweep finds at most 4,096 ns ahead, the column of
 ``X`` is the first column whose time, predicted from the time of day and
 ``TOD_INC`` at the visit, is at or after ``X``. Column ``k`` of the word ``m``
@@ -585,9 +595,12 @@ would have given (``START_KEY`` or the command's schedule time plus
 ``START_LEAD_BYTES``) and the schedule time of the visit plus 24,640 bytes.
 
 The last term keeps frame 0 behind every frame already released. It does not
-act when the command reaches the scheduler at least 4,096 ns before ``START``,
-so then frame 0 starts at the first legal column at or after ``START`` by the
-port rule, and streams with one ``START`` start in stream order. A stream
+act when the command reaches the scheduler at least 4,096 ns before ``START``
+and the stream's row is visited at least once every 822 cycles (2,104 ns),
+which a commit can break, and so can SET or STEP commands in quick
+succession. Then frame 0 starts at the first legal column
+at or after ``START`` by the port rule, and streams with one ``START`` start
+in stream order. A stream
 parked again by a SET or STEP has no immediate-start term. Frame 0 is
 also gated on the time of day, like an absolute-time frame, so it never
 starts before ``START``, whatever the slew or increment. Later frames follow
@@ -608,8 +621,9 @@ key is taken at the first visit after a start or a commit, so frames keyed less
 than 4,096 ns after the start command may still be sent when ``STOP`` has
 already passed. Clearing ``STOP_AT`` by a commit removes the stop key at the
 next visit. A SET or STEP drops every stop key, which is taken again on the
-new time base at the next visit, so until that visit (at most 768 cycles)
-the old key applies.
+new time base at the next visit, so until that visit (no later than 354
+cycles after the command takes effect, see the sweep above) the old key
+applies.
 
 An absolute-time stream compares ``STOP`` with its keys in time of day and
 takes no stop key in schedule time. No frame with ``tkey_k`` at or after

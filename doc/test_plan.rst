@@ -568,6 +568,29 @@ Top-level tests
        lies 4,096 ns or more after T(m), and otherwise no later than T(m) +
        4,096 ns (R3-9). For a STEP, ``m`` is taken as the response of the
        first read of ``STATUS.TOD_WAIT`` that returns 0
+   * - ``sched_timed_commit_visit``
+     - The test finds the sweep visits of its rows from frames 0 placed by
+       them, then gives eight high and two low rows a START 10 ns beyond
+       4,096 ns at a visit and writes a commit that changes nothing (or an
+       idle stream) from 520 cycles before to 80 cycles after the visit that
+       places frame 0, in steps of 15 cycles. Frame 0 must start at the
+       first legal column at or after START. Listed as a known failure
+   * - ``sched_timed_step_visit``
+     - STEPs of +1 ns every 50 to 200 cycles, the last from 30 cycles before
+       to 6 after the visit that places frame 0 of streams 255 and 1: frame 0
+       starts at the first legal column at or after START on the time base
+       in force
+   * - ``sched_timed_stop_step``
+     - A running fixed-gap stream whose STOP lies 80 ns inside 4,096 ns at
+       the visit that takes its key, and a STEP of -1 ms from 36 cycles
+       before to 4 after that visit: the stream still runs
+       (``STREAM_RUNNING``) after the next visit. Seed 2 writes five STEPs
+       200 cycles apart, and the old key must not act 768 cycles after the
+       first
+   * - ``sched_timed_stop_commit``
+     - A commit that moves STOP 20 us on, or clears ``STOP_AT``, written from
+       20 cycles before to 8 after the visit that takes the stop key: the
+       new STOP, or none, applies from the next visit
    * - ``sched_abs_accuracy`` seed 2
      - 24 absolute-time streams at the reset increment with ``ABS_PERIOD``
        3,907 increments, so each keeps its keys on one column's time, one to

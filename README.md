@@ -272,6 +272,39 @@ PNR_STEPS=gate`, on the release 1.0 tree, not run again since).
   time wrap), two to four rate streams keyed faster than the release, and
   commits under such traffic gave the same keys and leads as the four slots,
   and in none of them did two streams hold refill slots at once.
+- In `top_sched_timed_commit_visit.1` the scheduler's assertion that
+  releases go in key order fails twice: frame 0 of stream 249, placed late
+  after a commit and not yet generated, was passed by frames of streams 251
+  and 1 keyed after it. The release did not wait for the stream because the
+  absolute-time engine's lift term was set for it, although it runs in
+  fixed-gap mode. Why that term was set was not found, so frames can leave
+  out of key order when a frame 0 is placed within two columns of the
+  lookahead while the generator is busy.
+- The pass of the table sweep after a commit begins at row 0, so a high row
+  can go up to 870 cycles without a visit, against the 822 cycles that a
+  timed start needs. A commit that acts about 2.8 us before START can then
+  key frame 0 at the late visit plus 24,640 bytes, and frame 0 starts late
+  (52 columns in `top_sched_timed_commit_visit.1`, which is listed as a known
+  failure; a probe run saw 162 columns, 103.9 ns). By the same reading, and
+  not run, a STOP that comes within 4,096 ns during such a gap can let a frame
+  keyed just after STOP through. Beginning the commit's pass where a SET or
+  STEP begins its own removes the gap, but then the streams of
+  `top_mix_commit_launch.3` (rows 0 to 34) were generated again up to 225
+  cycles after the commit, later than its dense traffic is released ahead of
+  its keys, and their frames started late.
+- After a commit the release waits until every running stream is generated
+  again, up to 384 cycles, so on a port whose frames are released less than
+  that far ahead of their keys, frames of any stream start late after a
+  commit. The sweep reads rows from row 0, so the wait is short when the
+  running streams have low numbers. A start of every stream that walks the
+  streams holds the release for 256 cycles, and eight queued ones after a
+  commit held it for 2,131 cycles in a probe run, so frames of running
+  streams start late then as well.
+- SET and STEP commands in quick succession keep dropping the visits of the
+  table sweep, because each one drops the visits made while it waits and in
+  the ten cycles before it takes effect. Forty STEPs 50 cycles apart left a
+  row 1,281 cycles without a visit in a probe run, and STEPs every few cycles
+  hold the visits off for as long as they go on.
 - After a SET or STEP, a frame 0 whose START lies less than 4,096 ns after
   the command takes effect can start up to that late, never early. In
   `top_sched_tod_overbooked.1`, at the lowest accepted increment of 2 ns, the
