@@ -174,8 +174,8 @@ every test and leaves the logs in `build/logs/`.
 | Line rate with streams on different column phases | 2, 4 and 8 fixed-gap streams of 64-byte frames at a 12-byte gap: frames and idle bytes exactly the model's (40,000 frames and 479,984 idle bytes for 4 streams), largest DIC 4 | `top_line_rate_mix.1` to `.3` |
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
-| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +2.3 ps beyond the allowance on this tree, 1,103,963 cells, 199,893 registers and 623 RAM macros, on a 38-cell path from a launch queue entry into the timed start unit's walk register. Before the tool's repair the worst path, 12 cells from the reset input (timed at two fifths of the period) into the enable of an analyzer snapshot RAM, missed by 855.3 ps (see known issues). The release 1.1 tree met with +8.5 ps (1,094,536 cells) under the earlier synthesis constraints, whose estimate moved the ports by the clock tree | `make synth` |
-| Every unit alone, with the same allowance | On this tree, with the port budgets given under Layout and the ports timed from the registers' clock: vt_sched +10.8 ps (688,192 cells, 90,143 registers), on a 28-cell path from its reset input into an address of the absolute-time key RAM, and -614.4 ps before repair from the absolute-time state into the configuration RAM's address; vt_fbld +14.9 ps (81,546 cells, 20,020 registers), on its table-done output behind the fan-out of its register, and -61.2 ps before repair into the header modifier stage; vt_tx_enc +1.3 ps (73,640 cells), from its reset input into the launch stage, and -105.0 ps before repair on the time-of-day gate compare; vt_cap +5.2 ps (55,825 cells); vt_regs +5.3 ps (22,241 cells), on the table ready output; vt_seq_an +8.1 ps (52,550 cells); vt_tod +20.2 ps (14,366 cells); vt_rx_dec +32.5 ps (37,245 cells); vt_csum +39.4 ps (7,536 cells); vt_pstat +72.2 ps (21,467 cells); vt_lat +100.6 ps (85,637 cells); vt_sig_ins +210.5 ps (6,430 cells) | `make synth_units` |
+| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +2.3 ps beyond the allowance on the tree before the change to the table sweep (not run again since), 1,103,963 cells, 199,893 registers and 623 RAM macros, on a 38-cell path from a launch queue entry into the timed start unit's walk register. Before the tool's repair the worst path, 12 cells from the reset input (timed at two fifths of the period) into the enable of an analyzer snapshot RAM, missed by 855.3 ps (see known issues). The release 1.1 tree met with +8.5 ps (1,094,536 cells) under the earlier synthesis constraints, whose estimate moved the ports by the clock tree | `make synth` |
+| Every unit alone, with the same allowance | With the port budgets given under Layout and the ports timed from the registers' clock: vt_sched +48.7 ps (697,142 cells, 90,175 registers) on this tree, on a 9-cell path from the descriptor queue's read pointer to its output, and -602.6 ps before repair from the absolute-time state into the configuration RAM's address (vt_sched alone, after the change to the table sweep); the other units on the tree before that change, which touched no other unit: vt_fbld +14.9 ps (81,546 cells, 20,020 registers), on its table-done output behind the fan-out of its register, and -61.2 ps before repair into the header modifier stage; vt_tx_enc +1.3 ps (73,640 cells), from its reset input into the launch stage, and -105.0 ps before repair on the time-of-day gate compare; vt_cap +5.2 ps (55,825 cells); vt_regs +5.3 ps (22,241 cells), on the table ready output; vt_seq_an +8.1 ps (52,550 cells); vt_tod +20.2 ps (14,366 cells); vt_rx_dec +32.5 ps (37,245 cells); vt_csum +39.4 ps (7,536 cells); vt_pstat +72.2 ps (21,467 cells); vt_lat +100.6 ps (85,637 cells); vt_sig_ins +210.5 ps (6,430 cells) | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
 spare slack for area, so a figure near zero beyond the allowance is the
@@ -338,7 +338,7 @@ PNR_STEPS=gate`, on the release 1.0 tree, not run again since).
   assertion holds it to that.
 - Before the synthesis tool's repair, vt_sched still has paths that miss by
   more than the 256 ps allowance (`make synth_units`). On this tree the
-  worst, by 614.4 ps on 42 cells, runs from the absolute-time engine's
+  worst, by 602.6 ps on 39 cells, runs from the absolute-time engine's
   per-stream state into the configuration RAM's address, with the ports timed
   as the layout times them. On the release 1.0 tree the worst, by 585.5 ps on
   51 cells, was inside a skip search unit's divider (from its state to its
