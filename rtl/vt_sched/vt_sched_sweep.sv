@@ -51,9 +51,9 @@ module vt_sched_sweep
   // still under way, so its pass begins at the mark. While a SET or STEP
   // waits, visits place no frame 0, and the mark stays where it was. A wait
   // always ends with a restart. The pass after a commit begins at row 0, so
-  // that low streams are generated again first, as they always were. The read
-  // granted in the cycle of a restart is good, but it is out of order and is
-  // read again in the new pass.
+  // that low streams are generated again first. The read granted in the cycle
+  // of a restart is good, but it is out of order and is read again in the new
+  // pass.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       refresh_r     <= 1'b1;
