@@ -55,6 +55,7 @@ module vt_sched
   logic [1:0] need_r[TX_STREAMS];
   logic [1:0] queued_r[TX_STREAMS];
   logic [TX_STREAMS-1:0] gen_fresh_r;
+  logic [TX_STREAMS-1:0] gen_exact_r;
   stime_t gen_key_r[TX_STREAMS];
   logic [TX_STREAMS-1:0] com_any_r;
   stime_t com_key_r[TX_STREAMS];
@@ -151,6 +152,18 @@ module vt_sched
       .o_kill_stream     (kill_stream)
   );
 
+  // Schedule time of the last commit, the clamp of each stream's first frame
+  // after it
+  stime_t commit_stime_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_stime_r <= '0;
+    end else if (i_commit) begin
+      commit_stime_r <= i_stime;
+    end
+  end
+
   // TABLE REFRESH
   // After a reset and after every commit, every row of the active bank is
   // read into the configuration cache. A running stream is regenerated from
@@ -171,7 +184,6 @@ module vt_sched
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_restart   (i_commit || jump_event),
-      .i_commit    (i_commit),
       .i_wait      (i_jump_wait),
       .o_tbl_req   (o_tbl_req),
       .i_ready     (i_tbl_rsp.ready),
@@ -520,6 +532,8 @@ module vt_sched
       .i_cfg        (cfg_rdata),
       .i_fresh      (gen_fresh_r[g1_stream]),
       .i_key        (gen_key_r[g1_stream]),
+      .i_exact      (gen_exact_r[g1_stream]),
+      .i_commit_at  (commit_stime_r),
       .i_row        (g1_row),
       .i_absolute   (abs_kind[g1_stream]),
       .i_timed      (timed_kind[g1_stream]),
@@ -619,6 +633,7 @@ module vt_sched
       .o_need            (need_r),
       .o_queued          (queued_r),
       .o_gen_fresh       (gen_fresh_r),
+      .o_gen_exact       (gen_exact_r),
       .o_gen_key         (gen_key_r),
       .o_com_any         (com_any_r),
       .o_com_key         (com_key_r),

@@ -13,6 +13,8 @@ module vt_sched_gen
     input cfg_t i_cfg,
     input logic i_fresh,
     input stime_t i_key,  // next key before the clamp
+    input logic i_exact,  // first frame after a commit, clamped at the commit
+    input stime_t i_commit_at,  // schedule time of the last commit
     input gen_row_t i_row,
     input logic i_absolute,
     input logic i_timed,
@@ -39,6 +41,7 @@ module vt_sched_gen
 
   // FIRST STAGE
   // Clamp, length, sequence, burst position and rate remainder
+  stime_t                   g1_floor;
   stime_t                   g1_key;
   logic   [    COUNT_W-1:0] g1_index;
   logic   [      LEN_W-1:0] g1_len_raw;
@@ -56,7 +59,10 @@ module vt_sched_gen
   logic                     g1_gated;
 
   always_comb begin
-    g1_key = key_earlier(i_key, i_stime) ? i_stime : i_key;
+    // The first frame after a commit is clamped at the commit, not when its
+    // row comes back, so that its key does not depend on the sweep's order.
+    g1_floor = i_exact ? i_commit_at : i_stime;
+    g1_key = key_earlier(i_key, g1_floor) ? g1_floor : i_key;
     g1_len_raw = i_fresh ? i_cfg.len_a : i_row.len_raw;
     g1_lfsr = i_fresh ? lfsr_step(i_cfg.len_seed) : i_row.lfsr;
     g1_rate = rate_step(i_fresh ? '0 : i_row.acc, i_cfg.period_rem, i_cfg.period_den);

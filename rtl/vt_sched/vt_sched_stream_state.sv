@@ -63,6 +63,7 @@ module vt_sched_stream_state
     output logic [1:0] o_queued[TX_STREAMS],  // live queue entries
     output logic            [TX_STREAMS-1:0] o_gen_fresh,       // next frame is frame 0, taken from the configuration
     output stime_t o_gen_key[TX_STREAMS],  // next key before the clamp
+    output logic [TX_STREAMS-1:0] o_gen_exact,  // next frame is the first after a commit
     output logic [TX_STREAMS-1:0] o_com_any,  // a frame was released since the start
     output stime_t o_com_key[TX_STREAMS],  // last released key, or the first key
     output logic [TX_STREAMS-1:0] o_placed  // frame 0 of a timed start placed and not yet released
@@ -82,6 +83,8 @@ module vt_sched_stream_state
   logic   [           1:0] queued_nxt    [TX_STREAMS];
   logic   [TX_STREAMS-1:0] gen_fresh_r;
   logic   [TX_STREAMS-1:0] gen_fresh_nxt;
+  logic   [TX_STREAMS-1:0] gen_exact_r;
+  logic   [TX_STREAMS-1:0] gen_exact_nxt;
   stime_t                  gen_key_r     [TX_STREAMS];
   stime_t                  gen_key_nxt   [TX_STREAMS];
   logic   [TX_STREAMS-1:0] com_any_r;
@@ -102,6 +105,7 @@ module vt_sched_stream_state
     need_nxt      = need_r;
     queued_nxt    = queued_r;
     gen_fresh_nxt = gen_fresh_r;
+    gen_exact_nxt = gen_exact_r;
     gen_key_nxt   = gen_key_r;
     com_any_nxt   = com_any_r;
     com_key_nxt   = com_key_r;
@@ -137,6 +141,7 @@ module vt_sched_stream_state
     // is placed.
     if (i_gen_apply) begin
       gen_fresh_nxt[i_gen_stream] = i_gen_next_fresh;
+      gen_exact_nxt[i_gen_stream] = 1'b0;
       if (!i_gen_absolute) begin
         gen_key_nxt[i_gen_stream] = i_gen_next_key;
       end
@@ -172,6 +177,7 @@ module vt_sched_stream_state
       end
       if ((i_regen_action == REFRESH_FRESH) || (i_regen_action == REFRESH_ADVANCE)) begin
         gen_fresh_nxt[i_regen_stream] = i_regen_fresh;
+        gen_exact_nxt[i_regen_stream] = !i_abs_kind[i_regen_stream];
         gen_key_nxt[i_regen_stream]   = i_regen_key;
       end
     end
@@ -199,6 +205,7 @@ module vt_sched_stream_state
       queued_nxt[i_repark_stream]    = '0;
       gen_done_nxt[i_repark_stream]  = 1'b0;
       gen_fresh_nxt[i_repark_stream] = 1'b1;
+      gen_exact_nxt[i_repark_stream] = 1'b0;
       gen_key_nxt[i_repark_stream]   = i_stime;
       com_key_nxt[i_repark_stream]   = i_stime;
       placed_nxt[i_repark_stream]    = 1'b0;
@@ -219,6 +226,7 @@ module vt_sched_stream_state
         need_nxt[s]      = 2'd2;
         queued_nxt[s]    = '0;
         gen_fresh_nxt[s] = 1'b1;
+        gen_exact_nxt[s] = 1'b0;
         gen_key_nxt[s]   = i_start_key;
         com_any_nxt[s]   = 1'b0;
         com_key_nxt[s]   = i_start_key;
@@ -244,6 +252,7 @@ module vt_sched_stream_state
       startable_r <= '0;
       gen_done_r  <= '0;
       gen_fresh_r <= '0;
+      gen_exact_r <= '0;
       com_any_r   <= '0;
       placed_r    <= '0;
       for (int s = 0; s < TX_STREAMS; s++) begin
@@ -256,6 +265,7 @@ module vt_sched_stream_state
       startable_r <= startable_nxt;
       gen_done_r  <= gen_done_nxt;
       gen_fresh_r <= gen_fresh_nxt;
+      gen_exact_r <= gen_exact_nxt;
       com_any_r   <= com_any_nxt;
       placed_r    <= placed_nxt;
       need_r      <= need_nxt;
@@ -275,6 +285,7 @@ module vt_sched_stream_state
   assign o_need      = need_r;
   assign o_queued    = queued_r;
   assign o_gen_fresh = gen_fresh_r;
+  assign o_gen_exact = gen_exact_r;
   assign o_gen_key   = gen_key_r;
   assign o_com_any   = com_any_r;
   assign o_com_key   = com_key_r;

@@ -9,7 +9,6 @@ module vt_sched_sweep
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_restart,
-    input  logic                    i_commit,      // the restart begins at row 0
     input  logic                    i_wait,        // visits take no effect
     output tbl_req_t                o_tbl_req,
     input  logic     [         1:0] i_ready,       // by bank
@@ -47,13 +46,12 @@ module vt_sched_sweep
 
   // PASS
   // Rows are read in order from the mark, which moves on as each visit takes
-  // effect, VISIT_LAT cycles after its read. A SET or STEP drops the visits
-  // still under way, so its pass begins at the mark. While a SET or STEP
+  // effect, VISIT_LAT cycles after its read. A commit or a SET or STEP drops
+  // the visits still under way, so its pass begins at the mark and no row
+  // waits longer for its visit than in the pass before. While a SET or STEP
   // waits, visits place no frame 0, and the mark stays where it was. A wait
-  // always ends with a restart. The pass after a commit begins at row 0, so
-  // that low streams are generated again first. The read granted in the cycle
-  // of a restart is good, but it is out of order and is read again in the new
-  // pass.
+  // always ends with a restart. The read granted in the cycle of a restart is
+  // good, but it is out of order and is read again in the new pass.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       refresh_r     <= 1'b1;
@@ -68,8 +66,7 @@ module vt_sched_sweep
       pace_r <= !pace_r;
       if (i_restart) begin
         refresh_r <= 1'b1;
-        row_r     <= i_commit ? '0 : mark_r;
-        mark_r    <= i_commit ? '0 : mark_r;
+        row_r     <= mark_r;
         left_r    <= LAST_ROW;
         flight_r  <= '0;
       end else begin
@@ -155,9 +152,9 @@ module vt_sched_sweep
       (fill_seen_r | (TX_STREAMS'(1) << o_rsp_row)) == '1)
   else $error("vt_sched_sweep: first pass ended before every row was read since the reset");
 
-  // Rows whose visit was dropped by a SET or STEP or came during a wait must
-  // lie between the mark and the furthest row read past it, so that the next
-  // pass reads them all first. A commit's pass reads every row from row 0.
+  // Rows whose visit was dropped by a restart or came during a wait must lie
+  // between the mark and the furthest row read past it, so that the next pass
+  // reads them all first.
   logic        [TX_STREAMS-1:0] owed_r;
   logic        [TX_STREAMS-1:0] owed_nxt;
   logic        [  TX_SID_W-1:0] visit_row_r                                         [VISIT_LAT];
@@ -178,15 +175,12 @@ module vt_sched_sweep
     if (visit_valid_r[VISIT_LAT-1] && (i_wait || i_restart)) begin
       owed_nxt[visit_row_r[VISIT_LAT-1]] = 1'b1;
     end
-    if (i_restart && !i_commit) begin
+    if (i_restart) begin
       for (int age = 0; age < VISIT_LAT - 1; age++) begin
         if (visit_valid_r[age]) begin
           owed_nxt[visit_row_r[age]] = 1'b1;
         end
       end
-    end
-    if (i_commit) begin
-      owed_nxt = '0;
     end
     if (taken) begin
       owed_nxt[row_r] = 1'b0;
@@ -201,9 +195,6 @@ module vt_sched_sweep
     end
     if (advance) begin
       reach_nxt = reach_nxt - 1;
-    end
-    if (i_commit) begin
-      reach_nxt = 0;
     end
   end
 
@@ -226,7 +217,7 @@ module vt_sched_sweep
         waited_r        <= i_wait;
         since_restart_r <= 0;
         ahead_r         <= 0;
-        gap_r           <= i_commit ? 0 : reach_r;
+        gap_r           <= reach_r;
       end else begin
         waited_r <= waited_r || i_wait;
         if (taken && (since_restart_r < TX_STREAMS)) begin
