@@ -582,6 +582,12 @@ module vt_sched_abs
   logic [TX_STREAMS-1:0] bound_clear;
   logic [TX_STREAMS-1:0] live_near;
   logic [TX_STREAMS-1:0] live_far;
+  logic                  absolute_issue;
+
+  // Only absolute-time loads take an epoch tag. A timed start is issued with
+  // its limit flag set too, but its frame 0 is placed by the table sweep and
+  // never clears the tag, which would let the release pass that frame.
+  assign absolute_issue = (kind_r[issue_stream] == KIND_ABSOLUTE);
 
   always_comb begin
     for (int s = 0; s < TX_STREAMS; s++) begin
@@ -601,7 +607,7 @@ module vt_sched_abs
       .i_clear        (bound_clear),
       .i_live_near    (live_near),
       .i_live_far     (live_far),
-      .i_issue        (issue && limited_r[issue_stream]),
+      .i_issue        (issue && limited_r[issue_stream] && absolute_issue),
       .i_issue_stream (issue_stream),
       .i_issue_far    ((state_r[issue_stream] == KEY_INIT) || (state_r[issue_stream] == KEY_SKIP)),
       .i_search_start (search_start),
@@ -677,6 +683,8 @@ module vt_sched_abs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_take && (kind_r[i_take_stream] == KIND_ABSOLUTE) |-> (state_r[i_take_stream] == KEY_READY))
   else $error("vt_sched_abs: absolute-time stream picked without a key");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lift & ~o_absolute) == '0)
+  else $error("vt_sched_abs: load bound lifted for a stream not on absolute-time keys");
 `endif
 
 endmodule
