@@ -24,6 +24,7 @@ package tb_pkg;
   typedef class tb_tests_release;
   typedef class tb_tests_l4;
   typedef class tb_tests_visit;
+  typedef class tb_tests_hold;
   `include "tb_tests_cap.svh"
   `include "tb_tests.svh"
   `include "tb_tests_an.svh"
@@ -33,4 +34,5 @@ package tb_pkg;
   `include "tb_tests_release.svh"
   `include "tb_tests_l4.svh"
   `include "tb_tests_visit.svh"
+  `include "tb_tests_hold.svh"
 endpackage

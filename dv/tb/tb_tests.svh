@@ -119,12 +119,14 @@ class tb_tests;
         tb_tests_release release_tests = new(this);
         tb_tests_l4 transport_tests = new(this);
         tb_tests_visit visit_tests = new(this);
+        tb_tests_hold hold_tests = new(this);
         bit known;
         analyzer_tests.run(name, known);
         if (!known) rx_tests.run(name, known);
         if (!known) release_tests.run(name, known);
         if (!known) transport_tests.run(name, known);
         if (!known) visit_tests.run(name, known);
+        if (!known) hold_tests.run(name, known);
         if (!known) tb_report::error($sformatf("unknown test %s", name));
       end
     endcase
