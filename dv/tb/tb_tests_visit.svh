@@ -9,6 +9,8 @@ class tb_visit_watch extends tb_frame_sink;
   bit [127:0] start[int];
   bit [31:0] first_seq[int];
   string label[int];
+  longint unsigned started_column[int];  // frames 0 seen since the last batch was watched
+  longint unsigned started_at[int];
   bit seen_any;
   longint unsigned latest;  // latest start that the port rule gives the next frame
   int unsigned checked;
@@ -20,6 +22,10 @@ class tb_visit_watch extends tb_frame_sink;
   endfunction
 
   function void watch(int stream, bit [127:0] start_time, bit [31:0] seq, string what);
+    if (start.size() == 0) begin
+      started_column.delete();
+      started_at.delete();
+    end
     sig_cfg = model.cfg[stream];
     start[stream] = start_time;
     first_seq[stream] = seq;
@@ -49,6 +55,7 @@ class tb_visit_watch extends tb_frame_sink;
     longint unsigned columns;
     if (seen_any && stime_before(column, latest)) allowed = latest;
     checked++;
+    check_order(f, stream, column);
     if (stime_before(f.start, column)) begin
       tb_report::error($sformatf(
                        "[visit] stream %0d frame 0 (%s) starts at %0d, before the column of START %0d",
@@ -62,6 +69,18 @@ class tb_visit_watch extends tb_frame_sink;
                        stream, label[stream], f.start, columns, allowed));
     end
     start.delete(stream);
+  endfunction
+
+  // Frames 0 start in the order of their START columns
+  function void check_order(tb_frame f, int stream, longint unsigned column);
+    foreach (started_column[other])
+    if (stime_before(column, started_column[other]))
+      tb_report::error($sformatf(
+                       "[visit] stream %0d frame 0 (%s) with START column %0d starts at %0d, after stream %0d frame 0 with the later START column %0d at %0d",
+                       stream, label[stream], column, f.start, other, started_column[other],
+                       started_at[other]));
+    started_column[stream] = column;
+    started_at[stream] = f.start;
   endfunction
 endclass
 
