@@ -2389,6 +2389,106 @@ module tb_sched;
     stop_all();
   endtask
 
+  function automatic bit row_granted(int unsigned row);
+    return tbl_req.req && tbl_rsp.ready[tbl_req.bank] && (tbl_req.row == TX_SID_W'(row));
+  endfunction
+
+  // A timed start whose START has passed is placed by its row's visit a few
+  // cycles before its key enters the window. The first frames of 64 rate
+  // streams are keyed 8 bytes apart around that key, so the release runs once
+  // a cycle and each pick goes to the stream just released. Frame 0 then waits
+  // in the pick, and the frames keyed after it must wait for it. Each round
+  // places frame 0 one cycle further from the window.
+  task automatic test_timed_order();
+    localparam int TIMED = 100;
+    localparam int CLUSTER = 64;
+    localparam int BEFORE = 48;  // cluster frames keyed ahead of frame 0
+    localparam int ROUNDS = 8;
+    localparam longint unsigned VISIT_CYCLES = TBL_RD_LAT + 8;  // table grant to visit result
+    localparam longint unsigned SWEEP_CYCLES = 2 * STREAMS;
+    longint unsigned visit;
+    longint unsigned first_key;
+    longint unsigned cluster_key;
+    longint unsigned last_key;
+    int unsigned     released;
+    int unsigned     passed;
+    bit              timed_seen;
+
+    clear_cfg();
+    for (int s = 0; s < CLUSTER; s++) begin
+      shadow_cfg[s].enable = 1;
+      shadow_cfg[s].mode = MODE_RATE;
+      shadow_cfg[s].period = 40000;
+      shadow_cfg[s].repeat_count = 3;
+    end
+    shadow_cfg[TIMED].enable = 1;
+    shadow_cfg[TIMED].len_a = 128;
+    shadow_cfg[TIMED].gap = 20000;
+    shadow_cfg[TIMED].repeat_count = 1;
+    shadow_cfg[TIMED].start_at = 1;
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      // The commit also drops the load bound of the round before.
+      shadow_cfg[TIMED].start_time = tod_of(tod_units);
+      do_commit();
+      wait_refresh();
+
+      // the visit two sweeps after a read of the row
+      while (!row_granted(TIMED)) tick();
+      visit = stime + WORD_BYTES * (VISIT_CYCLES + 2 * SWEEP_CYCLES);
+      first_key = (visit + LOOKAHEAD + 2 * WORD_BYTES + WORD_BYTES * (round + 1)) & KEY_MASK;
+
+      // cluster starts, done well before the timed start
+      while (key_earlier(stime, visit - WORD_BYTES * 560)) tick();
+      for (int i = 0; i < CLUSTER; i++) begin
+        cluster_key = (i < BEFORE) ? first_key - 8 * (BEFORE - i) + 4 :
+            first_key + 8 * (i - BEFORE) + 4;
+        send_cmd(SCMD_START, 0, i, cluster_key & KEY_MASK);
+      end
+
+      // Its own key, the schedule time plus the start lead, is two cycles
+      // short of first_key, so START_KEY keys frame 0.
+      while (key_earlier(stime, first_key - START_LEAD - 3 * WORD_BYTES)) tick();
+      send_cmd(SCMD_START, 0, TIMED, first_key);
+
+      last_key   = 0;
+      released   = 0;
+      passed     = 0;
+      timed_seen = 0;
+      for (int waited = 0; (waited < 3000) && (released < CLUSTER + 1); waited++) begin
+        tick();
+        if (desc_valid && desc_ready) begin
+          if ((released != 0) && key_earlier(desc.key, last_key)) begin
+            sb.fail($sformatf(
+                    "timed order, round %0d: stream %0d key %0d released after key %0d",
+                    round,
+                    desc.stream,
+                    desc.key,
+                    last_key
+                    ));
+          end
+          if (desc.stream == TX_SID_W'(TIMED)) begin
+            timed_seen = 1;
+            if (desc.key != STIME_W'(first_key)) begin
+              sb.fail(
+                  $sformatf(
+                  "timed order, round %0d: frame 0 key %0d expected %0d", round, desc.key, first_key
+                  ));
+            end
+          end else if (!timed_seen && key_earlier(first_key, desc.key)) begin
+            passed++;
+          end
+          last_key = desc.key;
+          released++;
+        end
+      end
+      $display("timed order, round %0d: frame 0 at key %0d, %0d later frames released ahead",
+               round, first_key, passed);
+      if (!timed_seen) sb.fail($sformatf("timed order, round %0d: frame 0 not released", round));
+      stop_all();
+    end
+  endtask
+
   initial begin
     sb = new();
     trace = $test$plusargs("trace");
@@ -2461,6 +2561,7 @@ module tb_sched;
       "order": test_order();
       "order_race": test_order_race();
       "order_reset": test_order_reset();
+      "timed_order": test_timed_order();
       "timed": test_timed();
       "absolute": test_absolute();
       "abs256": test_abs256();
