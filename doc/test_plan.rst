@@ -827,10 +827,10 @@ Top-level tests
 Unit testbenches
 ----------------
 
-``sched_pick``, ``sched_reload``, ``sched_order_reset`` and
-``sched_commit_issue`` are cases of the ``sched`` testbench chosen by
-``+test=`` (and ``+wrap_start_key=``) in ``dv/unit/selections.list``, so they
-share its build.
+``sched_pick``, ``sched_reload``, ``sched_order_reset``,
+``sched_commit_issue`` and ``sched_timed_order`` are cases of the ``sched``
+testbench chosen by ``+test=`` (and ``+wrap_start_key=``) in
+``dv/unit/selections.list``, so they share its build.
 
 .. list-table::
    :header-rows: 1
@@ -878,6 +878,18 @@ share its build.
        of the commit (a deliberate test bug, not kept), each of the 30
        commits in the issue cycle left the first key after it off the new
        grid and the run failed, and on the design it passes
+   * - ``sched_timed_order``
+     - Eight rounds of a timed start whose START has passed, placed by its
+       row's visit one to eight cycles before its key enters the lookahead,
+       while the first frames of 64 rate streams are keyed 8 bytes apart
+       around that key (48 ahead of it and 16 after). The release runs once
+       a cycle and hands every pick to the stream it released, so frame 0
+       waits in the pick. The released keys must never decrease, and frame 0
+       must leave at the ``START_KEY`` of its command. On a copy of the tree
+       whose absolute-time engine gives a timed start an epoch tag in the
+       load bound, as it did before, every round released 12 to 16 later
+       frames ahead of frame 0 and the run failed, and on the design it
+       passes
    * - ``abs_search``
      - The sixteen skip search units against a model in fraction units:
        periods from one fraction unit to days, distances up to 2^31 s, counts
