@@ -114,9 +114,7 @@ module vt_sched
   logic     [TX_STREAMS-1:0] start_absolute;
   logic     [TX_STREAMS-1:0] start_timed;
   logic     [TX_STREAMS-1:0] cfg_timed;
-  logic                      kill_valid;
-  logic                      kill_all;
-  logic     [  TX_SID_W-1:0] kill_stream;
+  kill_t                     kill;
   logic                      time_stop;
   logic     [  TX_SID_W-1:0] time_stop_stream;
   logic                      repark;
@@ -147,9 +145,7 @@ module vt_sched
       .o_start_key       (start_key),
       .o_start_absolute  (start_absolute),
       .o_start_timed     (start_timed),
-      .o_kill_valid      (kill_valid),
-      .o_kill_all        (kill_all),
-      .o_kill_stream     (kill_stream)
+      .o_kill            (kill)
   );
 
   // Schedule time of the last commit, the clamp of each stream's first frame
@@ -279,9 +275,7 @@ module vt_sched
       .i_ins          (ins_entry_r),
       .i_ins_bank     (ins_bank),
       .i_pop          (pop),
-      .i_kill_valid   (kill_valid),
-      .i_kill_all     (kill_all),
-      .i_kill_stream  (kill_stream),
+      .i_kill         (kill),
       .i_kill_absolute(abs_flush),
       .o_head_valid   (head_valid),
       .o_head         (head),
@@ -507,9 +501,7 @@ module vt_sched
       .i_need         (need_r),
       .i_pop          (pop),
       .i_pop_stream   (head.stream),
-      .i_kill_valid   (kill_valid),
-      .i_kill_all     (kill_all),
-      .i_kill_stream  (kill_stream),
+      .i_kill         (kill),
       .o_pick_try     (pick_try),
       .o_pick_valid   (pick_valid),
       .o_pick_stream  (pick_stream),
@@ -523,36 +515,34 @@ module vt_sched
 
   // GENERATE
   vt_sched_gen u_gen (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_stime      (i_stime),
-      .i_mix        (i_mix),
-      .i_valid      (g1_valid),
-      .i_stream     (g1_stream),
-      .i_cfg        (cfg_rdata),
-      .i_fresh      (gen_fresh_r[g1_stream]),
-      .i_key        (gen_key_r[g1_stream]),
-      .i_exact      (gen_exact_r[g1_stream]),
-      .i_commit_at  (commit_stime_r),
-      .i_row        (g1_row),
-      .i_absolute   (abs_kind[g1_stream]),
-      .i_timed      (timed_kind[g1_stream]),
-      .i_tod_key    (g1_tod_key),
-      .i_kill_valid (kill_valid),
-      .i_kill_all   (kill_all),
-      .i_kill_stream(kill_stream),
-      .i_flush      (abs_flush),
-      .o_seen       (g2_seen),
-      .o_stream     (g2_stream),
-      .o_apply      (g2_apply),
-      .o_absolute   (g2_absolute),
-      .o_next_fresh (g2_next_fresh),
-      .o_next_key   (g2_next_key),
-      .o_row        (g2_row),
-      .o_cand       (queue_cand),
-      .o_ins_valid  (ins_valid_r),
-      .o_ins_entry  (ins_entry_r),
-      .o_ins_pend   (ins_pend_r)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_stime     (i_stime),
+      .i_mix       (i_mix),
+      .i_valid     (g1_valid),
+      .i_stream    (g1_stream),
+      .i_cfg       (cfg_rdata),
+      .i_fresh     (gen_fresh_r[g1_stream]),
+      .i_key       (gen_key_r[g1_stream]),
+      .i_exact     (gen_exact_r[g1_stream]),
+      .i_commit_at (commit_stime_r),
+      .i_row       (g1_row),
+      .i_absolute  (abs_kind[g1_stream]),
+      .i_timed     (timed_kind[g1_stream]),
+      .i_tod_key   (g1_tod_key),
+      .i_kill      (kill),
+      .i_flush     (abs_flush),
+      .o_seen      (g2_seen),
+      .o_stream    (g2_stream),
+      .o_apply     (g2_apply),
+      .o_absolute  (g2_absolute),
+      .o_next_fresh(g2_next_fresh),
+      .o_next_key  (g2_next_key),
+      .o_row       (g2_row),
+      .o_cand      (queue_cand),
+      .o_ins_valid (ins_valid_r),
+      .o_ins_entry (ins_entry_r),
+      .o_ins_pend  (ins_pend_r)
   );
 
   // GENERATION STATE
@@ -574,8 +564,10 @@ module vt_sched
       .i_regen_row   (regen_row)
   );
 
-  assign ins_apply = i_rst_n && ins_valid_r && !(kill_valid && (kill_all || (ins_entry_r.stream == kill_stream))) &&
-      !(abs_flush && ins_entry_r.absolute);
+  always_comb begin
+    ins_apply = i_rst_n && ins_valid_r && !kill_hits(kill, ins_entry_r.stream) &&
+        !(abs_flush && ins_entry_r.absolute);
+  end
 
   // STREAM STATE
   vt_sched_stream_state u_stream_state (
@@ -669,7 +661,7 @@ module vt_sched
   else $error("vt_sched: released key earlier than the previous one");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      release_hold == (kill_valid || start_wait || abs_placing || timed_hold))
+      release_hold == (kill.valid || start_wait || abs_placing || timed_hold))
   else $error("vt_sched: early release hold differs from the command and stop terms");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && i_jump_wait |-> !head.absolute)

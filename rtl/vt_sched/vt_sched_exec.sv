@@ -27,9 +27,7 @@ module vt_sched_exec
     output stime_t                       o_start_key,
     output logic        [TX_STREAMS-1:0] o_start_absolute,
     output logic        [TX_STREAMS-1:0] o_start_timed,
-    output logic                         o_kill_valid,
-    output logic                         o_kill_all,
-    output logic        [  TX_SID_W-1:0] o_kill_stream
+    output kill_t                        o_kill
 );
 
   localparam int CMD_DEPTH = 8;
@@ -122,9 +120,11 @@ module vt_sched_exec
       cmd_pop     = (all_ptr_r == LAST_STREAM);
     end
 
-    o_kill_valid  = i_commit || o_start_apply || o_stop_apply || i_time_stop || i_repark;
-    o_kill_all    = i_commit || (o_stop_apply && cmd_head.all) || start_all_now;
-    o_kill_stream = i_time_stop ? i_time_stop_stream : (i_repark ? i_repark_stream : cmd_stream);
+    o_kill.valid  = i_commit || o_start_apply || o_stop_apply || i_time_stop || i_repark;
+    o_kill.all    = i_commit || (o_stop_apply && cmd_head.all) || start_all_now;
+    o_kill.group  = 1'b0;
+    o_kill.mask   = '0;
+    o_kill.stream = i_time_stop ? i_time_stop_stream : (i_repark ? i_repark_stream : cmd_stream);
   end
 
   always_ff @(posedge i_clk) begin

@@ -20,9 +20,7 @@ module vt_sched_gen
     input logic i_timed,
     input tod_t i_tod_key,
     // Removal
-    input logic i_kill_valid,
-    input logic i_kill_all,
-    input logic [TX_SID_W-1:0] i_kill_stream,
+    input kill_t i_kill,
     input logic i_flush,  // absolute-time frames are removed
     // Second stage
     output logic o_seen,  // the stream was in the first stage, kept or not
@@ -116,15 +114,17 @@ module vt_sched_gen
   logic                        g2_gated_r;
   logic                        g2_absolute_r;
   tod_t                        g2_tod_key_r;
+  logic                        g1_killed;
+
+  assign g1_killed = kill_hits(i_kill, i_stream);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       g2_valid_r <= 1'b0;
       g2_seen_r  <= 1'b0;
     end else begin
-      g2_valid_r <= i_valid && !g1_exhausted &&
-          !(i_kill_valid && (i_kill_all || (i_stream == i_kill_stream))) && !(i_flush && i_absolute);
-      g2_seen_r <= i_valid;
+      g2_valid_r <= i_valid && !g1_exhausted && !g1_killed && !(i_flush && i_absolute);
+      g2_seen_r  <= i_valid;
     end
   end
 
@@ -157,8 +157,7 @@ module vt_sched_gen
 
   always_comb begin
     g2_len = clamp_len(g2_len_pick_r);
-    o_apply = g2_valid_r && !(i_kill_valid && (i_kill_all || (g2_stream_r == i_kill_stream))) &&
-        !(i_flush && g2_absolute_r);
+    o_apply = g2_valid_r && !kill_hits(i_kill, g2_stream_r) && !(i_flush && g2_absolute_r);
     g2_next = advance(
       g2_cfg_r,
       g2_key_r,

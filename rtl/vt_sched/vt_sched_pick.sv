@@ -1,6 +1,7 @@
 // Stream pick for the generator, with the release hand-over.
 module vt_sched_pick
   import vt_pkg::*;
+  import vt_sched_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -8,9 +9,7 @@ module vt_sched_pick
     input logic [1:0] i_need[TX_STREAMS],
     input logic i_pop,
     input logic [TX_SID_W-1:0] i_pop_stream,
-    input logic i_kill_valid,
-    input logic i_kill_all,
-    input logic [TX_SID_W-1:0] i_kill_stream,
+    input kill_t i_kill,
     output logic o_pick_try,  // a pick before the kill
     output logic o_pick_valid,
     output logic [TX_SID_W-1:0] o_pick_stream,
@@ -161,11 +160,11 @@ module vt_sched_pick
     for (int source = 0; source < 4; source++) begin
       if (o_pick_from[source]) begin
         o_pick_stream = o_pick_stream | o_from_stream[source];
-        kill_hit = kill_hit | (o_from_stream[source] == i_kill_stream);
+        kill_hit = kill_hit | kill_hits(i_kill, o_from_stream[source]);
       end
     end
     o_pick_try   = i_rst_n && (fast_ok || defer_ok || refill_ok || slow_ok);
-    o_pick_valid = o_pick_try && !(i_kill_valid && (i_kill_all || kill_hit));
+    o_pick_valid = o_pick_try && !kill_hit;
   end
 
   // A release that meets its own stream in the first stage is handed over

@@ -115,6 +115,29 @@ package vt_sched_pkg;
     stime_t              first_key;
   } cmd_t;
 
+  // KILL
+  // A kill removes one stream, every stream, or a set of streams in one
+  // group of 16, whose upper stream bits are those of the stream field.
+  localparam int KILL_GROUP_W = 16;
+  localparam int KILL_MEMBER_W = $clog2(KILL_GROUP_W);
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    all;
+    logic                    group;   // the mask selects within the stream's group
+    logic [TX_SID_W-1:0]     stream;
+    logic [KILL_GROUP_W-1:0] mask;
+  } kill_t;
+
+  function automatic logic kill_hits(input kill_t kill, input logic [TX_SID_W-1:0] stream);
+    logic same_group;
+    logic member;
+    same_group = (stream[TX_SID_W-1:KILL_MEMBER_W] == kill.stream[TX_SID_W-1:KILL_MEMBER_W]);
+    member = kill.group ? kill.mask[stream[KILL_MEMBER_W-1:0]] :
+        (stream[KILL_MEMBER_W-1:0] == kill.stream[KILL_MEMBER_W-1:0]);
+    return kill.valid && (kill.all || (same_group && member));
+  endfunction
+
   // Modular order of schedule times: a is earlier than b.
   // The sign of a - b is the top bits' difference and the borrow out of the
   // lower bits. The borrow is taken from a compare of 12-bit chunks, highest

@@ -10,9 +10,7 @@ module vt_sched_queue
     input  entry_t                i_ins,
     input  logic                  i_ins_bank,
     input  logic                  i_pop,
-    input  logic                  i_kill_valid,
-    input  logic                  i_kill_all,
-    input  logic   [TX_SID_W-1:0] i_kill_stream,
+    input  kill_t                 i_kill,
     input  logic                  i_kill_absolute,
     output logic                  o_head_valid,
     output entry_t                o_head,
@@ -49,8 +47,7 @@ module vt_sched_queue
     for (int i = 0; i < DEPTH; i++) begin
       cand_before[i] = !valid_r[i] ||
           entry_before(i_cand.key, i_cand.stream, entry_r[i].key, entry_r[i].stream);
-      killed_mark[i] = killed_r[i] ||
-          (i_kill_valid && valid_r[i] && (entry_r[i].stream == i_kill_stream)) ||
+      killed_mark[i] = killed_r[i] || (valid_r[i] && kill_hits(i_kill, entry_r[i].stream)) ||
           (i_kill_absolute && valid_r[i] && entry_r[i].absolute);
     end
     cand_before_ins = entry_before(i_cand.key, i_cand.stream, i_ins.key, i_ins.stream);
@@ -58,8 +55,7 @@ module vt_sched_queue
     // An insert that meets a kill of its stream is still placed, marked
     // killed, and leaves by the compaction. This keeps the kill, which comes
     // late from the command decision, off the select of every position.
-    ins_killed = (i_kill_valid && (i_kill_all || (i_ins.stream == i_kill_stream))) ||
-        (i_kill_absolute && i_ins.absolute);
+    ins_killed = kill_hits(i_kill, i_ins.stream) || (i_kill_absolute && i_ins.absolute);
   end
 
   // REMOVAL MASK
@@ -150,7 +146,7 @@ module vt_sched_queue
       end
     end
 
-    if (i_kill_valid && i_kill_all) begin
+    if (i_kill.valid && i_kill.all) begin
       valid_nxt  = '0;
       killed_nxt = '0;
     end
@@ -201,7 +197,7 @@ module vt_sched_queue
 
   // Every entry leaves once: by a release at the head or, once killed, by
   // the compaction. Nothing is inserted while the compare bits are stale.
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_kill_valid && i_kill_all) |=>
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_kill.valid && i_kill.all) |=>
       ($countones(
       valid_r
   ) == $past(
@@ -210,7 +206,7 @@ module vt_sched_queue
   else $error("vt_sched_queue: entry lost or duplicated");
   assert property (@(posedge i_clk) i_pop |-> !killed_r[0])
   else $error("vt_sched_queue: killed entry released");
-  assert property (@(posedge i_clk) (!i_rst_n || (i_kill_valid && i_kill_all)) |=> !i_ins_valid)
+  assert property (@(posedge i_clk) (!i_rst_n || (i_kill.valid && i_kill.all)) |=> !i_ins_valid)
   else $error("vt_sched_queue: insert right after a reset or a full kill");
 
   for (genvar i = 0; i < DEPTH - 1; i++) begin : g_sorted
