@@ -32,7 +32,8 @@ module vt_sched_exec
 
   localparam int CMD_DEPTH = 8;
   localparam int PENDING_W = $clog2(CMD_DEPTH + 2);
-  localparam logic [TX_SID_W-1:0] LAST_STREAM = TX_SID_W'(TX_STREAMS - 1);
+  localparam int GROUPS = TX_STREAMS / KILL_GROUP_W;
+  localparam int GROUP_IDX_W = $clog2(GROUPS);
 
   // COMMAND QUEUE
   logic                 cmd_head_valid;
@@ -88,58 +89,97 @@ module vt_sched_exec
     end
   end
 
-  // COMMAND EXECUTION
-  // A start of every stream acts on all streams in one cycle when no running
-  // stream would stay as it is. Otherwise it walks the streams one per cycle.
-  // Release waits while a start is queued, so a start acts at its arrival.
-  logic [TX_SID_W-1:0] all_ptr_r;
-  logic [TX_SID_W-1:0] all_ptr_nxt;
-  logic [TX_SID_W-1:0] cmd_stream;
-  logic                cmd_is_start;
-  logic                cmd_is_stop;
-  logic                cmd_go;
-  logic                start_all_now;
+  // GROUP WALK
+  // A start of every stream that cannot act on all streams at once takes one
+  // group of 16 per cycle, the lowest one not yet done whose rows are all
+  // read. Groups with no stream to start are done without a cycle of their own.
+  logic [      GROUPS-1:0] group_done_r;
+  logic [      GROUPS-1:0] group_done_nxt;
+  logic [      GROUPS-1:0] group_read;  // no row stale, or the commit snapshot in use
+  logic [      GROUPS-1:0] group_some;  // a stream of the group to start
+  logic [      GROUPS-1:0] group_ready;
+  logic [      GROUPS-1:0] group_skip;
+  logic [ GROUP_IDX_W-1:0] group_sel;
+  logic [KILL_GROUP_W-1:0] group_start;
 
   always_comb begin
-    cmd_stream = cmd_head.all ? all_ptr_r : cmd_head.stream;
+    for (int group = 0; group < GROUPS; group++) begin
+      group_read[group]  = before_commit || (i_stale[group*KILL_GROUP_W+:KILL_GROUP_W] == '0);
+      group_some[group]  = (start_startable[group*KILL_GROUP_W+:KILL_GROUP_W] != '0);
+      group_ready[group] = !group_done_r[group] && group_read[group] && group_some[group];
+      group_skip[group]  = !group_done_r[group] && group_read[group] && !group_some[group];
+    end
+
+    group_sel = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (group_ready[group]) begin
+        group_sel = GROUP_IDX_W'(group);
+      end
+    end
+    group_start = start_startable[group_sel*KILL_GROUP_W+:KILL_GROUP_W];
+  end
+
+  // COMMAND EXECUTION
+  // A start of every stream acts on all streams in one cycle when no running
+  // stream would stay as it is and no row is stale. Otherwise it walks the
+  // groups. Release waits while a start is queued, so a start acts at its
+  // arrival.
+  logic cmd_is_start;
+  logic cmd_is_stop;
+  logic cmd_go;
+  logic start_one;
+  logic start_all_now;
+  logic walk;
+  logic walk_act;
+
+  always_comb begin
     cmd_is_start = (cmd_head.op == SCMD_START);
     cmd_is_stop = (cmd_head.op == SCMD_STOP);
-    cmd_go       = cmd_head_valid && !i_commit && (cmd_is_stop ||
-        (cmd_is_start && (before_commit || !i_stale[cmd_stream])) || (!cmd_is_start && !cmd_is_stop));
+    cmd_go = cmd_head_valid && !i_commit && !(cmd_is_start && cmd_head.all) &&
+        (!cmd_is_start || before_commit || !i_stale[cmd_head.stream]);
+    start_one = cmd_go && cmd_is_start && start_startable[cmd_head.stream];
     start_all_now = cmd_head_valid && !i_commit && cmd_is_start && cmd_head.all && !before_commit &&
-        (all_ptr_r == '0) && (i_stale == '0) && ((i_running & ~i_startable) == '0);
-    o_start_apply = (cmd_go && cmd_is_start && start_startable[cmd_stream]) || start_all_now;
+        (group_done_r == '0) && (i_stale == '0) && ((i_running & ~i_startable) == '0);
+    walk = cmd_head_valid && !i_commit && cmd_is_start && cmd_head.all && !start_all_now;
+    walk_act = walk && (group_ready != '0);
+
+    o_start_apply = start_one || start_all_now || walk_act;
     o_stop_apply = cmd_go && cmd_is_stop;
     o_start_wait = cmd_head_valid && cmd_is_start;
     o_cmd_hold = i_commit || (cmd_head_valid && (cmd_is_start || cmd_is_stop));
 
-    all_ptr_nxt = all_ptr_r;
-    cmd_pop = cmd_go || start_all_now;
-    if (cmd_go && cmd_is_start && cmd_head.all && !start_all_now) begin
-      all_ptr_nxt = all_ptr_r + 1'b1;
-      cmd_pop     = (all_ptr_r == LAST_STREAM);
+    group_done_nxt = group_done_r;
+    if (walk) begin
+      group_done_nxt = group_done_r | group_skip | (GROUPS'(walk_act) << group_sel);
+    end
+    cmd_pop = cmd_go || start_all_now || (walk && (group_done_nxt == '1));
+    if (cmd_pop) begin
+      group_done_nxt = '0;
     end
 
-    o_kill.valid  = i_commit || o_start_apply || o_stop_apply || i_time_stop || i_repark;
-    o_kill.all    = i_commit || (o_stop_apply && cmd_head.all) || start_all_now;
-    o_kill.group  = 1'b0;
-    o_kill.mask   = '0;
-    o_kill.stream = i_time_stop ? i_time_stop_stream : (i_repark ? i_repark_stream : cmd_stream);
+    o_kill.valid = i_commit || o_start_apply || o_stop_apply || i_time_stop || i_repark;
+    o_kill.all = i_commit || (o_stop_apply && cmd_head.all) || start_all_now;
+    o_kill.group = walk_act;
+    o_kill.mask = group_start;
+    o_kill.stream = i_time_stop ? i_time_stop_stream : (i_repark ? i_repark_stream :
+        (cmd_head.all ? TX_SID_W'(group_sel) << KILL_MEMBER_W : cmd_head.stream));
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      all_ptr_r <= '0;
+      group_done_r <= '0;
     end else begin
-      all_ptr_r <= all_ptr_nxt;
+      group_done_r <= group_done_nxt;
     end
   end
 
   // STREAMS STARTED AND STOPPED
   always_comb begin
     for (int s = 0; s < TX_STREAMS; s++) begin
-      o_start[s] = o_start_apply && (start_all_now ? i_startable[s] : (cmd_stream == TX_SID_W'(s)));
-      o_stop[s] = o_stop_apply && (cmd_head.all || (cmd_stream == TX_SID_W'(s)));
+      o_start[s] = (start_all_now && i_startable[s]) ||
+          (start_one && (cmd_head.stream == TX_SID_W'(s))) ||
+          (walk_act && (s / KILL_GROUP_W == int'(group_sel)) && start_startable[s]);
+      o_stop[s] = o_stop_apply && (cmd_head.all || (cmd_head.stream == TX_SID_W'(s)));
     end
   end
 
@@ -153,6 +193,45 @@ module vt_sched_exec
   else $error("vt_sched: command popped from an empty queue");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) before_commit_r <= cmd_pending)
   else $error("vt_sched: more commands before the commit than queued");
+
+  // Every cycle in which a group not yet done has all its rows read ends at
+  // least one group, so a walk takes at most one such cycle per group.
+  logic [GROUP_IDX_W:0] walk_cycles_r;
+  logic                 walk_ready;
+
+  assign walk_ready = walk && ((group_read & ~group_done_r) != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cmd_pop) begin
+      walk_cycles_r <= '0;
+    end else if (walk_ready) begin
+      walk_cycles_r <= walk_cycles_r + 1'b1;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_ready |-> (walk_cycles_r < (GROUP_IDX_W + 1)'(GROUPS)))
+  else $error("vt_sched: start of every stream walks more than %0d cycles", GROUPS);
+
+  // A start removes the frames of every stream that it starts and of no
+  // running stream that it leaves as it is.
+  logic [TX_STREAMS-1:0] kill_hit;
+
+  always_comb begin
+    for (int s = 0; s < TX_STREAMS; s++) begin
+      kill_hit[s] = kill_hits(o_kill, TX_SID_W'(s));
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_start_apply |-> ((kill_hit & i_running & ~start_startable) == '0))
+  else $error("vt_sched: start kills a running stream that it leaves as it is");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_start_apply |-> ((o_start & ~kill_hit) == '0))
+  else $error("vt_sched: stream started without a kill of its frames");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_time_stop || i_repark) |-> !(i_commit || o_start_apply || o_stop_apply))
+  else $error("vt_sched: time stop or repark in the cycle of a command kill");
 `endif
 
 endmodule
