@@ -3,17 +3,15 @@ module sched_queue_check
   import vt_pkg::*;
   import vt_sched_pkg::*;
 (
-    input logic                i_clk,
-    input logic                i_rst_n,
-    input entry_t              i_cand,
-    input logic                i_ins_valid,
-    input logic                i_ins_bank,
-    input logic                i_pop,
-    input logic                i_kill_valid,
-    input logic                i_kill_all,
-    input logic [TX_SID_W-1:0] i_kill_stream,
-    input logic                i_kill_absolute,
-    input logic                i_pick          // tracks the entry inserted in this cycle
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input entry_t i_cand,
+    input logic   i_ins_valid,
+    input logic   i_ins_bank,
+    input logic   i_pop,
+    input kill_t  i_kill,
+    input logic   i_kill_absolute,
+    input logic   i_pick            // tracks the entry inserted in this cycle
 );
 
   localparam int DEPTH = QUEUE_DEPTH;
@@ -26,10 +24,10 @@ module sched_queue_check
   } track_e;
 
   entry_t cand_r;
-  logic   o_head_valid;
+  logic o_head_valid;
   entry_t o_head;
-  logic   o_head_bank;
-  logic   o_next_valid;
+  logic o_head_bank;
+  logic o_next_valid;
   logic [TX_SID_W-1:0] o_next_stream;
 
   vt_sched_queue u_queue (
@@ -40,9 +38,7 @@ module sched_queue_check
       .i_ins          (cand_r),
       .i_ins_bank     (i_ins_bank),
       .i_pop          (i_pop),
-      .i_kill_valid   (i_kill_valid),
-      .i_kill_all     (i_kill_all),
-      .i_kill_stream  (i_kill_stream),
+      .i_kill         (i_kill),
       .i_kill_absolute(i_kill_absolute),
       .o_head_valid   (o_head_valid),
       .o_head         (o_head),
@@ -64,8 +60,8 @@ module sched_queue_check
   always_ff @(posedge i_clk) begin
     started_r   <= 1'b1;
     cand_r      <= i_cand;
-    no_insert_r <= !i_rst_n || (i_kill_valid && i_kill_all) || kills(i_cand);
-    fresh_r     <= !i_rst_n || (i_kill_valid && i_kill_all);
+    no_insert_r <= !i_rst_n || (i_kill.valid && i_kill.all) || kills(i_cand);
+    fresh_r     <= !i_rst_n || (i_kill.valid && i_kill.all);
   end
 
   // KEY WINDOW
@@ -78,8 +74,7 @@ module sched_queue_check
   endfunction
 
   function automatic logic kills(input entry_t entry);
-    return (i_kill_valid && (i_kill_all || (entry.stream == i_kill_stream))) ||
-        (i_kill_absolute && entry.absolute);
+    return kill_hits(i_kill, entry.stream) || (i_kill_absolute && entry.absolute);
   endfunction
 
   // SCHEDULER
@@ -140,19 +135,19 @@ module sched_queue_check
       case (track_r)
         IDLE: begin
           if (i_ins_valid && i_pick) begin
-            track_r   <= (i_kill_valid && i_kill_all) ? GONE : (kills(cand_r) ? KILLED : LIVE);
+            track_r   <= (i_kill.valid && i_kill.all) ? GONE : (kills(cand_r) ? KILLED : LIVE);
             tracked_r <= cand_r;
           end
         end
         LIVE: begin
-          if (released || (i_kill_valid && i_kill_all)) begin
+          if (released || (i_kill.valid && i_kill.all)) begin
             track_r <= GONE;
           end else if (kills(tracked_r)) begin
             track_r <= KILLED;
           end
         end
         KILLED: begin
-          if ((copies == 0) || (i_kill_valid && i_kill_all)) begin
+          if ((copies == 0) || (i_kill.valid && i_kill.all)) begin
             track_r <= GONE;
           end
         end
@@ -188,8 +183,12 @@ module sched_queue_check
             assert (!u_queue.valid_r[i+1]);
           end
           if (u_queue.valid_r[i+1]) begin
-            assert (!entry_before(u_queue.entry_r[i+1].key, u_queue.entry_r[i+1].stream,
-                                  u_queue.entry_r[i].key, u_queue.entry_r[i].stream));
+            assert (!entry_before(
+                u_queue.entry_r[i+1].key,
+                u_queue.entry_r[i+1].stream,
+                u_queue.entry_r[i].key,
+                u_queue.entry_r[i].stream
+            ));
           end
         end
         if (u_queue.killed_r[i]) begin
@@ -198,8 +197,9 @@ module sched_queue_check
 
         // compare bits against the candidate, entries distinct and near
         if (!fresh_r) begin
-          assert (u_queue.before_r[i] == (!u_queue.valid_r[i] || entry_before(
-              cand_r.key, cand_r.stream, u_queue.entry_r[i].key, u_queue.entry_r[i].stream)));
+          assert (u_queue.before_r[i] ==
+                  (!u_queue.valid_r[i] || entry_before(
+                   cand_r.key, cand_r.stream, u_queue.entry_r[i].key, u_queue.entry_r[i].stream)));
         end
         if (u_queue.valid_r[i]) begin
           assert (near(cand_r.key, u_queue.entry_r[i].key));
