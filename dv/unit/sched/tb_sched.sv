@@ -2310,19 +2310,26 @@ module tb_sched;
   endtask
 
   // A start written before a commit can still be queued when the sweep reads
-  // its row from the new bank, because a start of every stream ahead of it
-  // walks the streams one per cycle. The walk is forced by a running stream
-  // whose ENABLE is clear. The commit sets ENABLE of the raced stream, which
-  // must stay idle since its start read the old bank.
+  // its row from the new bank, because two starts of every stream ahead of it
+  // walk the groups of 16 streams one per cycle. The walk is forced by a
+  // running stream whose ENABLE is clear, and one stream of every group has
+  // ENABLE set, so each walk takes 16 cycles. The commit sets ENABLE of the
+  // raced stream, which must stay idle since its start read the old bank.
   task automatic test_order_race();
     localparam int RUNNER = 40;
     localparam int RACED = 2;
+    localparam int FILLER = 9;  // member of each group started by the walks
     clear_cfg();
     shadow_cfg[RUNNER].enable = 1;
     shadow_cfg[RUNNER].len_a = 128;
     shadow_cfg[RUNNER].gap = 900;
     shadow_cfg[RACED].len_a = 96;
     shadow_cfg[RACED].gap = 700;
+    for (int s = FILLER; s < STREAMS; s += 16) begin
+      shadow_cfg[s].enable = 1;
+      shadow_cfg[s].gap = 5000;
+      shadow_cfg[s].repeat_count = 2;
+    end
     do_commit();
     wait_refresh();
     send_cmd(SCMD_START, 0, RUNNER, 0);
@@ -2336,17 +2343,20 @@ module tb_sched;
     shadow_cfg[RACED].enable = 1;
     queue_cmd(SCMD_START, 1, 0);
     wait_cycles(4);
+    queue_cmd(SCMD_START, 1, 0);
+    wait_cycles(4);
     queue_cmd(SCMD_START, 0, RACED);
     wait_cycles(4);
     commit_request = 1;
     tick();
     tick();
 
-    // both starts are still queued once the raced row of the new bank is read
+    // a walk and the raced start are still queued once the raced row of the
+    // new bank is read
     while (u_dut.stale_r[RACED]) tick();
-    if (u_dut.u_exec.before_commit_r != 2)
+    if (u_dut.u_exec.before_commit_r < 2)
       sb.fail($sformatf(
-              "order race: %0d commands queued at the row read, expected 2",
+              "order race: %0d commands queued at the row read, expected 2 or more",
               u_dut.u_exec.before_commit_r
               ));
 
@@ -2355,6 +2365,111 @@ module tb_sched;
     if (running[RACED]) sb.fail("order race: the start acted with ENABLE of the later bank");
     if (!running[RUNNER]) sb.fail("order race: the running stream stopped");
     wait_cycles(3000);
+    stop_all();
+  endtask
+
+  // Cycles from now until the command at the head of the queue leaves it,
+  // counted from its first cycle at the head.
+  task automatic time_head(output int unsigned head_cycles, input int unsigned limit);
+    head_cycles = 0;
+    while (!u_dut.u_exec.cmd_head_valid && (head_cycles < limit)) begin
+      tick();
+      head_cycles++;
+    end
+    head_cycles = 0;
+    while (head_cycles < limit) begin
+      head_cycles++;
+      if (u_dut.u_exec.cmd_pop) break;
+      tick();
+    end
+    tick();
+  endtask
+
+  // A start of every stream that a running stream without ENABLE keeps from
+  // acting at once walks the groups of 16 streams. With streams to start in
+  // every group it takes one cycle per group, with none it acts in one cycle,
+  // and after a commit it ends within one cycle per group of the last row read.
+  task automatic test_walk();
+    localparam int RUNNER = 200;
+    localparam int GROUPS = STREAMS / 16;
+    // The runner sends one frame per 1,036 bytes, 100 frames in 3,200 cycles.
+    localparam int RUNNER_FRAMES = 80;
+    int unsigned     head_cycles;
+    longint unsigned last_read;
+    longint unsigned done_cycle;
+    longint unsigned runner_before;
+    clear_cfg();
+    shadow_cfg[RUNNER].enable = 1;
+    shadow_cfg[RUNNER].len_a = 128;
+    shadow_cfg[RUNNER].gap = 900;
+    for (int group = 0; group < GROUPS; group++) begin
+      for (int member = 0; member < 3; member++) begin
+        int s = 16 * group + (5 * member + group) % 16;
+        if (s == RUNNER) continue;
+        shadow_cfg[s].enable = 1;
+        shadow_cfg[s].len_a = 64 + 32 * member;
+        shadow_cfg[s].gap = 4000 + 16 * s;
+        shadow_cfg[s].repeat_count = 3;
+      end
+    end
+    do_commit();
+    wait_refresh();
+    send_cmd(SCMD_START, 0, RUNNER, 0);
+    wait_cycles(300);
+    shadow_cfg[RUNNER].enable = 0;
+    do_commit();
+    wait_refresh();
+
+    // streams to start in every group
+    runner_before = sb.streams[RUNNER].released;
+    queue_cmd(SCMD_START, 1, 0);
+    time_head(head_cycles, 1000);
+    $display("walk: start of every stream with 16 groups to start took %0d cycles", head_cycles);
+    if (head_cycles != GROUPS)
+      sb.fail($sformatf("walk: %0d cycles for %0d groups to start", head_cycles, GROUPS));
+    wait_cycles(3200);
+    if (!running[RUNNER]) sb.fail("walk: the running stream without ENABLE stopped");
+    if (sb.streams[RUNNER].released < runner_before + RUNNER_FRAMES)
+      sb.fail($sformatf(
+              "walk: the running stream sent %0d frames during the walk and after it",
+              sb.streams[RUNNER].released - runner_before
+              ));
+    for (int s = 0; s < STREAMS; s++) begin
+      if (shadow_cfg[s].enable && !sb.streams[s].any)
+        sb.fail($sformatf("walk: stream %0d sent nothing", s));
+    end
+
+    // after a commit, waiting for the rows
+    commit_request = 1;
+    tick();
+    while (sb.pending_bank.size() != 0) tick();
+    if (u_dut.stale_r == '0) sb.fail("walk: every row read before the start was written");
+    queue_cmd(SCMD_START, 1, 0);
+    last_read  = cycle;
+    done_cycle = 0;
+    while ((done_cycle == 0) || (u_dut.stale_r != '0)) begin
+      if (u_dut.stale_r != '0) last_read = cycle;
+      if (u_dut.u_exec.cmd_pop) done_cycle = cycle;
+      tick();
+      if (cycle > last_read + 2000) break;
+    end
+    $display("walk: start of every stream after a commit ended %0d cycles after the last row read",
+             done_cycle - last_read);
+    if ((done_cycle == 0) || (done_cycle > last_read + GROUPS))
+      sb.fail($sformatf(
+              "walk: ended in cycle %0d, last row read in cycle %0d", done_cycle, last_read));
+    wait_cycles(3000);
+
+    // nothing to start
+    for (int s = 0; s < STREAMS; s++) shadow_cfg[s].enable = 0;
+    do_commit();
+    wait_refresh();
+    queue_cmd(SCMD_START, 1, 0);
+    time_head(head_cycles, 1000);
+    $display("walk: start of every stream with nothing to start took %0d cycles", head_cycles);
+    if (head_cycles != 1) sb.fail($sformatf("walk: %0d cycles with nothing to start", head_cycles));
+    wait_cycles(200);
+    if (!running[RUNNER]) sb.fail("walk: the running stream without ENABLE stopped");
     stop_all();
   endtask
 
@@ -2552,6 +2667,7 @@ module tb_sched;
         test_abs256();
         test_order();
         test_order_race();
+        test_walk();
       end
       "reload_other": begin
         test_reload_other(4000, 2428);
@@ -2562,6 +2678,7 @@ module tb_sched;
       "order_race": test_order_race();
       "order_reset": test_order_reset();
       "timed_order": test_timed_order();
+      "walk": test_walk();
       "timed": test_timed();
       "absolute": test_absolute();
       "abs256": test_abs256();
