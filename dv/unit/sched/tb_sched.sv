@@ -2314,17 +2314,17 @@ module tb_sched;
   // walk the groups of 16 streams one per cycle. The walk is forced by a
   // running stream whose ENABLE is clear, and one stream of every group has
   // ENABLE set, so each walk takes 16 cycles. The commit sets ENABLE of the
-  // raced stream, which must stay idle since its start read the old bank.
+  // raced stream, which must stay idle since its start read the old bank. The
+  // raced stream is taken just past the sweep's mark, because the pass after
+  // the commit reads the rows from there.
   task automatic test_order_race();
     localparam int RUNNER = 40;
-    localparam int RACED = 2;
     localparam int FILLER = 9;  // member of each group started by the walks
+    int raced;
     clear_cfg();
     shadow_cfg[RUNNER].enable = 1;
     shadow_cfg[RUNNER].len_a = 128;
     shadow_cfg[RUNNER].gap = 900;
-    shadow_cfg[RACED].len_a = 96;
-    shadow_cfg[RACED].gap = 700;
     for (int s = FILLER; s < STREAMS; s += 16) begin
       shadow_cfg[s].enable = 1;
       shadow_cfg[s].gap = 5000;
@@ -2340,12 +2340,16 @@ module tb_sched;
     if (!running[RUNNER]) sb.fail("order race: a commit that cleared ENABLE stopped the stream");
 
     // writes spaced as on the register port
-    shadow_cfg[RACED].enable = 1;
+    raced = (int'(u_dut.u_sweep.mark_r) + 16) % STREAMS;
+    while ((raced == RUNNER) || (raced % 16 == FILLER)) raced = (raced + 1) % STREAMS;
+    shadow_cfg[raced].enable = 1;
+    shadow_cfg[raced].len_a = 96;
+    shadow_cfg[raced].gap = 700;
     queue_cmd(SCMD_START, 1, 0);
     wait_cycles(4);
     queue_cmd(SCMD_START, 1, 0);
     wait_cycles(4);
-    queue_cmd(SCMD_START, 0, RACED);
+    queue_cmd(SCMD_START, 0, raced);
     wait_cycles(4);
     commit_request = 1;
     tick();
@@ -2353,7 +2357,7 @@ module tb_sched;
 
     // a walk and the raced start are still queued once the raced row of the
     // new bank is read
-    while (u_dut.stale_r[RACED]) tick();
+    while (u_dut.stale_r[raced]) tick();
     if (u_dut.u_exec.before_commit_r < 2)
       sb.fail($sformatf(
               "order race: %0d commands queued at the row read, expected 2 or more",
@@ -2362,7 +2366,7 @@ module tb_sched;
 
     while (u_dut.u_exec.before_commit_r != 0) tick();
     wait_cycles(100);
-    if (running[RACED]) sb.fail("order race: the start acted with ENABLE of the later bank");
+    if (running[raced]) sb.fail("order race: the start acted with ENABLE of the later bank");
     if (!running[RUNNER]) sb.fail("order race: the running stream stopped");
     wait_cycles(3000);
     stop_all();
