@@ -864,20 +864,27 @@ testbench chosen by ``+test=`` (and ``+wrap_start_key=``) in
        behind it acts on the bank active before the commit, with the commit
        held while the scheduler reads the table after the reset
    * - ``sched_commit_issue``
-     - 90 trials of a STREAM_COMMIT that changes ``ABS_PERIOD`` of the
-       absolute-time stream 0 (600 ns and 700.25 ns in turn), placed on the
-       scheduler's commit input one cycle before, in and one cycle after the
-       cycle in which an absolute-time operation of stream 0 issues, as read
-       from the registered choice of the pick. Row 0 is reloaded about four
-       cycles after the commit, while that operation is still in its stages.
-       Every key of stream 0 after the commit is checked against the model
-       (the last key plus the new period, with the skip rule of a reload),
-       no frame may take a key at or before one already sent, and the skip
-       count is read back at the end. On a copy of the tree whose
-       absolute-time engine does not void an operation issued in the cycle
-       of the commit (a deliberate test bug, not kept), each of the 30
-       commits in the issue cycle left the first key after it off the new
-       grid and the run failed, and on the design it passes
+     - 32 absolute-time streams (every eighth row, 64-byte frames at 600 ns
+       and 700.25 ns) and 90 trials of a STREAM_COMMIT that changes
+       ``ABS_PERIOD`` of one of them between the two periods. Each trial
+       takes the stream that the pick chooses while the sweep's mark is on
+       its row, so the pass after the commit reads that row first. The commit
+       is placed on the scheduler's commit input one cycle before, in and one
+       cycle after the cycle in which the stream's absolute-time operation
+       issues, as read from the registered choice of the pick. The row is
+       reloaded four cycles after the commit, a cycle before the result of an
+       operation issued with it, and the case fails if fewer than 15 reloads
+       come before that result. Every key after the commit is checked against
+       the model (the last key plus the new period, with the skip rule of a
+       reload), no frame may take a key at or before one already sent, and
+       the skip count of every stream is read back at the end. On a copy of
+       the tree whose absolute-time engine does not void an operation issued
+       in the cycle of the commit (a deliberate test bug, not kept), each of
+       the 30 commits in the issue cycle left the first key after it off the
+       new grid, 11 skip counts differed from the model and the run failed.
+       The case passes on the design. The earlier form of the case (stream 0
+       alone) passed on that copy once the pass after a commit began at the
+       mark, because row 0 was no longer read inside the operation
    * - ``sched_timed_order``
      - Eight rounds of a timed start whose START has passed, placed by its
        row's visit one to eight cycles before its key enters the lookahead,

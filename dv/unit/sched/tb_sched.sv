@@ -2178,89 +2178,141 @@ module tb_sched;
     for (int s = 0; s < STREAMS; s++) abs_on[s] = 0;
   endtask
 
-  // A commit that changes ABS_PERIOD of stream 0 one cycle before, in and one
-  // cycle after the issue of an absolute-time operation for that stream. The
-  // pick registers its choice, which starts the fetch and issue in the next
-  // cycle, and row 0 is reloaded about four cycles after the commit, inside
-  // the stages of that operation. The commit is written straight onto
-  // i_commit to place it.
-  function automatic bit pick_chooses_zero();
-    return u_dut.u_abs.u_pick.choose && (u_dut.u_abs.u_pick.choose_group == 0) &&
-        (u_dut.u_abs.u_pick.group_member[0] == 0);
+  // A commit that changes ABS_PERIOD of an absolute-time stream one cycle
+  // before, in and one cycle after the issue of an operation for that stream.
+  // The pick registers its choice, which starts the fetch and issue in the
+  // next cycle. The pass after a commit reads the rows from the sweep's mark,
+  // so each trial races a stream chosen while the mark is on its row. That
+  // row is reloaded four cycles after the commit, a cycle before the result
+  // of an operation issued with the commit. The commit is written straight
+  // onto i_commit to place it.
+  function automatic int pick_choice();
+    int unsigned group;
+    if (!u_dut.u_abs.u_pick.choose) return -1;
+    group = int'(u_dut.u_abs.u_pick.choose_group);
+    return int'(group * 16 + u_dut.u_abs.u_pick.group_member[group]);
   endfunction
 
   task automatic test_commit_issue();
     localparam int TRIALS = 90;
-    longint unsigned periods [2];
+    localparam int SPACING = 8;  // rows between the streams set up
+    longint unsigned periods   [      2];
     longint unsigned sent_at;
     int unsigned     delay;
     int unsigned     waited;
-    int unsigned     aimed   [3];
+    int unsigned     aimed     [      3];
     int unsigned     hits;
+    int unsigned     met;
+    int              chosen;
+    int              raced;
+    int              reload_at;
+    int              result_at;
+    bit              issued;
+    bit              pending;
+    longint unsigned skips;
+    bit              phase     [STREAMS];  // which of the two periods each stream has
     periods[0] = ns_units(600);
     periods[1] = ns_units(700) | 64'h4000_0000;
     clear_cfg();
     stop_all();
     abs_late = 0;
+    abs_frames = 0;
     aimed = '{0, 0, 0};
     hits = 0;
+    met = 0;
     if (tod_units < ns_units(1_000_000_000)) tod_units = ns_units(1_000_000_000);
     wait_cycles(10);
-    abs_setup(0, 64, tod_units + ns_units(10_000), periods[0]);
+    for (int s = 0; s < STREAMS; s += SPACING) begin
+      phase[s] = s[3];
+      abs_setup(s, 64, tod_units + ns_units(10_000) + 64'(s) * ns_units(3), periods[phase[s]]);
+    end
     do_commit();
     wait_refresh();
-    abs_start_cmd(0);
-    while (abs_sent[0] < 4) tick();
+    for (int s = 0; s < STREAMS; s += SPACING) abs_start_cmd(s);
+    for (int s = 0; s < STREAMS; s += SPACING) while (abs_sent[s] < 4) tick();
 
     for (int trial = 0; trial < TRIALS; trial++) begin
       delay = trial % 3;
       while (sb.pending_bank.size() != 0) tick();
       wait_cycles($urandom_range(40));
-      shadow_cfg[0].abs_period = tod_of(periods[(trial+1)%2]);
 
-      // choice of stream 0, then the commit 0, 1 or 2 cycles later
+      // choice of a stream at the mark, then the commit 0, 1 or 2 cycles later
+      raced  = -1;
       waited = 0;
-      while (!pick_chooses_zero() && (waited < 5000)) begin
-        tick();
-        waited++;
+      while ((raced < 0) && (waited < 20000)) begin
+        chosen = pick_choice();
+        if ((chosen >= 0) && (chosen % SPACING == 0)) begin
+          repeat (delay) tick();
+          waited += delay;
+          if (commit_allowed() && (chosen == int'(u_dut.u_sweep.mark_r))) raced = chosen;
+        end
+        if (raced < 0) begin
+          tick();
+          waited++;
+        end
       end
-      if (waited >= 5000) begin
-        sb.fail($sformatf("commit at an issue: no operation of stream 0 in trial %0d", trial));
+      if (raced < 0) begin
+        sb.fail($sformatf("commit at an issue: no operation at the mark in trial %0d", trial));
         break;
       end
-      repeat (delay) tick();
-      while (!commit_allowed()) tick();
-      if ((delay == 1) && u_dut.u_abs.fetch && u_dut.u_abs.issue && (u_dut.u_abs.issue_stream == 0))
-        hits++;
+      issued = u_dut.u_abs.fetch && u_dut.u_abs.issue && (u_dut.u_abs.issue_stream == raced);
+      if ((delay == 1) && issued) hits++;
       aimed[delay]++;
-      abs_commit_wait[0]   = 1;
-      abs_commit_period[0] = periods[(trial+1)%2];
-      abs_commit_bank      = !gen_bank;
-      abs_commit_units     = tod_units;
+      phase[raced] = !phase[raced];
+      shadow_cfg[raced].abs_period = tod_of(periods[phase[raced]]);
+      for (int s = 0; s < STREAMS; s += SPACING) begin
+        abs_commit_wait[s]   = 1;
+        abs_commit_period[s] = periods[phase[s]];
+      end
+      abs_commit_bank  = !gen_bank;
+      abs_commit_units = tod_units;
       write_commit();
       tick();
 
-      // the reloaded key and two more
-      sent_at = abs_sent[0];
+      // reload of the raced row against the result of the issued operation
+      reload_at = -1;
+      result_at = -1;
+      for (int age = 1; age < 16; age++) begin
+        if ((reload_at < 0) && u_dut.u_abs.i_regen && (u_dut.u_abs.i_regen_stream == raced))
+          reload_at = age;
+        if ((result_at < 0) && u_dut.u_abs.s4_valid && (u_dut.u_abs.s4_stream == raced))
+          result_at = age;
+        tick();
+      end
+      if (issued && (reload_at >= 0) && (result_at >= 0) && (reload_at < result_at)) met++;
+      if (trace)
+        $display("%0d: stream %0d reload %0d result %0d", cycle, raced, reload_at, result_at);
+
+      // the reloaded keys and two more of the raced stream
+      sent_at = abs_sent[raced];
       waited  = 0;
-      while ((abs_commit_wait[0] || (abs_sent[0] < sent_at + 3)) && (waited < 20000)) begin
+      pending = 1;
+      while ((pending || (abs_sent[raced] < sent_at + 3)) && (waited < 20000)) begin
         tick();
         waited++;
+        pending = 0;
+        for (int s = 0; s < STREAMS; s += SPACING) pending |= abs_commit_wait[s];
       end
-      if (abs_commit_wait[0])
-        sb.fail($sformatf("commit at an issue: stream 0 sent nothing after trial %0d", trial));
+      for (int s = 0; s < STREAMS; s += SPACING) begin
+        if (abs_commit_wait[s])
+          sb.fail($sformatf("commit at an issue: stream %0d silent after trial %0d", s, trial));
+      end
     end
 
     while (sb.pending_bank.size() != 0) tick();
-    check_skip_count(0, "commit at an issue");
+    for (int s = 0; s < STREAMS; s += SPACING) check_skip_count(s, "commit at an issue");
     $display("commit at an issue: %0d, %0d and %0d commits early, on time and late", aimed[0],
              aimed[1], aimed[2]);
-    $display("commit at an issue: %0d in the issue cycle, %0d frames, %0d skips, %0d placed late",
-             hits, abs_sent[0], abs_skips[0], abs_late);
-    if (hits < TRIALS / 6)
-      sb.fail($sformatf("commit at an issue: only %0d commits met the issue", hits));
+    $display("commit at an issue: %0d in the issue cycle, %0d with the reload before the result",
+             hits, met);
+    skips = 0;
+    for (int s = 0; s < STREAMS; s += SPACING) skips += abs_skips[s];
+    $display("commit at an issue: %0d frames, %0d skips, %0d placed late", abs_frames, skips,
+             abs_late);
+    if (met < TRIALS / 6)
+      sb.fail($sformatf("commit at an issue: only %0d reloads met the operation", met));
     stop_all();
-    abs_on[0] = 0;
+    for (int s = 0; s < STREAMS; s++) abs_on[s] = 0;
   endtask
 
   // A start written just before a commit acts as if before it: it looks at
