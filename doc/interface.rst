@@ -224,14 +224,21 @@ then on. Each command queued ahead of it makes it act later, by:
 
 - one cycle for a stop, a start of one stream, or a start of every stream
   that acts on all of them at once,
-- 256 cycles for a start of every stream that goes through the streams one
-  per cycle, which it does when a running stream lacks ``ENABLE``, when a
-  stream's row is not yet read after a commit, or when commands written
-  before a commit are still queued,
-- for a start written after a commit, also the wait for the row of each
-  stream it starts, which is read no later than 346 cycles after the
-  commit's write response,
+- one cycle for each group of 16 streams (0 to 15, 16 to 31, and so on) in
+  which it starts a stream, at least one and at most 16, for a start of every
+  stream that takes the groups in turn, which it does when a running stream
+  lacks ``ENABLE``, when a stream's row is not yet read after a commit, or
+  when commands written before a commit are still queued,
+- for a start written after a commit, also the wait for the rows of the
+  streams it starts (all 16 rows of a group for a start of every stream),
+  which are read no later than 346 cycles after the commit's write response,
+  so a start of every stream ends no later than 362 cycles after it,
 - one cycle for a STREAM_COMMIT that acts between them.
+
+A STREAM_COMMIT followed by eight starts of every stream that each start
+streams in all 16 groups therefore holds the release for at most 474 cycles
+after the commit's write response, the longest hold of the release by
+commands.
 
 Keys follow the mode:
 
@@ -279,7 +286,9 @@ the next start.
 
 A key is never earlier than the schedule time at which its frame is generated.
 This clamp only acts on a stream that has fallen behind (the port was
-overbooked), so that it does not burst to catch up.
+overbooked), so that it does not burst to catch up. The first frame of a
+running stream after a commit counts as generated in the cycle in which the
+commit acts, whenever the sweep reads its row.
 
 With ``REPEAT`` nonzero, the stream becomes idle once ``REPEAT`` frames have
 been released (``REPEAT`` bursts in mode 2). ``STREAM_RUNNING`` shows the stream as running from the start
@@ -565,13 +574,12 @@ Start and stop times are placed on the schedule-time grid by a sweep that
 reads the rows of the active bank in turn, one row every other cycle, so each
 row every 512 cycles. A visit takes effect ten cycles after its read. A
 commit, and a SET or STEP that takes effect, drop the visits not yet in effect
-and start a pass that reads every row at full rate, the last no later than
-344 cycles after the event. The pass after a commit begins at row 0, and the
-pass after a SET or STEP at the first row whose visit has not taken effect.
+and start a pass that reads every row at full rate from the first row whose
+visit has not taken effect, the last no later than 344 cycles after the event.
 Every row is therefore visited at least once every 530 cycles, and no later
-than 354 cycles after a SET or STEP takes effect, as long as no further SET,
-STEP or commit comes in between. A SET or STEP holds the visits off while it
-waits. Across a commit the interval can reach 870 cycles.
+than 354 cycles after a commit or a SET or STEP takes effect, as long as no
+further SET, STEP or commit comes in between. A SET or STEP holds the visits
+off while it waits.
 For a time ``X`` that the sweep finds at most 4,096 ns ahead, the column of
 ``X`` is the first column whose time, predicted from the time of day and
 ``TOD_INC`` at the visit, is at or after ``X``. Column ``k`` of the word ``m``
@@ -597,8 +605,7 @@ would have given (``START_KEY`` or the command's schedule time plus
 The last term keeps frame 0 behind every frame already released. It does not
 act when the command reaches the scheduler at least 4,096 ns before ``START``
 and the stream's row is visited at least once every 822 cycles (2,104 ns),
-which a commit can break, and so can SET or STEP commands in quick
-succession. Then frame 0 starts at the first legal column
+which SET or STEP commands in quick succession can break. Then frame 0 starts at the first legal column
 at or after ``START`` by the port rule, and streams with one ``START`` start
 in stream order. A stream
 parked again by a SET or STEP has no immediate-start term. Frame 0 is
@@ -671,7 +678,9 @@ The release is held further in these cases:
   write response. A SET or STEP that takes effect in that time starts the
   wait again.
 - No frame is released while a start or stop command waits in the
-  scheduler. Streams and launch keys gives how long each command waits.
+  scheduler. Streams and launch keys gives how long each command waits,
+  at most 474 cycles after a commit's write response with a full command
+  queue behind the commit.
 - A frame keyed at or after the bound of an absolute-time stream whose next
   key is being worked out or loaded waits for that key (see absolute-time
   mode). A stream that is loaded is resolved within ``B`` cycles of its start,
@@ -684,7 +693,10 @@ The release is held further in these cases:
   no frame is released in a cycle with a removal.
 
 Each frame is placed on the wire by the port rule below and is never launched
-before its key. A release held past the frame's key makes it start late.
+before its key. The holds above end early enough that on a free port every
+frame, up to 9,216 bytes long, still starts at the first legal column at or
+after its key, unless SET or STEP commands keep starting the wait after a
+commit again.
 
 The port keeps ``E``, the schedule time of the previous frame's terminate
 character (``E = C + 8 + L`` for a frame started at ``C``), and the deficit
@@ -1977,9 +1989,11 @@ whole. Frames not yet released are generated again with the new one: sequence
 numbers, lengths and repeat counts continue from the last released frame, the
 next key is the last released key plus the spacing of the new configuration,
 and the rate remainder restarts at 0. A stream with no frame released yet
-keeps its first key. When the new spacing keys the next frame before frames
-released before the commit, that frame is sent after every one of them, as
-soon as the port rule allows, and the keys that follow it are unchanged.
+keeps its first key. The first frame after the commit is keyed no earlier than
+the schedule time of the commit (see Streams and launch keys). When the new
+spacing keys the next frame before frames released before the commit, that
+frame is sent after every one of them, once the release after the commit
+takes it (see Order and launch), and the keys that follow it are unchanged.
 ``ENABLE`` is looked at only by start commands, so a commit never starts or
 stops a stream. Stream commands and
 STREAM_COMMIT act in the order in which their writes complete: a start
