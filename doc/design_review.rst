@@ -436,13 +436,55 @@ and fixed.
        writes no stop key, keeps the flag and places no frame 0. The pass
        that a SET or STEP starts begins at the first row whose visit has not
        taken effect, so the dropped rows are read first
-       (``vt_sched_timed``, ``vt_sched_sweep``). The pass after a commit
-       still begins at row 0, and across it a row can go 870 cycles without
-       a visit, which can make frame 0 of a timed start late (see the
-       README's known issues).
+       (``vt_sched_timed``, ``vt_sched_sweep``).
      - ``top_sched_timed_step_visit.1``, ``top_sched_timed_stop_step.1``,
        ``.2``, ``top_sched_timed_stop_commit.1``, sweep assertions in every
-       scheduler run. ``top_sched_timed_commit_visit.1`` fails
+       scheduler run
+   * - The pass of the sweep after a commit began at row 0, so a row just
+       ahead of the mark went up to 870 cycles without a visit, and frame 0
+       of a timed start whose START came inside 4,096 ns during that gap was
+       keyed at the late visit plus 24,640 bytes, up to 56 columns late.
+       Beginning the pass at the mark instead let a low stream be read up to
+       344 cycles after the commit, and its first frame was clamped at the
+       schedule time of that read, so its key depended on where its row lay.
+     - High
+     - The pass after a commit begins at the mark, as after a SET or STEP
+       (``vt_sched_sweep``), and the first frame that a stream generates
+       after a commit is clamped at the schedule time of the commit
+       (``vt_sched_gen``, ``vt_sched_stream_state``).
+     - ``top_sched_timed_commit_visit.1`` (failed before),
+       ``top_mix_commit_launch.3``
+       (failed with the pass at the mark alone), the order race case of
+       ``unit_sched``
+   * - A timed start was issued through the absolute-time key pipeline with
+       its limit flag set, so it took an epoch tag in the load bound, which
+       only a placement or stop of that pipeline clears. The tag lifted the
+       stream's release block until its next start or commit, so a frame 0
+       placed by the sweep but not yet generated was passed by later keys of
+       other streams, and frames left out of key order.
+     - High
+     - Only issues of absolute-time streams take an epoch tag
+       (``vt_sched_abs``), and an assertion holds that the load bound is
+       never lifted for a stream not on absolute-time keys.
+     - ``unit_sched_timed_order`` (fails with the fix reverted), the frame 0
+       order check of ``top_sched_timed_commit_visit.1``
+   * - Every release waited while a start or stop command waited, and a start
+       of every stream that could not act on all streams at once went
+       through the 256 streams one per cycle. Three of them queued held the
+       release past the lookahead, and eight after a commit held it for
+       more than 2,000 cycles, so frames of a running stream that no command
+       touched started up to 5,234 columns late.
+     - High
+     - A kill can name a set of streams within a group of 16, and a start of
+       every stream takes one group per cycle, only the groups in which it
+       starts a stream, each once its rows are read (``vt_sched_exec``,
+       ``vt_sched_queue``, ``vt_sched_pick``, ``vt_sched_gen``). The release
+       still waits for queued starts and stops, so the stop boundary is
+       unchanged, and the longest hold by commands is 474 cycles after a
+       commit's write response.
+     - ``top_sched_hold_walk.1`` to ``.4`` (failed before), ``.5``, ``.6``,
+       the walk case of ``unit_sched``, assertions in
+       ``vt_sched_exec``
 
 Header modifiers and IPv4 correction
 ------------------------------------

@@ -574,7 +574,22 @@ Top-level tests
        4,096 ns at a visit and writes a commit that changes nothing (or an
        idle stream) from 520 cycles before to 80 cycles after the visit that
        places frame 0, in steps of 15 cycles. Frame 0 must start at the
-       first legal column at or after START. Listed as a known failure
+       first legal column at or after START, and frames 0 must start in the
+       order of their START columns. It failed with the pass after a commit
+       at row 0 (frames 0 up to 56 columns late and out of order)
+   * - ``sched_hold_walk``
+     - Stream 5 runs fixed-gap 64-byte frames keyed 1,000 bytes apart with
+       ENABLE cleared by a commit, and each round writes starts of every
+       stream back to back (three in seed 1, eight with the command queue
+       full in seed 2, five behind a STREAM_COMMIT in seed 3, eight behind a
+       commit with 9,216-byte frames at about 60 % load in seed 4). Every
+       frame of stream 5 must start at its key, and a second stream with
+       ENABLE, restarted by each start, must lose exactly its frames not
+       released by the last write's response and start again at its new first
+       key. Seeds 5 and 6 restart a stream in each of the 16 groups with
+       every start, the longest hold by commands, with 64-byte and with
+       9,216-byte frames. Seeds 1 to 4 failed with the walk of 256 streams
+       (frames up to 5,234 columns late)
    * - ``sched_timed_step_visit``
      - STEPs of +1 ns every 50 to 200 cycles, the last from 30 cycles before
        to 6 after the visit that places frame 0 of streams 255 and 1: frame 0
@@ -976,13 +991,15 @@ them.
 The ``order_race`` case of ``sched`` (``+test=order_race`` runs it alone)
 checks that a start written before a commit reads the bank that was active
 before it, even when the start is still queued after the commit. Stream 40
-runs with ENABLE clear, so a start of every stream walks the streams one per
-cycle. We write that start, a start of stream 2 four cycles later and a
-commit that sets ENABLE of stream 2 four cycles after that. The start of
-stream 2 then waits behind the walk for about 250 cycles, long after the
-sweep has read row 2 of the new bank, and stream 2 must stay idle. The case
-also checks that both starts are still queued when row 2 is read. To show
-that it reaches the race we ran it on a copy of the tree whose starts read
+runs with ENABLE clear and stream 9 of every group of 16 with ENABLE set, so
+a start of every stream walks the 16 groups, one per cycle. We write two such
+starts, a start of a stream a few rows past the sweep's mark four cycles
+later and a commit that sets ENABLE of that stream four cycles after that.
+The pass after the commit reads that row within a few cycles, while the
+start of the stream still waits behind the walks, and the stream must stay
+idle. The case also checks that two commands or more are still queued when
+the row is read. To show that it reached the race we ran the earlier form
+of the case (one walk of 256 cycles, stream 2) on a copy of the tree whose starts read
 ENABLE, MODE and START_AT from the cached configuration instead of the
 snapshot taken at the commit. There the default run of ``sched`` on seed 1
 failed with the running check of stream 2 and 129 frames that the model
@@ -990,6 +1007,12 @@ counted as frames of an idle stream, and the case alone failed on seeds 2
 and 3. On the design the default run passes. The host can reach the same
 window, because neither COMMIT_BUSY nor the register unit holds a commit
 behind queued stream commands.
+
+The ``walk`` case of ``sched`` times a start of every stream that a running
+stream without ENABLE keeps from acting at once: with a stream to start in
+every group of 16 it must act in 16 cycles and keep the running stream's
+frames, with nothing to start in one cycle, and after a commit it must end
+within 16 cycles of the last row read.
 
 The ``order_reset`` selection runs alone as ``unit_sched_order_reset``. A
 start written in the first cycles after a transmit reset waits until the
