@@ -153,6 +153,8 @@ every test and leaves the logs in `build/logs/`.
 | Time-of-day steps with absolute-time frames running | a step back 1 s waits for the released frame and acts within 2,616 cycles of its write response; forward steps skip and count the passed keys, and a fixed-gap stream beside them keeps every start | `top_sched_abs_step.1`, `top_sched_abs_set.1`, `top_sched_abs_tod_wait.1` |
 | Launch gate on the time of day | 8,253 gated frames under six increments, across seconds rollovers and the 2^32 s wrap, none early, each at the first legal column at or after both keys | `unit_tx_enc` |
 | Launch accuracy, timed starts | frame 0 of a parked stream starts at most 0.461 ns after START on a free port, none early, and 256 streams with one start time go out in stream order; frame 0 never early under slews of -1000 and +50 ppm | `top_sched_timed_start.1`, `top_sched_timed_slew.1` |
+| Timed starts across commits | 410 frames 0 with START 10 ns beyond 4,096 ns at a visit and a commit written from 520 cycles before to 80 cycles after the visit that places them: every one at the first legal column at or after START, in the order of their START columns | `top_sched_timed_commit_visit.1` |
+| Release while stream commands wait | a fixed-gap stream running without ENABLE beside three, five (behind a commit) and eight (queue full) starts of every stream, and eight behind a commit that each restart a stream in all 16 groups: every frame at its key, with 64-byte and with 9,216-byte frames at about 60 % load; a frame keyed 770 cycles after the commit's write response in the longest of these holds started at its key. The restarted streams lose exactly their frames not released by the last write's response | `top_sched_hold_walk.1` to `.6` |
 | Latency accuracy, 640 ns channel, 1,024 receive streams | every latency within 0.64 ns of the channel delay, 68 frames across a seconds boundary | `top_latency.1` |
 | Latency histogram, 1,024 receive streams | every bin of every stream equal to the model, latencies on each edge in the bin the edge rule gives | `top_an_latency_hist.1`, `top_an_loopback_all.1`, `top_an_lat_edges.1` |
 | Analyzer rate with the histogram and snapshot | 3,000 records in 3,000 cycles on one stream back to back and 30,000 in 30,000 over all 1,024 streams, every update matching the model | `unit_analyzer` |
@@ -162,9 +164,9 @@ every test and leaves the logs in `build/logs/`.
 | Transport checksums written at launch, twelve stacks (UDP and TCP over IPv4 and IPv6, 0 to 2 VLAN tags) | 1,024 frames of 64 to 9,216 bytes on 256 streams: every byte equal to the model, 880 checksums valid by the receiver's sum and by tshark, 144 frames counted in TX_CSUM_SKIP as the model counts them; 72 frames of 1,518 to 9,216 bytes with end signatures from each start column, all valid | `top_l4_stacks.1`, `pcap_l4_stacks.1`, `top_dr_c1_long_end.1`, `pcap_dr_c1_long_end.1` |
 | Shortest frame with both signature and checksum correct, at line rate | 3,000 frames of 66 bytes (untagged UDP over IPv4), every checksum valid by tshark; 10,000 frames of 64 bytes all counted in TX_CSUM_SKIP and each counted once by the analyzer | `top_line_rate.7`, `pcap_line_rate.7`, `top_line_rate.6` |
 | Mixed traffic, 256 streams on IPv4 templates with random and weighted lengths | each mode alone and all four mixed, about 1,000 frames a seed, every start, byte and stamp equal to the model, a STREAM_COMMIT during traffic, every frame dissected by tshark with a valid IPv4 checksum and IPv4 and UDP lengths equal to the frame's | `top_mix_traffic.1` to `.6`, `pcap_mix_traffic.*` |
-| Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams. A next frame that the new spacing keys before frames released before the commit is sent right after them, as soon as the port rule allows, and the keys after it are unchanged | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2`, `.3` |
+| Commit in the cycle of a launch | the launching frame keeps the old configuration and the next follows at the new spacing, for fixed-gap, burst and absolute-time streams. A next frame that the new spacing keys before frames released before the commit is sent after them, and the keys after it are unchanged | `top_sched_commit_launch.1`, `top_mix_commit_launch.1`, `.2`, `.3` |
 | Capture at line rate | 2,000 frames of 64 bytes at the 12-byte gap with the full slice, all written and read back equal to the channel's bytes | `top_cap_line_rate.1`, `unit_cap` |
-| Mutation runs | 45 rows: 34 caught by their tests, 10 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, and a test would have to place a start time inside that sliver by the converter's own estimate); of the 50 lines drawn, two did not build and three lines are gone with design changes. Rows 35 to 50 were drawn over the lines that transport checksums added or changed | `make mutants` |
+| Mutation runs | 51 rows: 40 caught by their tests, 10 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, and a test would have to place a start time inside that sliver by the converter's own estimate); of the 56 lines drawn, two did not build and three lines are gone with design changes. Rows 35 to 50 were drawn over the lines that transport checksums added or changed, and rows 51 to 56 over the scheduler lines changed for the commit pass, the group walk and the group kill | `make mutants` |
 | Line, branch and cover point coverage of `rtl/`, 20 top-level runs and 6 unit testbenches under Verilator | 99.3 % of lines (5,663 of 5,702), 97.9 % of branches (1,565 of 1,598) on this tree, 87 of 87 cover points hit, among them each of the twelve stacks, odd signature starts, the checksum field in the word after the start word in each column, the UDP 0xFFFF case and each overlap. Measured with `unit_csum` also in the list (27 runs merged), which hit nothing the others miss and was then taken out | `make coverage` |
 | Formal proofs at small sizes | 13 tasks pass on the release 1.1 tree: launch queue sorted with every entry leaving once (4 entries), launch gate never early and on time (16 cycles), FIFO and transmit FIFO order and fill, AXI4-Lite front end, 1R1W wrapper bank choice with and without early addresses (10 cycles), capture ring banks, capture trigger depths and first position (20 cycles, 8 records of history), sequence analyzer (22 cycles) and latency unit (26 cycles) back to back against spaced; six close by induction and seven are bounded at the depths given | `make formal` |
 | Run time of the checks | `.ci/run` from a clean clone with an empty HOME on 2 cores (`taskset -c 0,1 .ci/run`, 2 jobs) passed in 55 minutes (3,320 s) with the package installs, against the 100-minute target, on the release 1.1 tree. Wall and CPU seconds of its checks, which overlap: the tests 2,886 and 5,118 (167 runs), the coverage builds 424 and 463, the coverage runs 446 and 318, the mutation rows with their proofs 408 and 364, the formal proofs 277 and 277, lint 11 and 11, elaboration 5 and 5. `make regress` (181 runs) passed on the release 1.1 RTL and testbench in 1,504 s with 4 jobs on 4 cores, 5,986 s of CPU | `make all`, `make regress` |
@@ -174,8 +176,8 @@ every test and leaves the logs in `build/logs/`.
 | Line rate with streams on different column phases | 2, 4 and 8 fixed-gap streams of 64-byte frames at a 12-byte gap: frames and idle bytes exactly the model's (40,000 frames and 479,984 idle bytes for 4 streams), largest DIC 4 | `top_line_rate_mix.1` to `.3` |
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
-| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +2.3 ps beyond the allowance on the tree before the change to the table sweep (not run again since), 1,103,963 cells, 199,893 registers and 623 RAM macros, on a 38-cell path from a launch queue entry into the timed start unit's walk register. Before the tool's repair the worst path, 12 cells from the reset input (timed at two fifths of the period) into the enable of an analyzer snapshot RAM, missed by 855.3 ps (see known issues). The release 1.1 tree met with +8.5 ps (1,094,536 cells) under the earlier synthesis constraints, whose estimate moved the ports by the clock tree | `make synth` |
-| Every unit alone, with the same allowance | With the port budgets given under Layout and the ports timed from the registers' clock: vt_sched +48.7 ps (697,142 cells, 90,175 registers) on this tree, on a 9-cell path from the descriptor queue's read pointer to its output, and -602.6 ps before repair from the absolute-time state into the configuration RAM's address (vt_sched alone, after the change to the table sweep); the other units on the tree before that change, which touched no other unit: vt_fbld +14.9 ps (81,546 cells, 20,020 registers), on its table-done output behind the fan-out of its register, and -61.2 ps before repair into the header modifier stage; vt_tx_enc +1.3 ps (73,640 cells), from its reset input into the launch stage, and -105.0 ps before repair on the time-of-day gate compare; vt_cap +5.2 ps (55,825 cells); vt_regs +5.3 ps (22,241 cells), on the table ready output; vt_seq_an +8.1 ps (52,550 cells); vt_tod +20.2 ps (14,366 cells); vt_rx_dec +32.5 ps (37,245 cells); vt_csum +39.4 ps (7,536 cells); vt_pstat +72.2 ps (21,467 cells); vt_lat +100.6 ps (85,637 cells); vt_sig_ins +210.5 ps (6,430 cells) | `make synth_units` |
+| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +2.3 ps beyond the allowance on the tree before the changes to the table sweep, the command walk and the launch queue's kill (not run again since), 1,103,963 cells, 199,893 registers and 623 RAM macros, on a 38-cell path from a launch queue entry into the timed start unit's walk register. Before the tool's repair the worst path, 12 cells from the reset input (timed at two fifths of the period) into the enable of an analyzer snapshot RAM, missed by 855.3 ps (see known issues). The release 1.1 tree met with +8.5 ps (1,094,536 cells) under the earlier synthesis constraints, whose estimate moved the ports by the clock tree | `make synth` |
+| Every unit alone, with the same allowance | With the port budgets given under Layout and the ports timed from the registers' clock: vt_sched +0.8 ps (722,334 cells, 90,486 registers) on this tree, on a 48-cell path from the absolute-time state into the address of its key RAM, and -473.7 ps before repair from the absolute-time state into the configuration RAM's address; the other units on the trees before the changes to the scheduler, which touched no other unit: vt_fbld +14.9 ps (81,546 cells, 20,020 registers), on its table-done output behind the fan-out of its register, and -61.2 ps before repair into the header modifier stage; vt_tx_enc +1.3 ps (73,640 cells), from its reset input into the launch stage, and -105.0 ps before repair on the time-of-day gate compare; vt_cap +5.2 ps (55,825 cells); vt_regs +5.3 ps (22,241 cells), on the table ready output; vt_seq_an +8.1 ps (52,550 cells); vt_tod +20.2 ps (14,366 cells); vt_rx_dec +32.5 ps (37,245 cells); vt_csum +39.4 ps (7,536 cells); vt_pstat +72.2 ps (21,467 cells); vt_lat +100.6 ps (85,637 cells); vt_sig_ins +210.5 ps (6,430 cells) | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
 spare slack for area, so a figure near zero beyond the allowance is the
@@ -271,34 +273,10 @@ PNR_STEPS=gate`, on the release 1.0 tree, not run again since).
   time wrap), two to four rate streams keyed faster than the release, and
   commits under such traffic gave the same keys and leads as the four slots,
   and in none of them did two streams hold refill slots at once.
-- In `top_sched_timed_commit_visit.1` the scheduler's assertion that
-  releases go in key order fails twice: frame 0 of stream 249, placed late
-  after a commit and not yet generated, was passed by frames of streams 251
-  and 1 keyed after it. The release did not wait for the stream because the
-  absolute-time engine's lift term was set for it, although it runs in
-  fixed-gap mode. Why that term was set was not found, so frames can leave
-  out of key order when a frame 0 is placed within two columns of the
-  lookahead while the generator is busy.
-- The pass of the table sweep after a commit begins at row 0, so a high row
-  can go up to 870 cycles without a visit, against the 822 cycles that a
-  timed start needs. A commit that acts about 2.8 us before START can then
-  key frame 0 at the late visit plus 24,640 bytes, and frame 0 starts late
-  (52 columns in `top_sched_timed_commit_visit.1`, which is listed as a known
-  failure; a probe run saw 162 columns, 103.9 ns). By the same reading, and
-  not run, a STOP that comes within 4,096 ns during such a gap can let a frame
-  keyed just after STOP through. Beginning the commit's pass where a SET or
-  STEP begins its own removes the gap, but then the streams of
-  `top_mix_commit_launch.3` (rows 0 to 34) were generated again up to 225
-  cycles after the commit, later than its dense traffic is released ahead of
-  its keys, and their frames started late.
-- After a commit the release waits until every running stream is generated
-  again, up to 384 cycles, so on a port whose frames are released less than
-  that far ahead of their keys, frames of any stream start late after a
-  commit. The sweep reads rows from row 0, so the wait is short when the
-  running streams have low numbers. A start of every stream that walks the
-  streams holds the release for 256 cycles, and eight queued ones after a
-  commit held it for 2,131 cycles in a probe run, so frames of running
-  streams start late then as well.
+- A SET or STEP that takes effect while the release waits after a commit
+  starts that wait again, so SET or STEP commands written every few hundred
+  cycles after a commit can hold the release past the lookahead, and frames
+  then start late. No test writes them so.
 - SET and STEP commands in quick succession keep dropping the visits of the
   table sweep, because each one drops the visits made while it waits and in
   the ten cycles before it takes effect. Forty STEPs 50 cycles apart left a
@@ -337,9 +315,11 @@ PNR_STEPS=gate`, on the release 1.0 tree, not run again since).
   assertion holds it to that.
 - Before the synthesis tool's repair, vt_sched still has paths that miss by
   more than the 256 ps allowance (`make synth_units`). On this tree the
-  worst, by 602.6 ps on 39 cells, runs from the absolute-time engine's
+  worst, by 473.7 ps on 42 cells, runs from the absolute-time engine's
   per-stream state into the configuration RAM's address, with the ports timed
-  as the layout times them. On the release 1.0 tree the worst, by 585.5 ps on
+  as the layout times them (602.6 ps on 39 cells on the tree before the
+  changes to the table sweep's commit pass and the command walk). On the
+  release 1.0 tree the worst, by 585.5 ps on
   51 cells, was inside a skip search unit's divider (from its state to its
   step register). On the tree before the last fix of
   the absolute-time engine the worst, by 459.5 ps on 40 cells, ran from the absolute-time engine's per-stream
