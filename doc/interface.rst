@@ -605,9 +605,9 @@ would have given (``START_KEY`` or the command's schedule time plus
 The last term keeps frame 0 behind every frame already released. It does not
 act when the command reaches the scheduler at least 4,096 ns before ``START``
 and the stream's row is visited at least once every 822 cycles (2,104 ns),
-which SET or STEP commands in quick succession can break. Then frame 0 starts at the first legal column
-at or after ``START`` by the port rule, and streams with one ``START`` start
-in stream order. A stream
+which SET or STEP commands in quick succession can break. Then frame 0
+starts at the first legal column at or after ``START`` by the port rule, and
+streams with one ``START`` start in stream order. A stream
 parked again by a SET or STEP has no immediate-start term. Frame 0 is
 also gated on the time of day, like an absolute-time frame, so it never
 starts before ``START``, whatever the slew or increment. Later frames follow
