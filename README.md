@@ -240,14 +240,14 @@ estimate.
 | vt_cap | 63,232 | 65 | 35,717.7 | 284.5 | 36.3 | 386.0 | 11.7 | 587.2 | 284.5 | 0 | 0 | proved |
 | vt_lat | 107,019 | 80 | 237,926.0 | 233.5 | 15.4 | 358.4 | 11.5 | 518.8 | 233.5 | 0 | 0 | proved |
 | vt_fbld | 93,915 | 24 | 69,919.3 | 213.0 | 12.7 | 342.8 | 11.3 | 392.1 | 213.0 | 0 | 0 | proved |
-| vt_sched | 225,432 | 107 | 38,969.6 | 45.3 | 19.8 | 253.9 | 11.5 | 255.7 | 45.3 | 0 | 0 | proved |
+| vt_sched | 230,346 | 107 | 39,428.5 | 20.3 | 25.4 | 232.0 | 13.5 | 220.0 | 20.3 | 0 | 0 | proved |
 
 Slacks are in ps, cells are counted after layout and the area is that of
 the cells and macros. Every unit passes, and every unit was laid out on this
 tree. vt_regs is laid out at 30 % utilization and the others at 40 %,
 because its 2,048 bits of table read data to its ports overflowed the global
 route between its macro columns at 40 %. vt_sched has the least setup
-slack, 45.3 ps at WC, on its outputs. The hold slacks of vt_tx_enc (7.8 ps)
+slack, 20.3 ps at WC, on its outputs. The hold slacks of vt_tx_enc (7.8 ps)
 and vt_rx_dec (9.8 ps) at BC are met but below the 10 ps margin of hold
 repair. The launch descriptor queue of vt_tx_enc (512 entries of 86 bits)
 takes 12 of its 18 macros, because the two-port RAM wrapper builds it from
@@ -370,7 +370,7 @@ PNR_STEPS=gate`, on the release 1.0 tree, not run again since).
   is timed to its own pins. The assembled engine has no floorplan and is not
   timed after layout, so its units must abut where they connect or the
   wires between them must be absorbed by the slack of the port columns
-  under Layout (45.3 ps at the least, on vt_sched's outputs).
+  under Layout (20.3 ps at the least, on vt_sched's outputs).
 - With the RAM macro models, the elaboration check warns on the macro
   models' own unknown-value checks and, in some runs, that an x may reach
   two-state logic in the analyzers' update stages. The x is a model's read
