@@ -361,6 +361,12 @@ PNR_STEPS=gate`, on the release 1.0 tree, not run again since).
   `vt_fbld_pkg`. The encoder's frame descriptor copies the launch
   descriptor field by field, and `vt_tod_col` keeps a rounding option that
   its one instance turns off.
+- The scheduler testbench's order check starts afresh at every stream's first
+  frame, so a frame 0 released out of key order is seen only by the cases
+  that check the order themselves (`unit_sched_timed_order`) and by the
+  scheduler's own assertion. The top-level transmit scoreboard matches frames
+  in order and does not resynchronise after a frame that starts out of place,
+  so one late frame is followed by errors on the frames after it.
 - Near a second tick the last-second receive counters are checked against a
   range, because a record is counted up to 64 cycles after its frame ends.
 - The port delays of the layout follow one flip-flop's clock, so a unit's
