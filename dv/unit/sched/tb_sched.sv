@@ -2361,6 +2361,18 @@ module tb_sched;
     tick();
   endtask
 
+  // A runner started with ENABLE set, which a commit then clears, so that it
+  // runs on while a start of every stream leaves it as it is
+  task automatic start_runner(int unsigned runner);
+    do_commit();
+    wait_refresh();
+    send_cmd(SCMD_START, 0, runner, 0);
+    wait_cycles(300);
+    shadow_cfg[runner].enable = 0;
+    do_commit();
+    wait_refresh();
+  endtask
+
   // A start written before a commit can still be queued when the sweep reads
   // its row from the new bank, because two starts of every stream ahead of it
   // walk the groups of 16 streams one per cycle. The walk is forced by a
@@ -2382,13 +2394,7 @@ module tb_sched;
       shadow_cfg[s].gap = 5000;
       shadow_cfg[s].repeat_count = 2;
     end
-    do_commit();
-    wait_refresh();
-    send_cmd(SCMD_START, 0, RUNNER, 0);
-    wait_cycles(300);
-    shadow_cfg[RUNNER].enable = 0;
-    do_commit();
-    wait_refresh();
+    start_runner(RUNNER);
     if (!running[RUNNER]) sb.fail("order race: a commit that cleared ENABLE stopped the stream");
 
     // writes spaced as on the register port
@@ -2468,13 +2474,7 @@ module tb_sched;
         shadow_cfg[s].repeat_count = 3;
       end
     end
-    do_commit();
-    wait_refresh();
-    send_cmd(SCMD_START, 0, RUNNER, 0);
-    wait_cycles(300);
-    shadow_cfg[RUNNER].enable = 0;
-    do_commit();
-    wait_refresh();
+    start_runner(RUNNER);
 
     // streams to start in every group
     runner_before = sb.streams[RUNNER].released;
