@@ -176,7 +176,7 @@ every test and leaves the logs in `build/logs/`.
 | Line rate with streams on different column phases | 2, 4 and 8 fixed-gap streams of 64-byte frames at a 12-byte gap: frames and idle bytes exactly the model's (40,000 frames and 479,984 idle bytes for 4 streams), largest DIC 4 | `top_line_rate_mix.1` to `.3` |
 | Runt trigger on a runt that ends second in its word | the trigger record is the runt, with its header | `top_cap_runt_second.1`, `unit_cap` |
 | Back-to-back runts into capture | bursts of empty frames at four a word: the first 28 kept, every skip counted in CAP_SKIP_BUSY, CAP_SKIP_WORD 0 | `top_cap_runt_burst.1`, `unit_cap` |
-| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +2.3 ps beyond the allowance on the tree before the changes to the table sweep, the command walk and the launch queue's kill (not run again since), 1,103,963 cells, 199,893 registers and 623 RAM macros, on a 38-cell path from a launch queue entry into the timed start unit's walk register. Before the tool's repair the worst path, 12 cells from the reset input (timed at two fifths of the period) into the enable of an analyzer snapshot RAM, missed by 855.3 ps (see known issues). The release 1.1 tree met with +8.5 ps (1,094,536 cells) under the earlier synthesis constraints, whose estimate moved the ports by the clock tree | `make synth` |
+| Clock, 390.625 MHz (2.56 ns) at the ASAP7 slow corner, with 256 ps held back for placement and wires | whole engine met with +8.4 ps beyond the allowance on this tree, 1,135,215 cells, 200,232 registers and 623 RAM macros, on a 10-cell path from the reset input into the enable of a pending-frame RAM of the scheduler's release. Before the tool's repair the worst path, 11 cells from the reset input (timed at two fifths of the period) into the enable of a sequence analyzer state RAM, missed by 717.8 ps (see known issues). The release 1.1 tree met with +8.5 ps (1,094,536 cells) under the earlier synthesis constraints, whose estimate moved the ports by the clock tree | `make synth` |
 | Every unit alone, with the same allowance | With the port budgets given under Layout and the ports timed from the registers' clock: vt_sched +0.8 ps (722,334 cells, 90,486 registers) on this tree, on a 48-cell path from the absolute-time state into the address of its key RAM, and -473.7 ps before repair from the absolute-time state into the configuration RAM's address; the other units on the trees before the changes to the scheduler, which touched no other unit: vt_fbld +14.9 ps (81,546 cells, 20,020 registers), on its table-done output behind the fan-out of its register, and -61.2 ps before repair into the header modifier stage; vt_tx_enc +1.3 ps (73,640 cells), from its reset input into the launch stage, and -105.0 ps before repair on the time-of-day gate compare; vt_cap +5.2 ps (55,825 cells); vt_regs +5.3 ps (22,241 cells), on the table ready output; vt_seq_an +8.1 ps (52,550 cells); vt_tod +20.2 ps (14,366 cells); vt_rx_dec +32.5 ps (37,245 cells); vt_csum +39.4 ps (7,536 cells); vt_pstat +72.2 ps (21,467 cells); vt_lat +100.6 ps (85,637 cells); vt_sig_ins +210.5 ps (6,430 cells) | `make synth_units` |
 
 The synthesis figures are estimates before placement, and the tool trades
@@ -331,7 +331,9 @@ PNR_STEPS=gate`, on the release 1.0 tree, not run again since).
   run, the timed start converter into the stream state's next key (about
   390 ps). In the whole engine (`make synth`) the worst path before repair
   runs from the reset input, timed at two fifths of the period, into the
-  enable of an analyzer snapshot RAM, by 855.3 ps on 12 cells. vt_fbld alone
+  enable of a sequence analyzer state RAM, by 717.8 ps on 11 cells on this
+  tree (855.3 ps on 12 cells into an analyzer snapshot RAM on the tree
+  before). vt_fbld alone
   misses by 61.2 ps before repair, into the header modifier stage, and
   vt_tx_enc by 105.0 ps on its time-of-day gate compare. Release 1.0 cut the scheduler's other paths of this kind: the
   absolute-time pick now registers its choice and reads its configuration
