@@ -169,7 +169,7 @@ every test and leaves the logs in `build/logs/`.
 | Mutation runs | 51 rows: 40 caught by their tests, 10 proved equivalent (row 24 with every register cut), row 33 waived (it moves a column edge by at most 3 fraction units, and a test would have to place a start time inside that sliver by the converter's own estimate); of the 56 lines drawn, two did not build and three lines are gone with design changes. Rows 35 to 50 were drawn over the lines that transport checksums added or changed, and rows 51 to 56 over the scheduler lines changed for the commit pass, the group walk and the group kill | `make mutants` |
 | Line, branch and cover point coverage of `rtl/`, 20 top-level runs and 6 unit testbenches under Verilator | 99.3 % of lines (5,696 of 5,736), 97.9 % of branches (1,564 of 1,598) on this tree, 87 of 87 cover points hit, among them each of the twelve stacks, odd signature starts, the checksum field in the word after the start word in each column, the UDP 0xFFFF case and each overlap. Measured with `unit_csum` also in the list (27 runs merged), which hit nothing the others miss and was then taken out | `make coverage` |
 | Formal proofs at small sizes | 13 tasks pass on the release 1.1 tree: launch queue sorted with every entry leaving once (4 entries), launch gate never early and on time (16 cycles), FIFO and transmit FIFO order and fill, AXI4-Lite front end, 1R1W wrapper bank choice with and without early addresses (10 cycles), capture ring banks, capture trigger depths and first position (20 cycles, 8 records of history), sequence analyzer (22 cycles) and latency unit (26 cycles) back to back against spaced; six close by induction and seven are bounded at the depths given | `make formal` |
-| Run time of the checks | `.ci/run` from a clean clone with an empty HOME on 2 cores (`taskset -c 0,1 .ci/run`, 2 jobs) passed in 55 minutes (3,320 s) with the package installs, against the 100-minute target, on the release 1.1 tree. Wall and CPU seconds of its checks, which overlap: the tests 2,886 and 5,118 (167 runs), the coverage builds 424 and 463, the coverage runs 446 and 318, the mutation rows with their proofs 408 and 364, the formal proofs 277 and 277, lint 11 and 11, elaboration 5 and 5. `make regress` (181 runs) passed on the release 1.1 RTL and testbench in 1,504 s with 4 jobs on 4 cores, 5,986 s of CPU | `make all`, `make regress` |
+| Run time of the checks | `.ci/run` from a clean clone with an empty HOME on 2 cores (`taskset -c 0,1 .ci/run`, 2 jobs) passed in 56 minutes (3,348 s) with the package installs, against the 100-minute target, on the tree of the last RTL change. Wall and CPU seconds of its checks, which overlap: the tests 2,906 and 5,008 (183 runs), the coverage builds 436 and 425, the coverage runs 410 and 293, the mutation rows with their proofs 664 and 630, the formal proofs 244 and 244, lint 12 and 12, elaboration 4 and 4. `make regress` (181 runs) passed on the release 1.1 RTL and testbench (not run again since) in 1,504 s with 4 jobs on 4 cores, 5,986 s of CPU | `make all`, `make regress` |
 | Skip search units | 6,200 searches against a model, counts up to 92 bits (662 saturated), a lone search in 2b + 3 cycles for a count of b bits | `unit_abs_search` |
 | 256 absolute-time streams started by one command, START 1 s back, 4 us periods | every stream resolved within the bound (1,532 cycles), the last first key 2,630 ns inside it, none placed late, every skip count read back | `unit_sched` |
 | Launch gate at the reset increment | keys one to four fraction units after every column edge: largest lateness 2,748,779,068 units (0.6399999997 ns) | `unit_tx_enc`, `top_sched_abs_accuracy.2` |
